@@ -1,0 +1,70 @@
+# Abadan-CDE build and test
+
+SHELL        := /bin/bash
+TOP          := abz_top
+TOP_F        := rtl/abz_top.f
+BUILD        := build
+SEED         ?= 1
+JOBS         ?= $(shell nproc)
+
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+
+VLT_WAIVERS  := rtl/lint/verilator.vlt
+SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+                -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz
+RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top corpus clean format \
+        $(addprefix test-,$(UNIT_TESTS))
+
+all: lint test elab
+
+# Lint the shipped build with both front ends
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "== lint: verilator -Wall on $(TOP_F)"
+	$(VERILATOR) --lint-only -Wall -Irtl/include $(VLT_WAIVERS) -f $(TOP_F) --top-module $(TOP)
+
+lint-slang:
+	@echo "== lint: slang on $(TOP_F)"
+	$(SLANG) -Irtl/include -f $(TOP_F) --top $(TOP) -q
+
+# Elaborate in Yosys and reject latches, loops and bad drivers
+elab:
+	@echo "== elab: yosys read_slang on $(TOP_F)"
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# Build the corpus from installed files and fixed seeds
+corpus: $(BUILD)/corpus/manifest.txt
+
+$(BUILD)/corpus/manifest.txt: dv/tests/cases/make_corpus.py $(wildcard dv/tests/cases/*.txt)
+	python3 dv/tests/cases/make_corpus.py $(BUILD)/corpus
+
+# Run every unit and top-level test and summarize
+test:
+	@rm -rf $(BUILD)/results
+	@mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory -k test-unit test-top || true
+	@dv/scripts/summarize.sh $(BUILD)/results README.md
+
+test-unit: $(addprefix test-,$(UNIT_TESTS))
+
+$(addprefix test-,$(UNIT_TESTS)): test-%: corpus
+	@dv/scripts/run_unit.sh $* $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)"
+
+test-top: corpus
+	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+
+format:
+	verible-verilog-format --inplace --flagfile=.verible-format $$(find rtl -name '*.sv')
+
+clean:
+	rm -rf $(BUILD)

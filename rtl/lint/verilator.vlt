@@ -1,0 +1,4 @@
+`verilator_config
+
+// The shared package defines widths for every unit, so one unit never uses them all
+lint_off -rule UNUSEDPARAM -file "*abz_pkg.sv"
