@@ -1,27 +1,27 @@
 // Flop FIFO, first word fall-through
 
 module abz_fifo #(
-  parameter type T = logic [7:0],
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter type T = logic [7:0],
+    parameter int unsigned Depth = 4,
+    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  T                  in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output T                  out_data_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  T                  in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output T                  out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
-`include "abz_assert.svh"
+  `include "abz_assert.svh"
 
-  T                  mem_q      [Depth];
-  logic [PtrW-1:0]   wr_ptr_q;
-  logic [PtrW-1:0]   rd_ptr_q;
+  T                  mem_q    [Depth];
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
   logic              push;
   logic              pop;
@@ -62,7 +62,8 @@ module abz_fifo #(
   end
 
   `ABZ_ASSERT(CountInRange_A, count_q <= CountW'(Depth))
-  `ABZ_ASSERT(PointersAgree_A, (count_q == '0 || count_q == CountW'(Depth)) |-> wr_ptr_q == rd_ptr_q)
+  `ABZ_ASSERT(PointersAgree_A,
+              (count_q == '0 || count_q == CountW'(Depth)) |-> wr_ptr_q == rd_ptr_q)
   `ABZ_ASSERT_HANDSHAKE(OutHold_A, out_valid_o, out_ready_i, out_data_o)
 
 endmodule

@@ -1,21 +1,21 @@
 // Two-port RAM wrapper
 
 module abz_ram_1r1w #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 1024,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 1024,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             wr_en_i,
-  input  logic [AddrW-1:0] wr_addr_i,
-  input  logic [Width-1:0] wr_data_i,
-  input  logic             rd_en_i,
-  input  logic [AddrW-1:0] rd_addr_i,
-  output logic [Width-1:0] rd_data_o
+    input  logic             clk_i,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o
 );
 
   // Behavioural model; synthesis maps arrays over 4,096 bits to macros
-  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] mem_q     [Depth];
   logic [Width-1:0] rd_data_q;
 
   always_ff @(posedge clk_i) begin

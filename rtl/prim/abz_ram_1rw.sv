@@ -1,19 +1,19 @@
 // Single-port RAM wrapper
 
 module abz_ram_1rw #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 1024,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 1024,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             en_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] mem_q   [Depth];
   logic [Width-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

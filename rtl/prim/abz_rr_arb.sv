@@ -1,18 +1,18 @@
 // Round-robin arbiter
 
 module abz_rr_arb #(
-  parameter int unsigned N = 4,
-  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4,
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic [N-1:0]    req_i,
-  input  logic            advance_i,
-  output logic [N-1:0]    gnt_o,
-  output logic [IdxW-1:0] gnt_idx_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic [   N-1:0] req_i,
+    input  logic            advance_i,
+    output logic [   N-1:0] gnt_o,
+    output logic [IdxW-1:0] gnt_idx_o
 );
 
-`include "abz_assert.svh"
+  `include "abz_assert.svh"
 
   logic [IdxW-1:0] prio_q;
 
@@ -27,9 +27,9 @@ module abz_rr_arb #(
         candidate -= N;
       end
       if (req_i[candidate]) begin
-        gnt_o     = '0;
+        gnt_o            = '0;
         gnt_o[candidate] = 1'b1;
-        gnt_idx_o = IdxW'(candidate);
+        gnt_idx_o        = IdxW'(candidate);
       end
     end
   end

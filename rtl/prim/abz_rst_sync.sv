@@ -1,10 +1,10 @@
 // Reset synchronizer
 
 module abz_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic test_mode_i,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic test_mode_i,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;

@@ -1,14 +1,14 @@
 // SECDED decoder
 
 module abz_secded_dec #(
-  parameter int unsigned DataW = 64,
-  localparam int unsigned HammW = abz_secded_pkg::hamming_width(DataW),
-  localparam int unsigned CodeW = DataW + HammW + 1
+    parameter  int unsigned DataW = 64,
+    localparam int unsigned HammW = abz_secded_pkg::hamming_width(DataW),
+    localparam int unsigned CodeW = DataW + HammW + 1
 ) (
-  input  logic [CodeW-1:0] code_i,
-  output logic [DataW-1:0] data_o,
-  output logic             corrected_o,
-  output logic             uncorrectable_o
+    input  logic [CodeW-1:0] code_i,
+    output logic [DataW-1:0] data_o,
+    output logic             corrected_o,
+    output logic             uncorrectable_o
 );
 
   logic [DataW-1:0] data_in;

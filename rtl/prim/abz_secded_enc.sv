@@ -1,12 +1,12 @@
 // SECDED encoder
 
 module abz_secded_enc #(
-  parameter int unsigned DataW = 64,
-  localparam int unsigned HammW = abz_secded_pkg::hamming_width(DataW),
-  localparam int unsigned CodeW = DataW + HammW + 1
+    parameter  int unsigned DataW = 64,
+    localparam int unsigned HammW = abz_secded_pkg::hamming_width(DataW),
+    localparam int unsigned CodeW = DataW + HammW + 1
 ) (
-  input  logic [DataW-1:0] data_i,
-  output logic [CodeW-1:0] code_o
+    input  logic [DataW-1:0] data_i,
+    output logic [CodeW-1:0] code_o
 );
 
   logic [HammW-1:0] hamming;

@@ -1,19 +1,19 @@
 // Register slice with skid entry
 
 module abz_skid #(
-  parameter type T = logic [7:0]
+    parameter type T = logic [7:0]
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic in_valid_i,
-  output logic in_ready_o,
-  input  T     in_data_i,
-  output logic out_valid_o,
-  input  logic out_ready_i,
-  output T     out_data_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic in_valid_i,
+    output logic in_ready_o,
+    input  T     in_data_i,
+    output logic out_valid_o,
+    input  logic out_ready_i,
+    output T     out_data_o
 );
 
-`include "abz_assert.svh"
+  `include "abz_assert.svh"
 
   logic main_valid_q;
   logic skid_valid_q;
