@@ -1,0 +1,722 @@
+// Match finder unit testbench
+
+module tb_lz_match;
+
+  import abz_pkg::*;
+  import abz_model_pkg::*;
+
+  localparam int unsigned MaxCycles = 4_000_000;
+
+  // One job as driven and as expected
+  class lz_job;
+    string        name;
+    byte unsigned data         [];
+    tag_t         tag;
+    bit           zero_last;
+    bit           src_err;
+    int unsigned  err_beat;
+    bit           hash_inj;
+    bit           win_inj;
+    bit           inj_dual;
+    int unsigned  inj_group;
+    bit           check_model;
+    lz_group_t    expect_groups[$ ];
+    abz_lz_tok_t  toks         [$ ];
+    int unsigned  block_ends   [$ ];
+  endclass
+
+  logic      clk;
+  logic      rst_n;
+  logic      job_valid;
+  logic      job_ready;
+  cjob_t     job;
+  logic      src_valid;
+  logic      src_ready;
+  beat_t     src;
+  logic      grp_valid;
+  logic      grp_ready;
+  lz_group_t grp;
+  ecc_inj_t  win_inj;
+  ecc_inj_t  hash_inj;
+  ecc_evt_t  win_evt;
+  ecc_evt_t  hash_evt;
+
+  abz_lz_match dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .src_valid_i   (src_valid),
+      .src_ready_o   (src_ready),
+      .src_i         (src),
+      .grp_valid_o   (grp_valid),
+      .grp_ready_i   (grp_ready),
+      .grp_o         (grp),
+      .win_ecc_inj_i (win_inj),
+      .hash_ecc_inj_i(hash_inj),
+      .win_ecc_evt_o (win_evt),
+      .hash_ecc_evt_o(hash_evt)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  abz_lz_model model;
+  lz_job       pending             [ $];
+  lz_job       sent                [ $];
+  int unsigned errors;
+  longint      cycle;
+  int unsigned src_stall_pct;
+  int unsigned out_stall_pct;
+  int unsigned jobs_done;
+  int unsigned groups_out;
+  int unsigned win_uncorr_seen;
+  int unsigned win_corr_seen;
+  int unsigned hash_uncorr_seen;
+  int unsigned hash_corr_seen;
+  bit          window_offset_seen  [32];
+  bit          short_dist_seen     [ 9];
+  int unsigned max_len_matches;
+  int unsigned crossing_matches;
+  int unsigned block_edge_matches;
+  int unsigned lost_lanes;
+  int unsigned shared_lanes;
+  int unsigned cont_reads;
+  int unsigned lane7_starts;
+  int unsigned model_mismatch_jobs;
+
+  // Fail with a message, keeping count
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stop a hung run
+  initial begin
+    cycle = 0;
+    wait (cycle >= MaxCycles);
+    $display("ERROR: watchdog expired after %0d cycles", MaxCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // Fill helpers
+  function automatic void fill_random(ref byte unsigned data[], input int unsigned from,
+                                      input int unsigned to);
+    for (int unsigned i = from; i < to; i++) data[i] = 8'($urandom);
+  endfunction
+
+  function automatic void fill_text(ref byte unsigned data[], input int unsigned from,
+                                    input int unsigned to);
+    string words[16] = '{
+        "the ",
+        "match ",
+        "finder ",
+        "window ",
+        "hash ",
+        "bank ",
+        "row ",
+        "lazy ",
+        "deflate ",
+        "block ",
+        "of ",
+        "and ",
+        "a ",
+        "token ",
+        "group ",
+        "\n"
+    };
+    int unsigned i = from;
+    while (i < to) begin
+      string w;
+      w = words[$urandom_range(15)];
+      for (int k = 0; k < w.len() && i < to; k++) data[i++] = w[k];
+    end
+  endfunction
+
+  // Repeat a random pattern, so every row and window word is read again a few groups later
+  function automatic void fill_pattern(ref byte unsigned data[], input int unsigned period);
+    fill_random(data, 0, period);
+    for (int unsigned i = period; i < data.size(); i++) data[i] = data[i-period];
+  endfunction
+
+  function automatic lz_job new_job(string name, int unsigned len);
+    lz_job j = new();
+    j.name        = name;
+    j.data        = new[len];
+    j.tag         = tag_t'($urandom);
+    j.check_model = 1;
+    return j;
+  endfunction
+
+  // Work out the expected groups from the reference model
+  function automatic void predict(lz_job j);
+    string problems[$];
+    model.run(j.data, j.toks, j.block_ends);
+    abz_lz_model::check_tokens(j.data, j.toks, j.block_ends, problems);
+    foreach (problems[k])
+    fail($sformatf("%s: model output breaks a limit: %s", j.name, problems[k]));
+    abz_lz_model::to_groups(j.data, j.toks, j.block_ends, j.tag, j.expect_groups);
+  endfunction
+
+  // Drive jobs and their beats
+  task automatic drive_job(lz_job j);
+    int unsigned n = j.data.size();
+    int unsigned nbeats = (n + BeatBytes - 1) / BeatBytes;
+    int unsigned beats_out;
+    bit          extra_empty;
+    if (j.check_model) predict(j);
+    sent.push_back(j);
+    job_valid   <= 1'b1;
+    job.tag     <= j.tag;
+    job.framing <= FrameRaw;
+    job.verify  <= 1'b0;
+    job.src_len <= LenW'(n);
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    job_valid <= 1'b0;
+
+    extra_empty = (n == 0) || (j.zero_last && (n % BeatBytes == 0));
+    beats_out   = nbeats + (extra_empty ? 1 : 0);
+    if (j.src_err) beats_out = j.err_beat + 1;
+    for (int unsigned b = 0; b < beats_out; b++) begin
+      beat_t beat;
+      beat = '0;
+      while ($urandom_range(
+          99
+      ) < src_stall_pct) begin
+        src_valid <= 1'b0;
+        @(posedge clk);
+      end
+      if (j.src_err && b == j.err_beat) begin
+        beat.err  = ErrSrcRead;
+        beat.last = 1'b1;
+      end else begin
+        for (int unsigned k = 0; k < BeatBytes && b * BeatBytes + k < n; k++) begin
+          beat.data[8*k+:8] = j.data[b*BeatBytes+k];
+          beat.nbytes++;
+        end
+        beat.last = (b == beats_out - 1);
+      end
+      src_valid <= 1'b1;
+      src       <= beat;
+      @(posedge clk);
+      while (!src_ready) @(posedge clk);
+      // Pulse an injection for one cycle once its beat is in
+      if ((j.hash_inj || j.win_inj) && (b == j.inj_group / 4)) begin
+        src_valid <= 1'b0;
+        if (j.hash_inj) hash_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
+        if (j.win_inj) win_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
+        @(posedge clk);
+        hash_inj <= '0;
+        win_inj  <= '0;
+      end
+    end
+    src_valid <= 1'b0;
+    hash_inj  <= '0;
+    win_inj   <= '0;
+  endtask
+
+  task automatic drive_all();
+    while (pending.size() != 0) drive_job(pending.pop_front());
+  endtask
+
+  // Random ready on the output
+  always @(posedge clk) begin
+    grp_ready <= ($urandom_range(99) >= out_stall_pct);
+  end
+
+  // Count events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (win_evt.uncorrectable) win_uncorr_seen++;
+      if (win_evt.corrected) win_corr_seen++;
+      if (hash_evt.uncorrectable) hash_uncorr_seen++;
+      if (hash_evt.corrected) hash_corr_seen++;
+    end
+  end
+
+  // Sample coverage from inside the pipeline
+  always @(posedge clk) begin
+    if (rst_n && dut.adv) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (dut.u_window.rd_d[lane].valid) begin
+          window_offset_seen[dut.u_window.rd_d[lane].addr[4:0]] = 1;
+        end
+        if (dut.u_hash.hash_q[lane].eligible && !dut.u_hash.served[lane]) lost_lanes++;
+        for (int lower = 0; lower < lane; lower++) begin
+          if (dut.u_hash.served[lane] && dut.u_hash.served[lower]
+              && dut.u_hash.hash_q[lower].bank == dut.u_hash.hash_q[lane].bank) begin
+            shared_lanes++;
+            break;
+          end
+        end
+      end
+      if (dut.cont_req.valid) cont_reads++;
+    end
+  end
+
+  // Trace the candidate lengths of every group when asked, for debugging against the rules
+  int trace_fd = 0;
+  initial begin
+    string path;
+    if ($value$plusargs("lz_trace=%s", path)) trace_fd = $fopen(path, "w");
+  end
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n && dut.adv && dut.ctl_q[7].valid) begin
+      $fwrite(trace_fd, "G %0d %0d cont %0d L", dut.ctl_q[7].job, dut.ctl_q[7].gidx, dut.cont);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        $fwrite(trace_fd, " %0d/%0d", dut.lens[lane].len, dut.lens[lane].distance);
+      end
+      $fwrite(trace_fd, " at %0d\n", cycle);
+    end
+  end
+
+  // Write a job's bytes to a file so it can be replayed outside the simulator
+  function automatic void dump_job(lz_job j);
+    int fd;
+    if (trace_fd == 0) return;
+    fd = $fopen($sformatf("%s.bin", j.name), "wb");
+    foreach (j.data[i]) $fwrite(fd, "%c", j.data[i]);
+    $fclose(fd);
+  endfunction
+
+  // Check every group against the input, the limits and the model
+  lz_job        cur;
+  int unsigned  pos;
+  int unsigned  covered;
+  int unsigned  block_start;
+  int unsigned  block_matches;
+  int unsigned  grp_index;
+  byte unsigned rebuilt       [$];
+
+  always @(posedge clk) begin
+    if (rst_n && grp_valid && grp_ready) begin
+      groups_out++;
+      if (cur == null) begin
+        if (sent.size() == 0) begin
+          fail("group with no job outstanding");
+        end else begin
+          cur           = sent.pop_front();
+          pos           = 0;
+          covered       = 0;
+          block_start   = 0;
+          block_matches = 0;
+          grp_index     = 0;
+          rebuilt.delete();
+        end
+      end
+      if (cur != null) check_group(grp);
+    end
+  end
+
+  function automatic void check_group(lz_group_t g);
+    bit exp_err = cur.src_err || (cur.win_inj && cur.inj_dual);
+    if (g.tag != cur.tag) fail($sformatf("%s: tag %0h, expected %0h", cur.name, g.tag, cur.tag));
+    if (g.err != ErrNone) begin
+      if (!exp_err) fail($sformatf("%s: unexpected error %s", cur.name, g.err.name()));
+      if (cur.src_err && g.err != ErrSrcRead)
+        fail($sformatf("%s: error %s", cur.name, g.err.name()));
+      if (cur.win_inj && g.err != ErrEccUncorr)
+        fail($sformatf("%s: error %s", cur.name, g.err.name()));
+      if (g.nbytes != 0 || !g.job_last || !g.block_last || g.lit_mask != 0 || g.starts[0].valid)
+        fail($sformatf("%s: malformed error group", cur.name));
+      $display("  %s: ended with %s after %0d bytes", cur.name, g.err.name(), pos);
+      finish_job(1);
+      return;
+    end
+
+    // Compare with the model while the job is predictable
+    if (cur.check_model && !cur.hash_inj && !exp_err) begin
+      if (grp_index >= cur.expect_groups.size()) begin
+        fail($sformatf("%s: more groups than the model", cur.name));
+      end else if (g != cur.expect_groups[grp_index]) begin
+        lz_group_t e = cur.expect_groups[grp_index];
+        if (model_mismatch_jobs < 4 || grp_index == 0) begin
+          fail($sformatf(
+               "%s: group %0d differs from the model\n   got lit %b starts %0d:%0d/%0d %0d:%0d/%0d %0d:%0d/%0d bl %0b jl %0b\n   exp lit %b starts %0d:%0d/%0d %0d:%0d/%0d %0d:%0d/%0d bl %0b jl %0b",
+               cur.name,
+               grp_index,
+               g.lit_mask,
+               g.starts[0].lane,
+               g.starts[0].len,
+               g.starts[0].distance,
+               g.starts[1].lane,
+               g.starts[1].len,
+               g.starts[1].distance,
+               g.starts[2].lane,
+               g.starts[2].len,
+               g.starts[2].distance,
+               g.block_last,
+               g.job_last,
+               e.lit_mask,
+               e.starts[0].lane,
+               e.starts[0].len,
+               e.starts[0].distance,
+               e.starts[1].lane,
+               e.starts[1].len,
+               e.starts[1].distance,
+               e.starts[2].lane,
+               e.starts[2].len,
+               e.starts[2].distance,
+               e.block_last,
+               e.job_last
+               ));
+        end
+        cur.check_model = 0;
+        model_mismatch_jobs++;
+        dump_job(cur);
+      end
+    end
+
+    // Check the bytes and rebuild the input from the tokens
+    if (pos + g.nbytes > cur.data.size()) begin
+      fail($sformatf("%s: group runs past the job end", cur.name));
+    end
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      int unsigned p;
+      bit          is_start;
+      lz_match_t   m;
+      p        = pos + i;
+      is_start = 0;
+      m        = '0;
+      for (int s = 0; s < MaxMatchStarts; s++) begin
+        if (g.starts[s].valid && g.starts[s].lane == LaneW'(i)) begin
+          if (is_start) fail($sformatf("%s: two starts at %0d", cur.name, p));
+          is_start = 1;
+          m        = g.starts[s];
+        end
+      end
+      if (i >= g.nbytes) begin
+        if (g.lit_mask[i] || is_start) fail($sformatf("%s: token past the group bytes", cur.name));
+        continue;
+      end
+      if (g.bytes[8*i+:8] != cur.data[p]) fail($sformatf("%s: byte %0d differs", cur.name, p));
+      if (p < covered) begin
+        if (g.lit_mask[i] || is_start)
+          fail($sformatf("%s: token at %0d inside a match", cur.name, p));
+        continue;
+      end
+      if (g.lit_mask[i] && is_start) fail($sformatf("%s: literal and start at %0d", cur.name, p));
+      if (g.lit_mask[i]) begin
+        rebuilt.push_back(g.bytes[8*i+:8]);
+        covered = p + 1;
+      end else if (is_start) begin
+        if (m.len < MinMatch || m.len > MaxMatch || m.distance == 0 || m.distance > 16384
+            || m.distance > p) begin
+          fail(
+              $sformatf(
+              "%s: match at %0d len %0d distance %0d breaks a limit", cur.name, p, m.len, m.distance
+              ));
+          continue;
+        end
+        for (int unsigned k = 0; k < m.len; k++) begin
+          byte unsigned copied;
+          int unsigned  from;
+          from   = p + k - 32'(m.distance);
+          copied = rebuilt[from];
+          rebuilt.push_back(copied);
+          if (p + k >= cur.data.size() || copied != cur.data[p+k]) begin
+            fail($sformatf(
+                 "%s: match at %0d len %0d distance %0d is not real at byte %0d",
+                 cur.name,
+                 p,
+                 m.len,
+                 m.distance,
+                 k
+                 ));
+            break;
+          end
+        end
+        covered = p + m.len;
+        block_matches++;
+        if (m.distance <= 8) short_dist_seen[m.distance] = 1;
+        if (m.len == MaxMatch) max_len_matches++;
+        if (i + m.len > Lanes) crossing_matches++;
+        if (i == Lanes - 1) lane7_starts++;
+      end else begin
+        fail($sformatf("%s: position %0d has no token", cur.name, p));
+        covered = p + 1;
+        rebuilt.push_back(cur.data[p]);
+      end
+    end
+    pos += g.nbytes;
+    grp_index++;
+
+    if (g.block_last) begin
+      if (covered > pos) fail($sformatf("%s: match runs past the block end %0d", cur.name, pos));
+      if (covered == pos && pos != block_start) block_edge_matches++;
+      if (pos - block_start > BlockMaxBytes)
+        fail($sformatf("%s: block of %0d bytes", cur.name, pos - block_start));
+      if (block_matches > BlockMaxTokens)
+        fail($sformatf("%s: block of %0d matches", cur.name, block_matches));
+      block_start   = pos;
+      block_matches = 0;
+    end
+    if (g.job_last) begin
+      if (exp_err) fail($sformatf("%s: expected an error", cur.name));
+      if (pos != cur.data.size())
+        fail($sformatf("%s: %0d of %0d bytes", cur.name, pos, cur.data.size()));
+      if (rebuilt.size() != cur.data.size())
+        fail($sformatf("%s: rebuilt %0d bytes", cur.name, rebuilt.size()));
+      finish_job(0);
+    end
+  endfunction
+
+  function automatic void finish_job(bit ended_by_error);
+    if (!ended_by_error && cur.check_model && !cur.hash_inj
+        && grp_index != cur.expect_groups.size()) begin
+      fail($sformatf("%s: %0d groups, model %0d", cur.name, grp_index, cur.expect_groups.size()));
+    end
+    jobs_done++;
+    cur = null;
+  endfunction
+
+  task automatic wait_idle();
+    while (sent.size() != 0 || cur != null) @(posedge clk);
+    repeat (5) @(posedge clk);
+  endtask
+
+  // Measure the rate of one job with no stalls
+  task automatic measure(lz_job j, output real rate);
+    longint      start;
+    int unsigned groups_before;
+    src_stall_pct = 0;
+    out_stall_pct = 0;
+    groups_before = groups_out;
+    pending.push_back(j);
+    start = cycle;
+    drive_all();
+    wait_idle();
+    rate = real'(groups_out - groups_before) / real'(cycle - start - 5);
+  endtask
+
+  initial begin
+    lz_job       j;
+    real         rate;
+    int unsigned period;
+
+    model         = new();
+    errors        = 0;
+    rst_n         = 1'b0;
+    job_valid     = 1'b0;
+    job           = '0;
+    src_valid     = 1'b0;
+    src           = '0;
+    win_inj       = '0;
+    hash_inj      = '0;
+    src_stall_pct = 0;
+    out_stall_pct = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Short jobs, back to back
+    $display("Short jobs");
+    foreach (int_sizes[k]) begin
+      j = new_job($sformatf("short%0d", int_sizes[k]), int_sizes[k]);
+      fill_text(j.data, 0, int_sizes[k]);
+      j.zero_last = (k % 2 == 0);
+      pending.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+
+    // Periodic runs with distances 1 to 8
+    $display("Runs with distances 1 to 8");
+    src_stall_pct = 20;
+    out_stall_pct = 20;
+    for (period = 1; period <= 8; period++) begin
+      j = new_job($sformatf("period%0d", period), 600 + period * 37);
+      fill_random(j.data, 0, period);
+      for (int unsigned i = period; i < j.data.size(); i++) j.data[i] = j.data[i-period];
+      pending.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+
+    // Candidates at every window offset, and matches of every phase
+    $display("Candidate offsets");
+    j = new_job("offsets", 6000);
+    fill_random(j.data, 0, 6000);
+    for (int unsigned k = 0; k < 40; k++) begin
+      for (int unsigned i = 0; i < 40; i++) j.data[1000+k*120+i] = j.data[k*3+i];
+    end
+    pending.push_back(j);
+
+    // Long runs give matches of 258 bytes
+    j = new_job("zeros", 5000);
+    foreach (j.data[i]) j.data[i] = 8'h00;
+    pending.push_back(j);
+    j = new_job("text4k", 4096);
+    fill_text(j.data, 0, 4096);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Random stalls on both sides
+    $display("Random stalls");
+    src_stall_pct = 50;
+    out_stall_pct = 50;
+    for (int k = 0; k < 4; k++) begin
+      j = new_job($sformatf("stall%0d", k), 3000 + k * 517);
+      fill_text(j.data, 0, j.data.size());
+      fill_random(j.data, 1000, 1100);
+      pending.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+
+    // Several blocks, a repeat at exactly 64 KiB, and matches up to the block edges
+    $display("Long jobs");
+    src_stall_pct = 5;
+    out_stall_pct = 5;
+    j             = new_job("repeat64k", 65536 + 40000);
+    fill_random(j.data, 0, 65536);
+    for (int unsigned i = 65536; i < j.data.size(); i++) j.data[i] = j.data[i-65536];
+    pending.push_back(j);
+    j = new_job("text150k", 150000);
+    fill_text(j.data, 0, 150000);
+    pending.push_back(j);
+    j = new_job("zeros70k", 70000);
+    foreach (j.data[i]) j.data[i] = 8'h00;
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // ECC injection
+    $display("ECC injection");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    j             = new_job("hash_sbe", 4000);
+    fill_pattern(j.data, 64);
+    j.hash_inj  = 1;
+    j.inj_group = 200;
+    pending.push_back(j);
+    j = new_job("win_sbe", 4000);
+    fill_pattern(j.data, 64);
+    j.win_inj   = 1;
+    j.inj_group = 200;
+    pending.push_back(j);
+    j = new_job("hash_dbe", 4000);
+    fill_pattern(j.data, 64);
+    j.hash_inj  = 1;
+    j.inj_dual  = 1;
+    j.inj_group = 200;
+    pending.push_back(j);
+    j = new_job("win_dbe", 4000);
+    foreach (j.data[i]) j.data[i] = 8'h5a;
+    j.win_inj   = 1;
+    j.inj_dual  = 1;
+    j.inj_group = 200;
+    pending.push_back(j);
+    j = new_job("after_ecc", 3000);
+    fill_text(j.data, 0, 3000);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+    if (hash_corr_seen == 0) fail("no corrected hash event");
+    if (win_corr_seen == 0) fail("no corrected window event");
+    if (hash_uncorr_seen == 0) fail("no uncorrectable hash event");
+    if (win_uncorr_seen == 0) fail("no uncorrectable window event");
+
+    // Source error in mid-job
+    $display("Source error");
+    j = new_job("src_err", 3000);
+    fill_text(j.data, 0, 3000);
+    j.src_err  = 1;
+    j.err_beat = 40;
+    pending.push_back(j);
+    j = new_job("after_src_err", 2000);
+    fill_text(j.data, 0, 2000);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Reset in mid-job, then a job offered in the first cycle after reset
+    $display("Reset in mid-traffic");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    j = new_job("reset_victim", 20000);
+    fill_text(j.data, 0, 20000);
+    fork
+      drive_job(j);
+      repeat (900) @(posedge clk);
+    join_any
+    disable fork;
+    rst_n     <= 1'b0;
+    job_valid <= 1'b0;
+    src_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    sent.delete();
+    cur = null;
+    rst_n <= 1'b1;
+    j = new_job("after_reset", 5000);
+    fill_text(j.data, 0, 5000);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Throughput with no stalls
+    $display("Throughput");
+    j = new_job("rate_text64k", 65536);
+    fill_text(j.data, 0, 65536);
+    measure(j, rate);
+    $display("  text, 64 KiB job: %0.3f groups per cycle", rate);
+    j = new_job("rate_random64k", 65536);
+    fill_random(j.data, 0, 65536);
+    measure(j, rate);
+    $display("  random, 64 KiB job: %0.3f groups per cycle", rate);
+    begin
+      longint      start;
+      int unsigned groups_before;
+      start         = cycle;
+      groups_before = groups_out;
+      for (int k = 0; k < 16; k++) begin
+        j = new_job($sformatf("b2b%0d", k), 1024);
+        fill_text(j.data, 0, 1024);
+        pending.push_back(j);
+      end
+      drive_all();
+      wait_idle();
+      $display("  16 back-to-back 1 KiB jobs: %0.3f groups per cycle",
+               real'(groups_out - groups_before) / real'(cycle - start - 5));
+    end
+
+    // Coverage summary
+    begin
+      int unsigned offsets;
+      int unsigned dists;
+      offsets = 0;
+      dists   = 0;
+      foreach (window_offset_seen[k]) offsets += window_offset_seen[k];
+      for (int d = 1; d <= 8; d++) dists += short_dist_seen[d];
+      $display("Coverage: window offsets mod 32 %0d/32, distances 1-8 %0d/8, 258-byte matches %0d",
+               offsets, dists, max_len_matches);
+      $display("          group-crossing matches %0d, matches ending at a block end %0d",
+               crossing_matches, block_edge_matches);
+      $display(
+          "          lost lanes %0d, shared-row lanes %0d, continuation reads %0d, lane-7 starts %0d",
+          lost_lanes, shared_lanes, cont_reads, lane7_starts);
+      $display("          ECC events: window %0d/%0d, hash %0d/%0d (corrected/uncorrectable)",
+               win_corr_seen, win_uncorr_seen, hash_corr_seen, hash_uncorr_seen);
+      if (offsets != 32) fail("not every window offset was read");
+      if (dists != 8) fail("not every distance from 1 to 8 was seen");
+      if (max_len_matches == 0) fail("no 258-byte match");
+      if (lost_lanes == 0 || shared_lanes == 0) fail("bank conflicts or shared rows not reached");
+    end
+
+    $display("Jobs %0d, groups %0d, model mismatches %0d, cycles %0d", jobs_done, groups_out,
+             model_mismatch_jobs, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  int unsigned int_sizes[12] = '{0, 1, 3, 4, 7, 8, 9, 31, 32, 33, 64, 100};
+
+endmodule

@@ -1,0 +1,210 @@
+// LZ77 match finder
+
+module abz_lz_match
+  import abz_pkg::*;
+  import abz_lz_match_pkg::*;
+(
+    input  logic      clk_i,
+    // Flops take the reset asynchronously and the assertions through disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  cjob_t     job_i,
+    input  logic      src_valid_i,
+    output logic      src_ready_o,
+    input  beat_t     src_i,
+    output logic      grp_valid_o,
+    input  logic      grp_ready_i,
+    output lz_group_t grp_o,
+    input  ecc_inj_t  win_ecc_inj_i,
+    input  ecc_inj_t  hash_ecc_inj_i,
+    output ecc_evt_t  win_ecc_evt_o,
+    output ecc_evt_t  hash_ecc_evt_o
+);
+
+  `include "abz_assert.svh"
+
+  lz_ctl_t                    unp_grp;
+  logic                       unp_valid;
+  lz_ctl_t                    ctl_q      [NumStages];
+  lz_ctl_t                    in_grp;
+  logic                       adv;
+  logic                       in_ok;
+  logic                       out_ok;
+  logic       [    SlotW-1:0] slot_q;
+  logic       [    SlotW-1:0] job_base_q;
+  lane_req_t  [    Lanes-1:0] lane_req;
+  bank_req_t  [HashBanks-1:0] bank_req;
+  lane_cand_t [    Lanes-1:0] cand;
+  lane_len_t  [    Lanes-1:0] lens;
+  logic                       cont;
+  logic                       win_err;
+  logic                       cmp_cut;
+  cont_req_t                  cont_req;
+  logic                       sel_push;
+  lz_group_t                  sel_grp;
+  logic                       len_push;
+  logic       [MatchLenW-1:0] len;
+  logic                       grp_space;
+
+  abz_lz_unpack u_unpack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_valid_i(job_valid_i),
+      .job_ready_o(job_ready_o),
+      .job_i      (job_i),
+      .src_valid_i(src_valid_i),
+      .src_ready_o(src_ready_o),
+      .src_i      (src_i),
+      .grp_valid_o(unp_valid),
+      .grp_ready_i(adv),
+      .grp_o      (unp_grp)
+  );
+
+  // Advance every stage together; a mid-job group only moves once its successor is here
+  assign in_ok  = unp_valid || !ctl_q[StIn].valid || ctl_q[StIn].last;
+  assign out_ok = !ctl_q[StOut].valid || grp_space;
+  assign adv    = in_ok && out_ok;
+
+  // Give each group its window slot and its job's first slot
+  always_comb begin
+    in_grp      = unp_valid ? unp_grp : '0;
+    in_grp.slot = slot_q;
+    in_grp.base = unp_grp.first ? slot_q : job_base_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q     <= '0;
+      job_base_q <= '0;
+      for (int stage = 0; stage < NumStages; stage++) begin
+        ctl_q[stage] <= '0;
+      end
+    end else if (adv) begin
+      ctl_q[StIn] <= in_grp;
+      for (int stage = 1; stage < NumStages; stage++) begin
+        ctl_q[stage] <= ctl_q[stage-1];
+      end
+      if (unp_valid) begin
+        slot_q <= slot_q + 1'b1;
+        if (unp_grp.first) begin
+          job_base_q <= slot_q;
+        end
+      end
+    end
+  end
+
+  abz_lz_hash u_hash (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .adv_i     (adv),
+      .hash_ctl_i(ctl_q[StHash]),
+      .next_ctl_i(ctl_q[StIn]),
+      .lane_req_o(lane_req),
+      .bank_req_o(bank_req)
+  );
+
+  abz_lz_table u_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .adv_i     (adv),
+      .arb_ctl_i (ctl_q[StArb]),
+      .cand_ctl_i(ctl_q[StCand]),
+      .lane_req_i(lane_req),
+      .bank_req_i(bank_req),
+      .inj_i     (hash_ecc_inj_i),
+      .cand_o    (cand),
+      .evt_o     (hash_ecc_evt_o)
+  );
+
+  abz_lz_window u_window (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .adv_i    (adv),
+      .wr_ctl_i (ctl_q[StRam]),
+      .wrd_ctl_i(ctl_q[StWrd]),
+      .cmp_ctl_i(ctl_q[StCmp]),
+      .cand_i   (cand),
+      .cont_i   (cont_req),
+      .cmp_cut_i(cmp_cut),
+      .inj_i    (win_ecc_inj_i),
+      .len_o    (lens),
+      .cont_o   (cont),
+      .ecc_err_o(win_err),
+      .evt_o    (win_ecc_evt_o)
+  );
+
+  abz_lz_select u_select (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .adv_i     (adv),
+      .cmp_ctl_i (ctl_q[StCmp]),
+      .sel_ctl_i (ctl_q[StSel]),
+      .out_ctl_i (ctl_q[StOut]),
+      .len_i     (lens),
+      .cont_i    (cont),
+      .ecc_err_i (win_err),
+      .cmp_cut_o (cmp_cut),
+      .cont_o    (cont_req),
+      .grp_push_o(sel_push),
+      .grp_o     (sel_grp),
+      .len_push_o(len_push),
+      .len_o     (len)
+  );
+
+  abz_lz_outq u_outq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .grp_push_i (sel_push),
+      .grp_i      (sel_grp),
+      .grp_space_o(grp_space),
+      .len_push_i (adv && len_push),
+      .len_i      (len),
+      .grp_valid_o(grp_valid_o),
+      .grp_ready_i(grp_ready_i),
+      .grp_o      (grp_o)
+  );
+
+`ifndef SYNTHESIS
+  // Track each job's output position for the start checks
+  logic [LenW-1:0] out_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pos_q <= '0;
+    end else if (grp_valid_o && grp_ready_i) begin
+      out_pos_q <= grp_o.job_last ? '0 : out_pos_q + LenW'(grp_o.nbytes);
+    end
+  end
+
+  for (genvar slot = 0; slot < MaxMatchStarts; slot++) begin : g_start_checks
+    lz_match_t start;
+    assign start = grp_o.starts[slot];
+
+    `ABZ_ASSERT(StartLen_A,
+                grp_valid_o && start.valid |-> start.len >= MatchLenW'(MinMatch)
+                                                         && start.len <= MatchLenW'(MaxMatch))
+    `ABZ_ASSERT(StartDist_A,
+                grp_valid_o && start.valid |-> start.distance != '0
+                                                          && start.distance <= MatchDistW'(MaxDistance))
+    `ABZ_ASSERT(
+        StartInJob_A,
+        grp_valid_o && start.valid |-> LenW'(start.distance) <= out_pos_q + LenW'(start.lane))
+    `ABZ_ASSERT(StartNotLiteral_A, grp_valid_o && start.valid |-> !grp_o.lit_mask[start.lane])
+  end
+`endif
+
+  `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
+  `ABZ_ASSERT_KNOWN(GrpValidKnown_A, grp_valid_o)
+  `ABZ_ASSERT(JobLastEndsBlock_A, grp_valid_o && grp_o.job_last |-> grp_o.block_last)
+  `ABZ_ASSERT(GroupBytes_A, grp_valid_o && !grp_o.job_last |-> grp_o.nbytes == (LaneW + 1)'(Lanes))
+  `ABZ_ASSERT(LitInGroup_A, grp_valid_o |-> (grp_o.lit_mask >> grp_o.nbytes) == '0)
+  `ABZ_ASSERT(ContSameJob_A,
+              cont_req.valid |-> ctl_q[StWrd].valid && ctl_q[StWrd].job == ctl_q[StSel].job)
+  `ABZ_ASSERT(
+      MidJobSuccessor_A,
+      ctl_q[StHash].valid && !ctl_q[StHash].last |-> ctl_q[StIn].valid && ctl_q[StIn].job == ctl_q[StHash].job)
+
+endmodule

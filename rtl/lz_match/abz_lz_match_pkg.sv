@@ -1,0 +1,123 @@
+// Match finder definitions
+
+package abz_lz_match_pkg;
+
+  import abz_pkg::*;
+
+  // Hash geometry
+  localparam int unsigned BankW = $clog2(HashBanks);
+  localparam int unsigned RowW = $clog2(HashRows);
+  localparam int unsigned HashTagW = 8;
+  localparam int unsigned PosW = 16;
+  localparam logic [31:0] HashMult = 32'h9E3779B1;
+
+  // Window geometry
+  localparam int unsigned WinAddrW = $clog2(WindowBytes);
+  localparam int unsigned WinBanks = 4;
+  localparam int unsigned WinBankSelW = $clog2(WinBanks);
+  localparam int unsigned WinWordBytes = 8;
+  localparam int unsigned WinWordW = WinWordBytes * 8;
+  localparam int unsigned WinBankDepth = WindowBytes / (WinBanks * WinWordBytes);
+  localparam int unsigned WinBankAddrW = $clog2(WinBankDepth);
+  localparam int unsigned SlotW = $clog2(WindowBytes / Lanes);
+  localparam int unsigned MaxDistance = 16368;
+
+  // Compare geometry
+  localparam int unsigned CmpBytes = 16;
+  localparam int unsigned CmpLenW = $clog2(CmpBytes + 1);
+  localparam int unsigned FetchWords = 3;
+
+  // Blocks
+  localparam int unsigned BlockGroups = BlockMaxBytes / Lanes;
+  localparam int unsigned BlkGrpW = $clog2(BlockGroups);
+  localparam int unsigned CutMatches = BlockMaxTokens - 11;
+  localparam int unsigned MatchCntW = $clog2(BlockMaxTokens + 1);
+
+  // Pipeline
+  localparam int unsigned JobSeqW = 2;
+  localparam int unsigned GroupIdxW = LenW - 3;
+  localparam int unsigned OutDepth = 40;
+  localparam int unsigned LenDepth = 32;
+
+  typedef enum int unsigned {
+    StIn   = 0,
+    StHash = 1,
+    StArb  = 2,
+    StRam  = 3,
+    StCand = 4,
+    StWrd  = 5,
+    StCmp  = 6,
+    StSel  = 7,
+    StOut  = 8
+  } stage_e;
+
+  localparam int unsigned NumStages = 9;
+
+  // Group control carried down the pipeline
+  typedef struct packed {
+    logic                 valid;
+    logic                 first;
+    logic                 last;
+    logic [JobSeqW-1:0]   job;
+    tag_t                 tag;
+    err_e                 err;
+    logic [Lanes*8-1:0]   bytes;
+    logic [LaneW:0]       nbytes;
+    logic [GroupIdxW-1:0] gidx;
+    logic [SlotW-1:0]     slot;
+    logic [SlotW-1:0]     base;
+  } lz_ctl_t;
+
+  // Hash row, two ways
+  typedef struct packed {
+    logic [PosW-1:0]     pos;
+    logic [HashTagW-1:0] tag;
+  } hash_way_t;
+
+  typedef struct packed {
+    logic      way1_valid;
+    hash_way_t way1;
+    hash_way_t way0;
+  } hash_row_t;
+
+  localparam int unsigned HashRowW = $bits(hash_row_t);
+
+  // Lane lookup from the arbiter
+  typedef struct packed {
+    logic                served;
+    logic [BankW-1:0]    bank;
+    logic [HashTagW-1:0] tag;
+  } lane_req_t;
+
+  // Bank access from the arbiter
+  typedef struct packed {
+    logic                used;
+    logic [RowW-1:0]     row;
+    logic [LaneW-1:0]    ins_lane;
+    logic [HashTagW-1:0] ins_tag;
+  } bank_req_t;
+
+  // Candidate of one lane
+  typedef struct packed {
+    logic                  valid;
+    logic [WinAddrW-1:0]   pos;
+    logic [MatchDistW-1:0] distance;
+  } lane_cand_t;
+
+  // Compare result of one lane
+  typedef struct packed {
+    logic [CmpLenW-1:0]      len;
+    logic [MatchDistW-1:0]   distance;
+    logic [WinAddrW-1:0]     next_addr;
+    logic [WinBankAddrW-1:0] next_row_inc;
+  } lane_len_t;
+
+  // Continuation read for lane 0
+  typedef struct packed {
+    logic                    valid;
+    logic [WinAddrW-1:0]     addr;
+    logic [WinBankAddrW-1:0] row_inc;
+    logic [MatchLenW-1:0]    rem;
+  } cont_req_t;
+
+endpackage

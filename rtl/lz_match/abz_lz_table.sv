@@ -1,0 +1,258 @@
+// Match finder hash banks
+
+module abz_lz_table
+  import abz_pkg::*;
+  import abz_lz_match_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       adv_i,
+    // Each stage reads a few fields of the shared control word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lz_ctl_t                    arb_ctl_i,
+    input  lz_ctl_t                    cand_ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lane_req_t  [    Lanes-1:0] lane_req_i,
+    input  bank_req_t  [HashBanks-1:0] bank_req_i,
+    input  ecc_inj_t                   inj_i,
+    output lane_cand_t [    Lanes-1:0] cand_o,
+    output ecc_evt_t                   evt_o
+);
+
+  `include "abz_assert.svh"
+
+  typedef struct packed {
+    logic               valid;
+    logic [JobSeqW-1:0] job;
+    logic [RowW-1:0]    row;
+    hash_row_t          data;
+  } fwd_t;
+
+  logic       [ HashRows-1:0] row_valid_q      [HashBanks];
+  logic       [  JobSeqW-1:0] epoch_q;
+  logic                       clear;
+
+  lane_req_t  [    Lanes-1:0] ram_lane_q;
+  bank_req_t  [HashBanks-1:0] ram_bank_q;
+  logic       [HashBanks-1:0] ram_flag_q;
+  lane_req_t  [    Lanes-1:0] cand_lane_q;
+  bank_req_t  [HashBanks-1:0] cand_bank_q;
+  logic       [HashBanks-1:0] cand_flag_q;
+  hash_row_t  [HashBanks-1:0] cand_row_q;
+  logic       [HashBanks-1:0] cand_dbe_q;
+  logic       [HashBanks-1:0] cand_sbe_q;
+  fwd_t       [HashBanks-1:0] fwd1_q;
+  fwd_t       [HashBanks-1:0] fwd2_q;
+  lane_cand_t [    Lanes-1:0] cand_d;
+  lane_cand_t [    Lanes-1:0] cand_q;
+
+  hash_row_t  [HashBanks-1:0] rd_data;
+  logic       [HashBanks-1:0] rd_corrected;
+  logic       [HashBanks-1:0] rd_uncorrectable;
+  logic       [HashBanks-1:0] flag_read;
+  hash_row_t  [HashBanks-1:0] eff_row;
+  logic       [HashBanks-1:0] eff_valid;
+  logic       [HashBanks-1:0] ram_used;
+  logic       [HashBanks-1:0] wr_en;
+  hash_row_t  [HashBanks-1:0] wr_data;
+  logic                       write_ok;
+  logic                       inj_armed_q;
+  ecc_inj_t                   inj_kind_q;
+  logic       [HashBanks-1:0] inj_bank;
+  logic                       any_write;
+  logic       [     PosW-1:0] group_pos;
+
+  // Clear every row-valid flag when the first group of a job looks up
+  assign clear = adv_i && arb_ctl_i.valid && arb_ctl_i.first;
+
+  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_flag_read
+    assign flag_read[bank] = !arb_ctl_i.first && row_valid_q[bank][bank_req_i[bank].row];
+  end
+
+  // Stage the lookup while the rows are read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_lane_q  <= '0;
+      ram_bank_q  <= '0;
+      ram_flag_q  <= '0;
+      cand_lane_q <= '0;
+      cand_bank_q <= '0;
+      cand_flag_q <= '0;
+      cand_row_q  <= '0;
+      cand_dbe_q  <= '0;
+      cand_sbe_q  <= '0;
+    end else if (adv_i) begin
+      ram_lane_q  <= lane_req_i;
+      ram_bank_q  <= bank_req_i;
+      ram_flag_q  <= flag_read;
+      cand_lane_q <= ram_lane_q;
+      cand_bank_q <= ram_bank_q;
+      cand_flag_q <= ram_flag_q;
+      cand_row_q  <= rd_data;
+      cand_dbe_q  <= rd_uncorrectable;
+      cand_sbe_q  <= rd_corrected;
+    end
+  end
+
+  // Re-read the staged row while stalled, so the RAM output always belongs to that stage
+  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_bank
+    logic [RowW-1:0] rd_addr;
+
+    assign rd_addr = adv_i ? bank_req_i[bank].row : ram_bank_q[bank].row;
+
+    abz_ram_1r1w_ecc #(
+        .DataW(HashRowW),
+        .Depth(HashRows)
+    ) u_ram (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .wr_en_i           (wr_en[bank]),
+        .wr_addr_i         (cand_bank_q[bank].row),
+        .wr_data_i         (wr_data[bank]),
+        .inj_i             (inj_bank[bank] ? inj_kind_q : '0),
+        .rd_en_i           (1'b1),
+        .rd_addr_i         (rd_addr),
+        .rd_data_o         (rd_data[bank]),
+        .rd_corrected_o    (rd_corrected[bank]),
+        .rd_uncorrectable_o(rd_uncorrectable[bank])
+    );
+  end
+
+  // Forward the two inserts that the RAM read missed
+  assign write_ok  = adv_i && cand_ctl_i.valid && (cand_ctl_i.job == epoch_q);
+  assign group_pos = {cand_ctl_i.gidx[PosW-LaneW-1:0], {LaneW{1'b0}}};
+
+  always_comb begin
+    for (int bank = 0; bank < HashBanks; bank++) begin
+      logic hit1;
+      logic hit2;
+      hit1 = fwd1_q[bank].valid && (fwd1_q[bank].job == cand_ctl_i.job)
+           && (fwd1_q[bank].row == cand_bank_q[bank].row);
+      hit2 = fwd2_q[bank].valid && (fwd2_q[bank].job == cand_ctl_i.job)
+           && (fwd2_q[bank].row == cand_bank_q[bank].row);
+      ram_used[bank] = cand_bank_q[bank].used && !hit1 && !hit2 && cand_flag_q[bank];
+      eff_row[bank] = hit1 ? fwd1_q[bank].data : hit2 ? fwd2_q[bank].data : cand_row_q[bank];
+      eff_valid[bank] = hit1 || hit2 || (cand_flag_q[bank] && !cand_dbe_q[bank]);
+
+      wr_en[bank] = write_ok && cand_bank_q[bank].used;
+      wr_data[bank].way0.pos = group_pos | PosW'(cand_bank_q[bank].ins_lane);
+      wr_data[bank].way0.tag = cand_bank_q[bank].ins_tag;
+      wr_data[bank].way1 = eff_row[bank].way0;
+      wr_data[bank].way1_valid = eff_valid[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd1_q <= '0;
+      fwd2_q <= '0;
+    end else if (adv_i) begin
+      fwd2_q <= fwd1_q;
+      for (int bank = 0; bank < HashBanks; bank++) begin
+        fwd1_q[bank] <= '{
+            valid: wr_en[bank],
+            job: cand_ctl_i.job,
+            row: cand_bank_q[bank].row,
+            data: wr_data[bank]
+        };
+      end
+    end
+  end
+
+  // Set the flag of every written row; a job start clears them all
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < HashBanks; bank++) begin
+        row_valid_q[bank] <= '0;
+      end
+      epoch_q <= '0;
+    end else if (clear) begin
+      for (int bank = 0; bank < HashBanks; bank++) begin
+        row_valid_q[bank] <= '0;
+      end
+      epoch_q <= arb_ctl_i.job;
+    end else begin
+      for (int bank = 0; bank < HashBanks; bank++) begin
+        if (wr_en[bank]) begin
+          row_valid_q[bank][cand_bank_q[bank].row] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick way 0, then way 1, by tag and distance
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      hash_row_t            row;
+      logic                 valid;
+      logic      [PosW-1:0] pos;
+      logic      [PosW-1:0] dist0;
+      logic      [PosW-1:0] dist1;
+      logic                 ok0;
+      logic                 ok1;
+      row = eff_row[cand_lane_q[lane].bank];
+      valid = eff_valid[cand_lane_q[lane].bank] && cand_lane_q[lane].served && cand_ctl_i.valid;
+      pos = group_pos | PosW'(lane);
+      dist0 = pos - row.way0.pos;
+      dist1 = pos - row.way1.pos;
+      ok0   = valid && (row.way0.tag == cand_lane_q[lane].tag)
+            && (dist0 != '0) && (dist0 <= PosW'(MaxDistance));
+      ok1   = valid && row.way1_valid && (row.way1.tag == cand_lane_q[lane].tag)
+            && (dist1 != '0) && (dist1 <= PosW'(MaxDistance));
+      cand_d[lane].valid = ok0 || ok1;
+      cand_d[lane].pos = ok0 ? row.way0.pos[WinAddrW-1:0] : row.way1.pos[WinAddrW-1:0];
+      cand_d[lane].distance = ok0 ? dist0[MatchDistW-1:0] : dist1[MatchDistW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+    end else if (adv_i) begin
+      cand_q <= cand_d;
+    end
+  end
+
+  assign cand_o    = cand_q;
+
+  // Apply an armed injection to the lowest bank written next
+  assign any_write = |wr_en;
+  always_comb begin
+    inj_bank = '0;
+    for (int bank = HashBanks - 1; bank >= 0; bank--) begin
+      if (wr_en[bank]) begin
+        inj_bank       = '0;
+        inj_bank[bank] = inj_armed_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_armed_q <= 1'b0;
+      inj_kind_q  <= '0;
+    end else if (inj_i.single || inj_i.dual) begin
+      inj_armed_q <= 1'b1;
+      inj_kind_q  <= inj_i;
+    end else if (any_write) begin
+      inj_armed_q <= 1'b0;
+    end
+  end
+
+  // Report events once per group, only for rows that hold this job's data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+    end else begin
+      evt_o.corrected     <= adv_i && cand_ctl_i.valid && |(ram_used & cand_sbe_q);
+      evt_o.uncorrectable <= adv_i && cand_ctl_i.valid && |(ram_used & cand_dbe_q);
+    end
+  end
+
+  `ABZ_ASSERT(
+      CandDistance_A,
+      cand_q[0].valid |-> cand_q[0].distance != '0 && cand_q[0].distance <= MatchDistW'(MaxDistance))
+  `ABZ_ASSERT(WriteOneJob_A, |wr_en |-> cand_ctl_i.valid)
+  `ABZ_ASSERT_KNOWN(WriteKnown_A, wr_en)
+
+endmodule
