@@ -1,0 +1,495 @@
+// Tree build and length limit for one alphabet
+
+module abz_huff_build
+  import abz_pkg::*;
+  import abz_huff_tree_pkg::*;
+#(
+    parameter  int unsigned Symbols = NumLitLen,
+    parameter  int unsigned Limit   = MaxCodeBits,
+    parameter  int unsigned NumRd   = 2,
+    localparam int unsigned SymIdxW = $clog2(Symbols)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                start_i,
+    input  logic                                load_valid_i,
+    input  logic [SymIdxW-1:0]                  load_sym_i,
+    input  logic [WeightW-1:0]                  load_weight_i,
+    input  logic                                build_i,
+    output logic                                done_o,
+    output logic [    RankW:0]                  used_o,
+    output logic [    Limit:1][MaxCodeBits-1:0] first_code_o,
+    input  logic [  NumRd-1:0][    SymIdxW-1:0] rd_sym_i,
+    output logic [  NumRd-1:0][   CodeLenW-1:0] rd_len_o
+);
+
+  `include "abz_assert.svh"
+
+  localparam int unsigned NodeSlots = (Symbols + 1) / 2;
+  localparam int unsigned SlotW = $clog2(NodeSlots);
+  localparam int unsigned KraftW = CountW + Limit + 1;
+  localparam int unsigned SetupLevels = 3;
+  localparam int unsigned LenCntW = $clog2(Limit + SetupLevels + 1);
+
+  typedef enum logic [3:0] {
+    StLoad,
+    StMerge,
+    StReplay,
+    StClamp,
+    StKraft,
+    StExcess,
+    StLimit,
+    StSetup,
+    StDone
+  } state_e;
+
+  state_e                                    state_q;
+  state_e                                    state_d;
+
+  // Leaves
+  logic                                      sort_clear;
+  logic                                      sort_insert;
+  leaf_t                                     sort_leaf;
+  logic   [            1:0]                  sort_pop;
+  logic   [            1:0]                  head_valid;
+  leaf_t  [            1:0]                  head;
+  logic   [        RankW:0]                  used_q;
+  logic   [    Symbols-1:0]                  sym_used_q;
+  logic   [    Symbols-1:0][      RankW-1:0] rank_q;
+
+  // Merge
+  logic   [    WeightW-1:0]                  node_weight_q [NodeSlots];
+  logic   [      SlotW-1:0]                  node_head_q;
+  logic   [      SlotW-1:0]                  node_tail_q;
+  logic   [        SlotW:0]                  node_count_q;
+  logic   [        SlotW:0]                  node_count_d;
+  logic   [    Symbols-2:0][            1:0] kinds_q;
+  logic   [      RankW-1:0]                  step_q;
+  logic   [      RankW-1:0]                  step_d;
+  logic   [      RankW-1:0]                  next_rank_q;
+  logic   [    WeightW-1:0]                  node0_weight;
+  logic   [    WeightW-1:0]                  node1_weight;
+  logic                                      first_leaf;
+  logic                                      second_leaf;
+  logic   [    WeightW-1:0]                  first_weight;
+  logic   [    WeightW-1:0]                  second_weight;
+  logic   [            1:0]                  leaves_taken;
+  logic   [            1:0]                  nodes_taken;
+  logic                                      merge_step;
+  logic                                      merge_single;
+
+  // Replay
+  logic   [     DepthW-1:0]                  depth_q;
+  logic   [     DepthW-1:0]                  depth_d;
+  logic   [        RankW:0]                  at_depth_q;
+  logic   [        RankW:0]                  at_depth_d;
+  logic   [        RankW:0]                  below_q;
+  logic   [        RankW:0]                  below_d;
+  logic   [     MaxDepth:0][     CountW-1:0] bl_count_q;
+  logic   [     MaxDepth:0][     CountW-1:0] bl_count_d;
+
+  logic   [     DepthW-1:0]                  depth;
+  logic   [        RankW:0]                  at_depth;
+  logic   [        RankW:0]                  below;
+  logic   [      RankW-1:0]                  step;
+
+  // Limit and canonical setup
+  logic   [     KraftW-1:0]                  limit_moved;
+  logic   [     DepthW-1:0]                  limit_split;
+  logic   [     DepthW-1:0]                  limit_steps;
+  logic   [            1:0]                  limit_tail;
+  logic   [     KraftW-1:0]                  kraft_lo_q;
+  logic   [     KraftW-1:0]                  kraft_lo_d;
+  logic   [     KraftW-1:0]                  kraft_hi_d;
+  logic   [     KraftW-1:0]                  kraft_hi_q;
+  logic   [     KraftW-1:0]                  excess_q;
+  logic   [     KraftW-1:0]                  excess_d;
+  logic   [    LenCntW-1:0]                  setup_len_q;
+  logic   [        RankW:0]                  setup_placed;
+  logic   [  MaxCodeBits:0]                  setup_code;
+  logic   [SetupLevels-1:0][        RankW:0] setup_thresh;
+  logic   [SetupLevels-1:0][MaxCodeBits-1:0] setup_first;
+  logic   [        RankW:0]                  placed_q;
+  logic   [  MaxCodeBits:0]                  code_q;
+  logic   [        Limit:1][        RankW:0] thresh_q;
+  logic   [        Limit:1][MaxCodeBits-1:0] first_code_q;
+
+  // Advance a node slot with wrap
+  function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
+    return (slot == SlotW'(NodeSlots - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  abz_huff_sorter #(
+      .Cells(Symbols)
+  ) u_sorter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (sort_clear),
+      .insert_i    (sort_insert),
+      .leaf_i      (sort_leaf),
+      .pop_i       (sort_pop),
+      .head_valid_o(head_valid),
+      .head_o      (head)
+  );
+
+  assign sort_clear       = start_i;
+  assign sort_insert      = (state_q == StLoad) && load_valid_i && (load_weight_i != '0);
+  assign sort_leaf.weight = load_weight_i;
+  assign sort_leaf.sym    = SymW'(load_sym_i);
+
+  // Pick the two lightest heads
+  // A leaf has merge depth 0 and a merged node at least 1, so on equal weight the leaf wins.
+  assign node0_weight     = node_weight_q[node_head_q];
+  assign node1_weight     = node_weight_q[next_slot(node_head_q)];
+
+  always_comb begin
+    first_leaf    = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight);
+    second_leaf   = 1'b0;
+    first_weight  = first_leaf ? head[0].weight : node0_weight;
+    second_weight = node0_weight;
+    if (first_leaf) begin
+      second_leaf   = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight);
+      second_weight = second_leaf ? head[1].weight : node0_weight;
+    end else begin
+      second_leaf   = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight);
+      second_weight = second_leaf ? head[0].weight : node1_weight;
+    end
+    leaves_taken = 2'(first_leaf) + 2'(second_leaf);
+    nodes_taken  = 2'd2 - leaves_taken;
+  end
+
+  assign merge_step   = (state_q == StMerge) && (used_q > 1) && (step_q != RankW'(used_q - 1));
+  assign merge_single = (state_q == StMerge) && (used_q == 1);
+  assign sort_pop     = merge_step ? leaves_taken : (merge_single ? 2'd1 : 2'd0);
+
+  always_comb begin
+    node_count_d = node_count_q;
+    if (merge_step) begin
+      node_count_d = node_count_q + 1'b1 - (SlotW + 1)'(nodes_taken);
+    end
+  end
+
+  // Find the limit move for this cycle
+  // Each split of the deepest short leaf leaves two leaves one level down, which are the next
+  // to split, so a chain of splits down to Limit - 1 is taken in one cycle.
+  always_comb begin
+    limit_moved = (excess_q < KraftW'(bl_count_q[Limit-1])) ? excess_q
+                                                            : KraftW'(bl_count_q[Limit-1]);
+    limit_split = DepthW'(1);
+    for (int d = 1; d < Limit - 1; d++) begin
+      if (bl_count_q[d] != '0) begin
+        limit_split = DepthW'(d);
+      end
+    end
+    limit_steps = DepthW'(Limit - 1) - limit_split;
+    if (excess_q < KraftW'(limit_steps)) begin
+      limit_steps = DepthW'(excess_q);
+    end
+    limit_tail = (excess_q - KraftW'(limit_steps) > KraftW'(2)) ? 2'd2
+                                                                : 2'(excess_q - KraftW'(limit_steps));
+  end
+
+  // Replay two steps a cycle from the root
+  always_comb begin
+    depth      = depth_q;
+    at_depth   = at_depth_q;
+    below      = below_q;
+    step       = step_q;
+    bl_count_d = bl_count_q;
+    excess_d   = excess_q;
+    step_d     = step_q;
+    if (state_q == StReplay) begin
+      for (int i = 0; i < 2; i++) begin
+        if (i == 0 || step_q != '0) begin
+          step                = step_q - RankW'(i);
+          bl_count_d[depth+1] = bl_count_d[depth+1] + CountW'(kinds_q[step]);
+          below               = below + (RankW + 1)'(2'd2 - kinds_q[step]);
+          at_depth            = at_depth - 1'b1;
+          if (at_depth == '0) begin
+            depth    = depth + 1'b1;
+            at_depth = below;
+            below    = '0;
+          end
+        end
+      end
+      step_d = (step_q < 2) ? '0 : step_q - RankW'(2);
+    end else if (state_q == StMerge) begin
+      if (merge_step) begin
+        step_d = step_q + 1'b1;
+      end
+      if (merge_single) begin
+        bl_count_d[1] = CountW'(1);
+      end
+    end else if (state_q == StClamp) begin
+      for (int d = Limit + 1; d <= MaxDepth; d++) begin
+        bl_count_d[Limit] = bl_count_d[Limit] + bl_count_q[d];
+        bl_count_d[d]     = '0;
+      end
+    end else if (state_q == StLimit && excess_q != '0) begin
+      if (bl_count_q[Limit-1] != '0) begin
+        bl_count_d[Limit-1] = bl_count_q[Limit-1] - CountW'(limit_moved);
+        bl_count_d[Limit]   = bl_count_q[Limit] + CountW'(limit_moved);
+        excess_d            = excess_q - limit_moved;
+      end else begin
+        // Split the deepest short leaf and the leaves this makes, down to Limit - 1
+        for (int d = 1; d < Limit; d++) begin
+          if (DepthW'(d) == limit_split) begin
+            bl_count_d[d] = bl_count_q[d] - 1'b1;
+          end else if (DepthW'(d) == limit_split + limit_steps) begin
+            bl_count_d[d] = bl_count_q[d] + CountW'(2);
+          end else if (DepthW'(d) > limit_split && DepthW'(d) < limit_split + limit_steps) begin
+            bl_count_d[d] = bl_count_q[d] + 1'b1;
+          end
+        end
+        bl_count_d[Limit] = bl_count_q[Limit] - CountW'(limit_steps);
+        excess_d          = excess_q - KraftW'(limit_steps);
+
+        // Move the two new leaves at Limit - 1 on in the same cycle
+        if (limit_split + limit_steps == DepthW'(Limit - 1)) begin
+          bl_count_d[Limit-1] = bl_count_d[Limit-1] - CountW'(limit_tail);
+          bl_count_d[Limit]   = bl_count_d[Limit] + CountW'(limit_tail);
+          excess_d            = excess_d - KraftW'(limit_tail);
+        end
+      end
+    end else if (state_q == StExcess) begin
+      excess_d = kraft_lo_q + kraft_hi_q - (KraftW'(1) << Limit);
+    end
+    depth_d    = depth;
+    at_depth_d = at_depth;
+    below_d    = below;
+  end
+
+  // Sequence the phases
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StLoad: begin
+        if (build_i) begin
+          state_d = StMerge;
+        end
+      end
+      StMerge: begin
+        if (used_q < 2) begin
+          state_d = StSetup;
+        end else if (step_q == RankW'(used_q - 2) && merge_step) begin
+          state_d = StReplay;
+        end
+      end
+      StReplay: begin
+        if (step_q < 2) begin
+          state_d = StClamp;
+        end
+      end
+      StClamp:  state_d = StKraft;
+      StKraft:  state_d = StExcess;
+      StExcess: state_d = StLimit;
+      StLimit: begin
+        if (excess_q == '0) begin
+          state_d = StSetup;
+        end
+      end
+      StSetup: begin
+        if (setup_len_q + LenCntW'(SetupLevels) > LenCntW'(Limit)) begin
+          state_d = StDone;
+        end
+      end
+      StDone:   state_d = StDone;
+      default:  state_d = StLoad;
+    endcase
+    if (start_i) begin
+      state_d = StLoad;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StLoad;
+      used_q       <= '0;
+      step_q       <= '0;
+      next_rank_q  <= '0;
+      node_head_q  <= '0;
+      node_tail_q  <= '0;
+      node_count_q <= '0;
+      depth_q      <= '0;
+      at_depth_q   <= '0;
+      below_q      <= '0;
+      bl_count_q   <= '0;
+      kraft_lo_q   <= '0;
+      kraft_hi_q   <= '0;
+      excess_q     <= '0;
+      setup_len_q  <= '0;
+      placed_q     <= '0;
+      code_q       <= '0;
+    end else begin
+      state_q <= state_d;
+      if (start_i) begin
+        used_q       <= '0;
+        step_q       <= '0;
+        next_rank_q  <= '0;
+        node_head_q  <= '0;
+        node_tail_q  <= '0;
+        node_count_q <= '0;
+        bl_count_q   <= '0;
+        setup_len_q  <= LenCntW'(1);
+        placed_q     <= '0;
+        code_q       <= '0;
+      end else begin
+        if (sort_insert) begin
+          used_q <= used_q + 1'b1;
+        end
+        bl_count_q   <= bl_count_d;
+        excess_q     <= excess_d;
+        step_q       <= step_d;
+        node_count_q <= node_count_d;
+        depth_q      <= depth_d;
+        at_depth_q   <= at_depth_d;
+        below_q      <= below_d;
+
+        // Leave the merge with the last step and the root at depth 0
+        if (state_q == StMerge && state_d == StReplay) begin
+          step_q     <= RankW'(used_q - 2);
+          depth_q    <= '0;
+          at_depth_q <= (RankW + 1)'(1);
+          below_q    <= '0;
+        end
+
+        if (merge_step || merge_single) begin
+          next_rank_q <= next_rank_q + RankW'(sort_pop);
+        end
+        if (merge_step) begin
+          node_tail_q <= next_slot(node_tail_q);
+          if (nodes_taken == 2'd1) begin
+            node_head_q <= next_slot(node_head_q);
+          end else if (nodes_taken == 2'd2) begin
+            node_head_q <= next_slot(next_slot(node_head_q));
+          end
+        end
+
+        if (state_q == StKraft) begin
+          kraft_lo_q <= kraft_lo_d;
+          kraft_hi_q <= kraft_hi_d;
+        end
+
+        if (state_q == StSetup) begin
+          setup_len_q <= setup_len_q + LenCntW'(SetupLevels);
+          placed_q    <= setup_placed;
+          code_q      <= setup_code;
+        end
+      end
+    end
+  end
+
+  // Sum the Kraft terms in two halves
+  always_comb begin
+    kraft_lo_d = '0;
+    kraft_hi_d = '0;
+    for (int d = 1; d <= Limit; d++) begin
+      if (d <= Limit / 2) begin
+        kraft_lo_d = kraft_lo_d + (KraftW'(bl_count_q[d]) << (Limit - d));
+      end else begin
+        kraft_hi_d = kraft_hi_d + (KraftW'(bl_count_q[d]) << (Limit - d));
+      end
+    end
+  end
+
+  // Thresholds and first codes
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < SetupLevels; k++) begin
+      if (state_q == StSetup && int'(setup_len_q) + k <= Limit) begin
+        thresh_q[int'(setup_len_q)+k]     <= setup_thresh[k];
+        first_code_q[int'(setup_len_q)+k] <= setup_first[k];
+      end
+    end
+  end
+
+  // Walk three lengths a cycle for thresholds and first codes
+  always_comb begin
+    setup_placed = placed_q;
+    setup_code   = code_q;
+    for (int k = 0; k < SetupLevels; k++) begin
+      logic [CountW-1:0] count;
+      count           = (int'(setup_len_q) + k <= Limit) ? bl_count_q[int'(setup_len_q)+k] : '0;
+      setup_thresh[k] = used_q - setup_placed - (RankW + 1)'(count);
+      setup_first[k]  = setup_code[MaxCodeBits-1:0];
+      setup_placed    = setup_placed + (RankW + 1)'(count);
+      setup_code      = (setup_code + (MaxCodeBits + 1)'(count)) << 1;
+    end
+  end
+
+  // Node queue and step record
+  always_ff @(posedge clk_i) begin
+    if (merge_step) begin
+      node_weight_q[node_tail_q] <= first_weight + second_weight;
+      kinds_q[step_q]            <= leaves_taken;
+    end
+  end
+
+  // Symbols in use and their ranks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_used_q <= '0;
+    end else if (start_i) begin
+      sym_used_q <= '0;
+    end else if (sort_insert) begin
+      sym_used_q[load_sym_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sort_pop != 2'd0) begin
+      rank_q[head[0].sym[SymIdxW-1:0]] <= next_rank_q;
+    end
+    if (sort_pop == 2'd2) begin
+      rank_q[head[1].sym[SymIdxW-1:0]] <= next_rank_q + 1'b1;
+    end
+  end
+
+  // Look up lengths by rank
+  always_comb begin
+    for (int p = 0; p < NumRd; p++) begin
+      logic [RankW-1:0] rank;
+      rank        = rank_q[rd_sym_i[p]];
+      rd_len_o[p] = '0;
+      if (sym_used_q[rd_sym_i[p]]) begin
+        rd_len_o[p] = CodeLenW'(1);
+        for (int l = 1; l < Limit; l++) begin
+          if ((RankW + 1)'(rank) < thresh_q[l]) begin
+            rd_len_o[p] = rd_len_o[p] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign done_o       = (state_q == StDone);
+  assign used_o       = used_q;
+  assign first_code_o = first_code_q;
+
+  // Invariants
+  `ABZ_ASSERT(LoadInOrder_A, state_q == StLoad || !load_valid_i)
+  `ABZ_ASSERT(NodeQueueBound_A, node_count_q <= (SlotW + 1)'(NodeSlots))
+  `ABZ_ASSERT(
+      MergeHasTwo_A,
+      merge_step |-> 3'(head_valid[0]) + 3'(head_valid[1]) + ((node_count_q > 1) ? 3'd2 : 3'(node_count_q)) >= 3'd2)
+  `ABZ_ASSERT(ReplayDepth_A, state_q == StReplay |-> depth_q < DepthW'(MaxDepth - 1))
+  `ABZ_ASSERT(AllLeavesRanked_A, state_q == StReplay |-> !head_valid[0])
+
+  // Check the limited counts keep the Kraft sum at exactly one
+  logic [KraftW-1:0] kraft_done;
+  logic              deep_done;
+  always_comb begin
+    kraft_done = '0;
+    deep_done  = 1'b0;
+    for (int d = 1; d <= MaxDepth; d++) begin
+      if (d <= Limit) begin
+        kraft_done = kraft_done + (KraftW'(bl_count_q[d]) << (Limit - d));
+      end else if (bl_count_q[d] != '0) begin
+        deep_done = 1'b1;
+      end
+    end
+  end
+
+  `ABZ_ASSERT(KraftExact_A, done_o && used_q > 1 |-> kraft_done == (KraftW'(1) << Limit))
+  `ABZ_ASSERT(LengthLimit_A, done_o |-> !deep_done)
+
+endmodule
