@@ -1,0 +1,391 @@
+Decompression
+=============
+
+The decompressor (``abz_inflate``) turns one raw, zlib or gzip stream per job
+into the original bytes. It is built from three units:
+
+* the Huffman decoder (``abz_inf_dec``) parses the framing and the block
+  headers, builds the decode tables and turns the bit stream into tokens
+  (literal runs, matches and one end record per job);
+* the history copier (``abz_inf_copy``) expands the tokens into bytes, eight a
+  cycle, from a 32 KiB history, and checks every distance and the destination
+  size;
+* the checksum unit (``abz_cksum``) computes the CRC-32 and Adler-32 of the
+  output for the trailer check and the completion record.
+
+A token FIFO decouples the decoder from the copier. The output bytes are packed
+into 256-bit beats behind the copier. The decompressor handles one job at a
+time, in the order the jobs arrive, and always takes its job's whole source
+stream, up to the beat marked ``last``, before it starts the next job.
+
+Ports
+-----
+
+Every stream is a valid/ready handshake under the stream rule of the interface
+specification. All ports are synchronous to ``clk_i`` and ``rst_ni`` is
+asynchronous and active low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - in
+     - ``djob_t``
+     - One job: tag, framing, source length, destination length
+   * - ``src_valid_i``, ``src_ready_o``, ``src_i``
+     - in
+     - ``beat_t``
+     - Source bytes of each job, exactly ``src_len`` bytes, ending with ``last``
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out
+     - ``beat_t``
+     - Decompressed bytes in job order, ending with ``last`` (also on error)
+   * - ``done_valid_o``, ``done_ready_i``, ``done_o``
+     - out
+     - ``job_done_t``
+     - One result per job, in job order, after the job's last output beat
+   * - ``hist_ecc_inj_i``
+     - in
+     - ``ecc_inj_t``
+     - Flips one or two code bits of the next history write
+   * - ``hist_ecc_evt_o``
+     - out
+     - ``ecc_evt_t``
+     - One-cycle pulse for each used history word that was corrected or is
+       uncorrectable
+   * - ``tab_par_inj_i``
+     - in
+     - ``logic``
+     - Arms a parity fault: every entry of the next table build is written
+       with the wrong parity
+   * - ``tab_par_evt_o``
+     - out
+     - ``logic``
+     - One-cycle pulse when a used table entry fails its parity check
+
+The ``last`` output beat of a job carries the job's error code in ``err``
+(``ErrNone`` on success). It may carry 0 bytes.
+
+Framing
+-------
+
+The framing comes from the job (``FrameRaw``, ``FrameZlib`` or ``FrameGzip``).
+A job with ``FrameRsvd`` completes with ``ErrDescField``, with no output bytes
+and 0 bytes consumed.
+
+Raw streams start with the first block header and end with the final block.
+
+zlib streams start with the two header bytes CMF and FLG. The decoder checks,
+in this order:
+
+#. ``CMF * 256 + FLG`` is a multiple of 31 (``ErrZlibHeader``);
+#. the method in CMF bits 3:0 is 8 (``ErrZlibHeader``);
+#. the window size in CMF bits 7:4 is at most 7, which is a window of at most
+   32 KiB (``ErrZlibHeader``);
+#. FDICT (FLG bit 5) is clear. A set FDICT is reported as ``ErrZlibDict``
+   after the four bytes of the dictionary identifier have been read, because
+   zlib's inflate reads them before it asks for the dictionary.
+
+FLEVEL is not checked. After the final block the decoder skips to the next
+byte boundary and reads the Adler-32 of the output, most significant byte
+first.
+
+gzip streams start with the ten-byte member header. The decoder checks, in
+this order, that the magic bytes are ``1f 8b``, that the method is 8 and that
+the reserved flag bits 7:5 are clear, and reports ``ErrGzipHeader`` on the first
+that fails. MTIME, XFL and OS are not checked. The optional fields follow in
+this order when their flags are set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Field
+     - Handling
+   * - FTEXT (bit 0)
+     - none
+     - Ignored
+   * - FEXTRA (bit 2)
+     - XLEN (2 bytes, little-endian), then XLEN bytes
+     - Skipped. Subfields are not checked
+   * - FNAME (bit 3)
+     - Bytes up to and including a zero byte
+     - Skipped
+   * - FCOMMENT (bit 4)
+     - Bytes up to and including a zero byte
+     - Skipped
+   * - FHCRC (bit 1)
+     - 2 bytes, little-endian
+     - Must equal the low 16 bits of the CRC-32 of every header byte before
+       it, else ``ErrGzipHcrc``
+
+After the final block the decoder skips to the next byte boundary and reads
+the CRC-32 of the output and then ISIZE, the output length modulo 2\ :sup:`32`,
+both little-endian. The CRC-32 is checked first (``ErrChecksum``), then ISIZE
+(``ErrIsize``).
+
+The stream ends at the end of the first gzip member, or after the zlib
+trailer or the final block of a raw stream. Any bytes that follow are taken
+from the source and discarded without being examined, and bytes consumed
+tells you where the stream ended.
+
+Blocks
+------
+
+Each block starts with BFINAL and BTYPE. A stored block skips to the next byte
+boundary and reads LEN and NLEN, and its LEN bytes are then copied at up to 8
+bytes a cycle. A stored block may be empty (LEN 0). Fixed blocks use the code
+of the DEFLATE format specification. A dynamic block carries its own codes.
+
+The decoder reads the code-length code of a dynamic block in one cycle and then
+two code-length symbols a cycle. The literal/length decode table has a 10-bit
+primary part and secondary tables for longer codes. It is built several
+entries a cycle, and its build starts as soon as the last literal/length code
+length is known, while the distance code lengths are still being read. A
+primary entry holds two literals when both of their codes fit in its 10 bits.
+Header parsing and table build take at most 300 cycles for a dynamic block.
+
+In the decode loop the decoder resolves, in one cycle, a literal/length
+symbol with its extra bits and, for a length, the distance symbol with its
+extra bits. A code longer than 10 bits takes one more cycle. The distance code
+is decoded from a small register table at every offset at which it can start,
+while the literal/length entry is being read, so that the loop holds one table
+read, one add, a select and one shift.
+
+The copier writes up to 8 bytes a cycle into the history and copies matches
+from it. The history is held as two banks of 8-byte words (even and odd
+words), so that 8 bytes at any offset are read in one access, and each word
+is written once it is complete. A match with a distance of at most 32 takes
+its bytes from a register of the 32 most recent output bytes instead, which
+covers the bytes not yet written back, and a distance under 8 replicates the
+pattern within the cycle. A longer match is copied 8 bytes a cycle.
+
+Stream checks
+-------------
+
+The decompressor rejects every stream that zlib's inflate rejects. The table
+gives the error code (``err_e`` in ``abz_pkg``) for each check, with the
+message zlib's inflate gives for the same stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Error code
+     - zlib message
+   * - Header check, method or window size of a zlib header
+     - ``ErrZlibHeader``
+     - incorrect header check, unknown compression method, invalid window size
+   * - FDICT set in a zlib header
+     - ``ErrZlibDict``
+     - (``Z_NEED_DICT``)
+   * - gzip magic, method or reserved flags
+     - ``ErrGzipHeader``
+     - incorrect header check, unknown compression method, unknown header
+       flags set
+   * - gzip header CRC
+     - ``ErrGzipHcrc``
+     - header crc mismatch
+   * - BTYPE 3
+     - ``ErrBlockType``
+     - invalid block type
+   * - LEN is not the complement of NLEN
+     - ``ErrStoredLen``
+     - invalid stored block lengths
+   * - HLIT + 257 above 286 or HDIST + 1 above 30
+     - ``ErrTooManySyms``
+     - too many length or distance symbols
+   * - Code-length code over-subscribed
+     - ``ErrClOversub``
+     - invalid code lengths set
+   * - Code-length code incomplete (one used length included)
+     - ``ErrClIncomplete``
+     - invalid code lengths set
+   * - Code 16 as the first length, or a repeat past HLIT + HDIST lengths
+     - ``ErrBadRepeat``
+     - invalid bit length repeat
+   * - Symbol 256 has length 0
+     - ``ErrNoEob``
+     - invalid code -- missing end-of-block
+   * - Literal/length code over-subscribed
+     - ``ErrLitOversub``
+     - invalid literal/lengths set
+   * - Literal/length code incomplete, other than a single code of length 1
+     - ``ErrLitIncomplete``
+     - invalid literal/lengths set
+   * - Distance code over-subscribed
+     - ``ErrDistOversub``
+     - invalid distances set
+   * - Distance code incomplete, other than a single code of length 1
+     - ``ErrDistIncompl``
+     - invalid distances set
+   * - Symbol 286 or 287 of a fixed block, or an unused code of a single-code
+       literal/length set
+     - ``ErrLitLenSym``
+     - invalid literal/length code
+   * - Distance 30 or 31 of a fixed block, or a distance code where the set
+       has none or one code
+     - ``ErrDistSym``
+     - invalid distance code
+   * - Distance beyond the bytes produced so far in the job
+     - ``ErrDistTooFar``
+     - invalid distance too far back
+   * - zlib Adler-32 or gzip CRC-32 trailer mismatch
+     - ``ErrChecksum``
+     - incorrect data check
+   * - gzip ISIZE mismatch
+     - ``ErrIsize``
+     - incorrect length check
+   * - Source ends before the stream does
+     - ``ErrTruncated``
+     - (``Z_BUF_ERROR`` with all input used)
+   * - Output does not fit in ``dst_len`` bytes
+     - ``ErrDstOverflow``
+     - (``Z_BUF_ERROR`` with the output full)
+
+Two quirks of zlib are followed on purpose. A distance code set with no used
+codes is accepted, and the block fails only if it contains a match. A
+code-length code with no used lengths is accepted too, in which case every
+code-length symbol reads one bit and means length 0, so the block later fails
+with ``ErrNoEob`` or ``ErrTruncated``.
+
+Checks are applied in stream order, so the first failing element of the
+stream is the one reported. Within a dynamic header the order is that of
+zlib: a bad repeat while the lengths are read, then ``ErrNoEob``, then the
+literal/length set, then the distance set.
+
+Besides the stream checks, a job can end with:
+
+* the error code of a source beat (``ErrSrcRead``, ``ErrSgRead`` or
+  ``ErrSgShort``), if any beat of the job carries one;
+* ``ErrEccUncorr`` when a history word used by a match is uncorrectable;
+* ``ErrParity`` when a table entry used by the decoder fails its parity
+  check.
+
+Completion values
+-----------------
+
+``done_o`` holds the tag of the job, the error code, bytes consumed, bytes
+produced, and the CRC-32 and Adler-32 of the bytes produced (the values
+``abz_cksum`` gives for exactly the bytes sent on ``out_o``, on success and on
+error).
+
+On success, bytes consumed is the length of the stream: the framing header,
+the blocks up to the byte that holds the last bit of the final block, and the
+trailer. Bytes produced is the length of the output. For a stream followed by
+other bytes, bytes consumed is less than ``src_len``. These are the values of
+``total_in`` and ``total_out`` after zlib's inflate returns ``Z_STREAM_END``.
+
+On error, bytes produced is the number of bytes sent on ``out_o``. Every byte
+of every token before the failing element is sent, and nothing after it.
+Bytes consumed is the number of source bytes up to and including the byte
+that holds the last bit of the failing element, where the element is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Failing element
+   * - Header and gzip field errors
+     - The failing header field (the two zlib header bytes, the gzip magic,
+       method or flag byte, the FHCRC field, the zlib dictionary identifier)
+   * - ``ErrBlockType``
+     - The three header bits of the block
+   * - ``ErrStoredLen``
+     - NLEN
+   * - ``ErrTooManySyms``
+     - HCLEN
+   * - ``ErrClOversub``, ``ErrClIncomplete``
+     - The last code length of the code-length code
+   * - ``ErrBadRepeat``
+     - The repeat symbol with its extra bits
+   * - ``ErrNoEob`` and the set errors
+     - The last code-length symbol of the header
+   * - ``ErrLitLenSym``
+     - The unused literal/length code
+   * - ``ErrDistSym``
+     - The literal/length code with its extra bits and the unused distance
+       code (1 bit in a set with none or one code, 5 bits in a fixed block)
+   * - ``ErrDistTooFar``, ``ErrDstOverflow``, ``ErrEccUncorr``
+     - The whole token (literal/length code, extra bits, distance code,
+       extra bits)
+   * - ``ErrParity``
+     - The token before the one whose entry failed
+   * - ``ErrChecksum``, ``ErrIsize``
+     - The whole trailer
+   * - ``ErrTruncated``
+     - The whole source (``src_len``)
+   * - Source beat errors
+     - The whole source when it ends before the stream does, else the
+       stream as on success
+
+zlib's ``total_in`` after an error can differ from this by a byte, because
+zlib pulls whole bytes into its bit buffer before it knows how many bits a
+code has, so testbenches compare bytes consumed with zlib exactly only on
+success and on truncated input.
+
+Destination overflow
+--------------------
+
+The copier counts the bytes of the job. A token whose bytes would run past
+``dst_len`` has only the bytes that fit sent, so the job has exactly
+``dst_len`` bytes of output, and the job ends with ``ErrDstOverflow``. A stream
+whose output is exactly ``dst_len`` bytes long completes without error,
+whatever follows its last token (the end-of-block code, the trailer or other
+bytes). Nothing is ever sent past ``dst_len``.
+
+After an error
+--------------
+
+Once a job has failed, the decoder stops decoding, takes and discards the rest
+of the job's source up to the beat marked ``last``, and sends the end record
+of the job. The copier ends the output with a ``last`` beat carrying the error
+code, and ``done_o`` follows. The next job starts with empty state, so a
+failed job never affects the next one. The history is not cleared between
+jobs. The distance check keeps any job from reading another job's bytes.
+
+Checksum unit
+-------------
+
+``abz_cksum`` computes CRC-32 (the gzip polynomial, reflected, with initial
+value and final inversion of all ones) and Adler-32 over 0 to 8 bytes a cycle.
+The compressor uses it on its input and the decompressor on its output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clear_i``
+     - in
+     - Starts a new checksum. Bytes given in the same cycle belong to the new
+       checksum
+   * - ``valid_i``
+     - in
+     - ``data_i`` holds ``nbytes_i`` bytes
+   * - ``data_i[63:0]``
+     - in
+     - Bytes from ``data_i[7:0]`` up. Bytes at and above ``nbytes_i`` are
+       ignored
+   * - ``nbytes_i[3:0]``
+     - in
+     - 0 to 8
+   * - ``crc32_o[31:0]``
+     - out
+     - CRC-32 of every byte since the last clear
+   * - ``adler32_o[31:0]``
+     - out
+     - Adler-32 of every byte since the last clear
+
+Both results are final two cycles after the cycle of the last ``valid_i``, and
+a clear shows on the outputs (CRC-32 ``00000000``, Adler-32 ``00000001``) two
+cycles after ``clear_i``. After reset the unit is in the cleared state. The
+CRC is split into a feed-forward part for the bytes and a fixed advance of the
+running value by 0 to 8 zero bytes. Adler-32 sums are kept below 2\ :sup:`17`
+by folding 2\ :sup:`16` into 15, and are reduced below 65,521 only at the
+output, so no divider is needed.

@@ -1,0 +1,1473 @@
+// Decompressor unit testbench
+
+
+module tb_inflate;
+
+  import abz_pkg::*;
+  import abz_zlib_dpi_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 20_000_000;
+  localparam int AnyError = -1;
+  localparam int FromZlib = -2;
+
+  // ---------------------------------------------------------------------------
+  // Bit stream writer, DEFLATE bit order
+  // ---------------------------------------------------------------------------
+  class bit_writer;
+    byte unsigned bytes[$];
+    int unsigned  acc;
+    int           nacc;
+
+    function new();
+      acc  = 0;
+      nacc = 0;
+    endfunction
+
+    // Append n bits, least significant first
+    function void put(int unsigned value, int n);
+      for (int i = 0; i < n; i++) begin
+        acc = acc | (((value >> i) & 1) << nacc);
+        nacc++;
+        if (nacc == 8) begin
+          bytes.push_back(byte'(acc));
+          acc  = 0;
+          nacc = 0;
+        end
+      end
+    endfunction
+
+    // Append a Huffman code, most significant bit first
+    function void put_code(int unsigned code, int len);
+      for (int i = len - 1; i >= 0; i--) put((code >> i) & 1, 1);
+    endfunction
+
+    function void align();
+      if (nacc != 0) put(0, 8 - nacc);
+    endfunction
+
+    function void put_byte(byte unsigned value);
+      put(value, 8);
+    endfunction
+
+    function void get(output byte unsigned out[]);
+      align();
+      out = new[bytes.size()];
+      foreach (bytes[i]) out[i] = bytes[i];
+    endfunction
+  endclass
+
+  // Canonical codes from lengths
+  function automatic void canonical(input int lens[], output int codes[]);
+    int count    [16];
+    int next_code[16];
+    int code;
+    codes = new[lens.size()];
+    foreach (count[i]) count[i] = 0;
+    foreach (lens[i]) if (lens[i] != 0) count[lens[i]]++;
+    code         = 0;
+    next_code[0] = 0;
+    for (int l = 1; l < 16; l++) begin
+      code         = (code + ((l == 1) ? 0 : count[l-1])) << 1;
+      next_code[l] = code;
+    end
+    next_code[1] = 0;
+    for (int l = 2; l < 16; l++) next_code[l] = (next_code[l-1] + count[l-1]) << 1;
+    foreach (lens[i]) begin
+      codes[i] = 0;
+      if (lens[i] != 0) begin
+        codes[i] = next_code[lens[i]];
+        next_code[lens[i]]++;
+      end
+    end
+  endfunction
+
+  localparam int LenBase[29] = '{
+      3,
+      4,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      11,
+      13,
+      15,
+      17,
+      19,
+      23,
+      27,
+      31,
+      35,
+      43,
+      51,
+      59,
+      67,
+      83,
+      99,
+      115,
+      131,
+      163,
+      195,
+      227,
+      258
+  };
+  localparam int LenExtra[29] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      2,
+      2,
+      2,
+      2,
+      3,
+      3,
+      3,
+      3,
+      4,
+      4,
+      4,
+      4,
+      5,
+      5,
+      5,
+      5,
+      0
+  };
+  localparam int DistBase[30] = '{
+      1,
+      2,
+      3,
+      4,
+      5,
+      7,
+      9,
+      13,
+      17,
+      25,
+      33,
+      49,
+      65,
+      97,
+      129,
+      193,
+      257,
+      385,
+      513,
+      769,
+      1025,
+      1537,
+      2049,
+      3073,
+      4097,
+      6145,
+      8193,
+      12289,
+      16385,
+      24577
+  };
+  localparam int DistExtra[30] = '{
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      2,
+      2,
+      3,
+      3,
+      4,
+      4,
+      5,
+      5,
+      6,
+      6,
+      7,
+      7,
+      8,
+      8,
+      9,
+      9,
+      10,
+      10,
+      11,
+      11,
+      12,
+      12,
+      13,
+      13
+  };
+  localparam int ClOrder[19] = '{16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15};
+
+  // Huffman block encoder over given code lengths
+  class block_coder;
+    int ll_lens [];
+    int d_lens  [];
+    int ll_codes[];
+    int d_codes [];
+
+    function new(int ll[], int d[]);
+      ll_lens = ll;
+      d_lens  = d;
+      canonical(ll_lens, ll_codes);
+      canonical(d_lens, d_codes);
+    endfunction
+
+    function void sym(bit_writer w, int s);
+      w.put_code(ll_codes[s], ll_lens[s]);
+    endfunction
+
+    function void lit(bit_writer w, int value);
+      sym(w, value);
+    endfunction
+
+    function void eob(bit_writer w);
+      sym(w, 256);
+    endfunction
+
+    function void dist_sym(bit_writer w, int s);
+      w.put_code(d_codes[s], d_lens[s]);
+    endfunction
+
+    function void match(bit_writer w, int len, int distance);
+      int lc;
+      int dc;
+      lc = 28;
+      for (int i = 0; i < 29; i++)
+      if (LenBase[i] <= len && (i == 28 || LenBase[i+1] > len)) begin
+        lc = i;
+        break;
+      end
+      if (len == 258) lc = 28;
+      sym(w, 257 + lc);
+      w.put(len - LenBase[lc], LenExtra[lc]);
+      dc = 29;
+      for (int i = 0; i < 30; i++)
+      if (DistBase[i] <= distance && (i == 29 || DistBase[i+1] > distance)) begin
+        dc = i;
+        break;
+      end
+      dist_sym(w, dc);
+      w.put(distance - DistBase[dc], DistExtra[dc]);
+    endfunction
+  endclass
+
+  function automatic block_coder fixed_coder();
+    int         ll    [];
+    int         d     [];
+    block_coder coder;
+    ll = new[288];
+    d  = new[32];
+    foreach (ll[i]) ll[i] = (i < 144) ? 8 : ((i < 256) ? 9 : ((i < 280) ? 7 : 8));
+    foreach (d[i]) d[i] = 5;
+    coder = new(ll, d);
+    return coder;
+  endfunction
+
+  // Dynamic header: lengths sent as plain code-length symbols, or as a given sequence
+  function automatic void dyn_header(bit_writer w, bit bfinal, int ll[], int d[], int cl[],
+                                     int seq_sym[$], int seq_extra[$]);
+    int cl_codes[];
+    int hclen;
+    int all     [$ ];
+    w.put(bfinal, 1);
+    w.put(2, 2);
+    w.put(ll.size() - 257, 5);
+    w.put(d.size() - 1, 5);
+    hclen = 4;
+    for (int i = 0; i < 19; i++) if (cl[ClOrder[i]] != 0) hclen = (i + 1 > hclen) ? i + 1 : hclen;
+    w.put(hclen - 4, 4);
+    for (int i = 0; i < hclen; i++) w.put(cl[ClOrder[i]], 3);
+    canonical(cl, cl_codes);
+    if (seq_sym.size() == 0) begin
+      foreach (ll[i]) all.push_back(ll[i]);
+      foreach (d[i]) all.push_back(d[i]);
+      foreach (all[i]) w.put_code(cl_codes[all[i]], cl[all[i]]);
+    end else begin
+      foreach (seq_sym[i]) begin
+        w.put_code(cl_codes[seq_sym[i]], cl[seq_sym[i]]);
+        if (seq_sym[i] == 16) w.put(seq_extra[i], 2);
+        if (seq_sym[i] == 17) w.put(seq_extra[i], 3);
+        if (seq_sym[i] == 18) w.put(seq_extra[i], 7);
+      end
+    end
+  endfunction
+
+  function automatic void flat_cl(output int cl[]);
+    cl = new[19];
+    foreach (cl[i]) cl[i] = (i < 16) ? 4 : 0;
+  endfunction
+
+  function automatic void rle_cl(output int cl[]);
+    cl = new[19];
+    foreach (cl[i]) cl[i] = (i < 13) ? 4 : 5;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test cases
+  // ---------------------------------------------------------------------------
+  class inf_case;
+    string        name;
+    int           framing;
+    byte unsigned src        [];
+    int           dst_len;
+    int           expect_err;
+    bit           perf;
+    int           inject;
+    err_e         src_err;
+    // zlib's verdict
+    int           z_rc;
+    byte unsigned z_out      [];
+    int           z_consumed;
+    // results
+    byte unsigned out        [$ ];
+    int           cycles;
+
+    function new(string name, int framing, byte unsigned src[], int dst_len, int expect_err);
+      this.name       = name;
+      this.framing    = framing;
+      this.src        = src;
+      this.dst_len    = dst_len;
+      this.expect_err = expect_err;
+      this.perf       = 1'b0;
+      this.inject     = 0;
+      this.src_err    = ErrNone;
+    endfunction
+  endclass
+
+  inf_case cases         [$];
+  int      fails;
+  int      verdict_total;
+  int      verdict_match;
+
+  // Compress with zlib
+  function automatic void zdeflate(int framing, int level, byte unsigned data[],
+                                   output byte unsigned out[]);
+    int rc;
+    rc = deflate_bytes(framing, level, data, out);
+    if (rc < 0) $fatal(1, "zlib deflate failed with %0d", rc);
+  endfunction
+
+  function automatic void add(string name, int framing, byte unsigned src[], int dst_len,
+                              int expect_err = FromZlib);
+    inf_case c;
+    c = new(name, framing, src, dst_len, expect_err);
+    cases.push_back(c);
+  endfunction
+
+  function automatic void add_data(string name, int framing, int level, byte unsigned data[]);
+    byte unsigned s[];
+    zdeflate(framing, level, data, s);
+    add(name, framing, s, data.size());
+  endfunction
+
+  // Data patterns
+  function automatic void text_data(int n, output byte unsigned d[]);
+    string words[16] = '{
+        "the ",
+        "engine ",
+        "block ",
+        "of ",
+        "data ",
+        "and ",
+        "stream ",
+        "deflate ",
+        "window ",
+        "history ",
+        "token ",
+        "match ",
+        "\n",
+        "queue ",
+        "a ",
+        "compress "
+    };
+    int pos;
+    d   = new[n];
+    pos = 0;
+    while (pos < n) begin
+      string wd;
+      wd = words[$urandom_range(0, 15)];
+      if ($urandom_range(0, 9) == 0) wd = $sformatf("%0d ", $urandom_range(0, 99999));
+      for (int i = 0; i < wd.len() && pos < n; i++) d[pos++] = wd[i];
+    end
+  endfunction
+
+  function automatic void random_data(int n, output byte unsigned d[]);
+    d = new[n];
+    foreach (d[i]) d[i] = byte'($urandom);
+  endfunction
+
+  function automatic void skewed_data(int n, output byte unsigned d[]);
+    d = new[n];
+    foreach (d[i]) d[i] = byte'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(97, 104));
+  endfunction
+
+  function automatic void binary_data(int n, output byte unsigned d[]);
+    d = new[n];
+    foreach (d[i]) begin
+      if (i % 16 < 4) d[i] = byte'(i >> (8 * (i % 4)));
+      else if (i % 16 < 8) d[i] = 8'h00;
+      else d[i] = byte'($urandom_range(0, 7) == 0 ? $urandom : 8'h48 + (i % 5));
+    end
+  endfunction
+
+  // Wrap a raw stream in zlib framing
+  function automatic void zlib_wrap(byte unsigned raw[], byte unsigned data[], byte cmf,
+                                    byte flg_hi, output byte unsigned s[]);
+    int unsigned  adler;
+    int unsigned  hdr;
+    byte unsigned flg;
+    hdr   = {cmf, flg_hi & 8'he0};
+    flg   = (flg_hi & 8'he0) | byte'(31 - (hdr % 31)) % 31;
+    adler = adler32_bytes(data);
+    s     = new[raw.size() + 6];
+    s[0]  = cmf;
+    s[1]  = flg;
+    foreach (raw[i]) s[i+2] = raw[i];
+    for (int i = 0; i < 4; i++) s[raw.size()+2+i] = byte'(adler >> (24 - 8 * i));
+  endfunction
+
+  // Wrap a raw stream in a gzip member with chosen optional fields
+  function automatic void gzip_wrap(byte unsigned raw[], byte unsigned data[], byte flags, int xlen,
+                                    int name_len, int comment_len, bit bad_hcrc,
+                                    output byte unsigned s[]);
+    byte unsigned h   [ $];
+    byte unsigned hb  [];
+    int unsigned  crc;
+    h = '{8'h1f, 8'h8b, 8'h08, flags, 8'h12, 8'h34, 8'h56, 8'h78, 8'h00, 8'h03};
+    if (flags & 8'h04) begin
+      h.push_back(byte'(xlen));
+      h.push_back(byte'(xlen >> 8));
+      for (int i = 0; i < xlen; i++) h.push_back(byte'($urandom));
+    end
+    if (flags & 8'h08) begin
+      for (int i = 0; i < name_len; i++) h.push_back(byte'($urandom_range(1, 255)));
+      h.push_back(8'h00);
+    end
+    if (flags & 8'h10) begin
+      for (int i = 0; i < comment_len; i++) h.push_back(byte'($urandom_range(1, 255)));
+      h.push_back(8'h00);
+    end
+    if (flags & 8'h02) begin
+      hb = new[h.size()];
+      foreach (h[i]) hb[i] = h[i];
+      crc = crc32_bytes(hb);
+      if (bad_hcrc) crc = crc ^ 32'h1;
+      h.push_back(byte'(crc));
+      h.push_back(byte'(crc >> 8));
+    end
+    foreach (raw[i]) h.push_back(raw[i]);
+    crc = crc32_bytes(data);
+    for (int i = 0; i < 4; i++) h.push_back(byte'(crc >> (8 * i)));
+    for (int i = 0; i < 4; i++) h.push_back(byte'(data.size() >> (8 * i)));
+    s = new[h.size()];
+    foreach (h[i]) s[i] = h[i];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed streams
+  // ---------------------------------------------------------------------------
+  function automatic void build_directed();
+    bit_writer    w;
+    block_coder   fc;
+    block_coder   bc;
+    byte unsigned s  [];
+    byte unsigned d  [];
+    byte unsigned raw[];
+    int           ll [];
+    int           dl [];
+    int           cl [];
+    int           seq[$ ];
+    int           ext[$ ];
+
+    fc = fixed_coder();
+
+    // Fixed block with literals and matches
+    w  = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 20; i++) fc.lit(w, 8'h41 + i);
+    fc.match(w, 3, 1);
+    fc.match(w, 258, 20);
+    fc.match(w, 10, 7);
+    fc.lit(w, 255);
+    fc.lit(w, 0);
+    fc.eob(w);
+    w.get(s);
+    add("fixed_tokens", 0, s, 400, ErrNone);
+
+    // Stored block of 0 bytes, then a fixed block
+    w = new();
+    w.put(0, 1);
+    w.put(0, 2);
+    w.align();
+    w.put(0, 16);
+    w.put(16'hffff, 16);
+    w.put(1, 1);
+    w.put(1, 2);
+    fc.lit(w, 8'h5a);
+    fc.eob(w);
+    w.get(s);
+    add("stored_empty", 0, s, 8, ErrNone);
+
+    // Stored blocks at the 65,535-byte limit
+    random_data(140000, d);
+    zdeflate(0, 0, d, s);
+    add("stored_65535", 0, s, d.size());
+
+    // Distance 1 runs and distance 32,768
+    d = new[5000];
+    foreach (d[i]) d[i] = (i < 2500) ? 8'h61 : 8'h00;
+    add_data("dist1_runs", 1, 6, d);
+    w = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    random_data(32768, d);
+    foreach (d[i]) fc.lit(w, d[i]);
+    fc.match(w, 258, 32768);
+    fc.match(w, 100, 32768);
+    fc.match(w, 3, 1);
+    fc.eob(w);
+    w.get(s);
+    add("dist_32768", 0, s, 32768 + 361, ErrNone);
+
+    // Codes of every length 1 to 15, litlen and distance, in one dynamic block
+    ll = new[286];
+    dl = new[30];
+    foreach (ll[i]) ll[i] = 0;
+    foreach (dl[i]) dl[i] = 0;
+    for (int l = 1; l <= 13; l++) ll[8'h40+l] = l;
+    ll[265]   = 14;
+    ll[8'h4f] = 15;
+    ll[256]   = 15;
+    for (int l = 1; l <= 14; l++) dl[l-1] = l;
+    dl[14] = 15;
+    dl[29] = 15;
+    flat_cl(cl);
+    bc = new(ll, dl);
+    w  = new();
+    seq.delete();
+    ext.delete();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    begin
+      int produced;
+      produced = 0;
+      for (int l = 1; l <= 13; l++) begin
+        bc.lit(w, 8'h40 + l);
+        produced++;
+      end
+      bc.lit(w, 8'h4f);
+      produced++;
+      while (produced < 33000) begin
+        bc.match(w, 11, 1 + (produced % 7));
+        produced += 11;
+      end
+      for (int k = 0; k < 30; k++) begin
+        if (dl[k] != 0) begin
+          bc.match(w, 12, DistBase[k] + (1 << DistExtra[k]) - 1);
+          bc.lit(w, 8'h4f);
+          produced += 13;
+        end
+      end
+      bc.eob(w);
+      w.get(s);
+      add("all_code_lengths", 0, s, produced, ErrNone);
+    end
+
+    // Code-length repeats 16, 17 and 18
+    ll = new[260];
+    foreach (ll[i]) ll[i] = 0;
+    for (int i = 97; i < 104; i++) ll[i] = 3;
+    ll[256] = 3;
+    dl      = new[4];
+    dl      = '{2, 2, 2, 2};
+    rle_cl(cl);
+    seq = '{18, 18, 3, 16, 18, 17, 17, 3, 17, 2, 16};
+    ext = '{75, 0, 0, 3, 127, 7, 1, 0, 0, 0, 0};
+    bc  = new(ll, dl);
+    w   = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    for (int i = 0; i < 50; i++) bc.lit(w, 97 + (i % 7));
+    bc.eob(w);
+    w.get(s);
+    add("cl_repeats", 0, s, 90, ErrNone);
+    seq.delete();
+    ext.delete();
+
+    // Single literal/length code of length 1 (only end-of-block)
+    ll = new[257];
+    dl = new[1];
+    foreach (ll[i]) ll[i] = 0;
+    ll[256] = 1;
+    dl[0]   = 0;
+    flat_cl(cl);
+    bc = new(ll, dl);
+    w  = new();
+    seq.delete();
+    ext.delete();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    bc.eob(w);
+    w.get(s);
+    add("ll_single_code", 0, s, 10, ErrNone);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    w.put(1, 1);
+    w.get(s);
+    add("ll_single_unused", 0, s, 10, ErrLitLenSym);
+
+    // Single distance code, then its unused code; no distance codes with a match
+    ll = new[258];
+    dl = new[1];
+    foreach (ll[i]) ll[i] = 0;
+    ll[8'h61] = 1;
+    ll[256]   = 2;
+    ll[257]   = 2;
+    dl[0]     = 1;
+    bc        = new(ll, dl);
+    w         = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    bc.lit(w, 8'h61);
+    bc.match(w, 3, 1);
+    bc.eob(w);
+    w.get(s);
+    add("dist_single_code", 0, s, 10, ErrNone);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    bc.lit(w, 8'h61);
+    bc.sym(w, 257);
+    w.put(1, 1);
+    w.get(s);
+    add("dist_single_unused", 0, s, 10, ErrDistSym);
+    dl[0] = 0;
+    bc    = new(ll, dl);
+    w     = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    bc.lit(w, 8'h61);
+    bc.eob(w);
+    w.get(s);
+    add("dist_none_literals", 0, s, 10, ErrNone);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    bc.lit(w, 8'h61);
+    bc.sym(w, 257);
+    w.put(0, 8);
+    w.get(s);
+    add("dist_none_match", 0, s, 10, ErrDistSym);
+
+    // Stream checks
+    s = '{8'h07};
+    add("btype3", 0, s, 10, ErrBlockType);
+    s = '{8'h01, 8'h05, 8'h00, 8'h05, 8'h00, 8'h61, 8'h62, 8'h63, 8'h64, 8'h65};
+    add("stored_nlen", 0, s, 10, ErrStoredLen);
+    w = new();
+    w.put(1, 1);
+    w.put(2, 2);
+    w.put(30, 5);
+    w.put(0, 5);
+    w.put(15, 4);
+    w.put(0, 32);
+    w.get(s);
+    add("too_many_litlen", 0, s, 10, ErrTooManySyms);
+    w = new();
+    w.put(1, 1);
+    w.put(2, 2);
+    w.put(0, 5);
+    w.put(30, 5);
+    w.put(15, 4);
+    w.put(0, 32);
+    w.get(s);
+    add("too_many_dist", 0, s, 10, ErrTooManySyms);
+
+    ll = new[257];
+    dl = new[1];
+    foreach (ll[i]) ll[i] = 0;
+    ll[256] = 1;
+    ll[65]  = 1;
+    dl[0]   = 1;
+    cl      = new[19];
+    foreach (cl[i]) cl[i] = 0;
+    cl[0] = 1;
+    cl[1] = 1;
+    cl[2] = 1;
+    w     = new();
+    dyn_header(w, 1, ll, dl, cl, '{0}, '{0});
+    w.put(0, 32);
+    w.get(s);
+    add("cl_oversub", 0, s, 10, ErrClOversub);
+    cl[2] = 0;
+    cl[1] = 2;
+    w     = new();
+    dyn_header(w, 1, ll, dl, cl, '{0}, '{0});
+    w.put(0, 32);
+    w.get(s);
+    add("cl_incomplete", 0, s, 10, ErrClIncomplete);
+    cl[1] = 0;
+    w     = new();
+    dyn_header(w, 1, ll, dl, cl, '{0}, '{0});
+    w.put(0, 32);
+    w.get(s);
+    add("cl_single", 0, s, 10, ErrClIncomplete);
+    foreach (cl[i]) cl[i] = 0;
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, '{0}, '{0});
+    w.put(0, 300);
+    w.get(s);
+    add("cl_empty", 0, s, 10, ErrNoEob);
+
+    rle_cl(cl);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, '{16}, '{0});
+    w.put(0, 32);
+    w.get(s);
+    add("repeat_first", 0, s, 10, ErrBadRepeat);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, '{18, 18, 18}, '{127, 100, 0});
+    w.put(0, 32);
+    w.get(s);
+    add("repeat_past_end", 0, s, 10, ErrBadRepeat);
+
+    flat_cl(cl);
+    ll = new[258];
+    foreach (ll[i]) ll[i] = 0;
+    ll[65] = 1;
+    ll[66] = 1;
+    dl     = new[1];
+    dl[0]  = 1;
+    w      = new();
+    dyn_header(w, 1, ll, dl, cl, '{}, '{});
+    w.put(0, 32);
+    w.get(s);
+    add("missing_eob", 0, s, 10, ErrNoEob);
+    ll[256] = 1;
+    w       = new();
+    dyn_header(w, 1, ll, dl, cl, '{}, '{});
+    w.put(0, 32);
+    w.get(s);
+    add("ll_oversub", 0, s, 10, ErrLitOversub);
+    ll[66]  = 0;
+    ll[256] = 2;
+    w       = new();
+    dyn_header(w, 1, ll, dl, cl, '{}, '{});
+    w.put(0, 32);
+    w.get(s);
+    add("ll_incomplete", 0, s, 10, ErrLitIncomplete);
+    ll[66] = 2;
+    dl     = new[3];
+    dl     = '{1, 1, 1};
+    w      = new();
+    dyn_header(w, 1, ll, dl, cl, '{}, '{});
+    w.put(0, 32);
+    w.get(s);
+    add("dist_oversub", 0, s, 10, ErrDistOversub);
+    dl = '{1, 2, 0};
+    w  = new();
+    dyn_header(w, 1, ll, dl, cl, '{}, '{});
+    w.put(0, 32);
+    w.get(s);
+    add("dist_incomplete", 0, s, 10, ErrDistIncompl);
+
+    // Fixed-code symbols 286 and 287, distances 30 and 31, distance too far
+    w = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    fc.lit(w, 8'h61);
+    w.put_code(8'hc6, 8);
+    w.put(0, 16);
+    w.get(s);
+    add("fixed_sym286", 0, s, 10, ErrLitLenSym);
+    w = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    w.put_code(8'hc7, 8);
+    w.put(0, 16);
+    w.get(s);
+    add("fixed_sym287", 0, s, 10, ErrLitLenSym);
+    for (int k = 30; k < 32; k++) begin
+      w = new();
+      w.put(1, 1);
+      w.put(1, 2);
+      fc.lit(w, 8'h61);
+      fc.sym(w, 257);
+      w.put_code(k, 5);
+      w.put(0, 24);
+      w.get(s);
+      add($sformatf("fixed_dist%0d", k), 0, s, 10, ErrDistSym);
+    end
+    w = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    fc.lit(w, 8'h61);
+    fc.match(w, 3, 2);
+    fc.eob(w);
+    w.get(s);
+    add("dist_too_far", 0, s, 10, ErrDistTooFar);
+
+    // zlib and gzip headers and trailers
+    text_data(3000, d);
+    zdeflate(0, 6, d, raw);
+    zlib_wrap(raw, d, 8'h78, 8'h80, s);
+    add("zlib_ok", 1, s, d.size());
+    s[1] = s[1] ^ 8'h01;
+    add("zlib_fcheck", 1, s, d.size(), ErrZlibHeader);
+    zlib_wrap(raw, d, 8'h77, 8'h80, s);
+    add("zlib_method", 1, s, d.size(), ErrZlibHeader);
+    zlib_wrap(raw, d, 8'h88, 8'h80, s);
+    add("zlib_window", 1, s, d.size(), ErrZlibHeader);
+    zlib_wrap(raw, d, 8'h78, 8'ha0, s);
+    add("zlib_fdict", 1, s, d.size(), ErrZlibDict);
+    zlib_wrap(raw, d, 8'h78, 8'h80, s);
+    s[s.size()-1] = s[s.size()-1] ^ 8'h10;
+    add("zlib_adler", 1, s, d.size(), ErrChecksum);
+
+    gzip_wrap(raw, d, 8'h00, 0, 0, 0, 0, s);
+    add("gzip_plain", 2, s, d.size());
+    gzip_wrap(raw, d, 8'h1f, 300, 40, 100, 0, s);
+    add("gzip_all_fields", 2, s, d.size());
+    gzip_wrap(raw, d, 8'h06, 0, 0, 0, 0, s);
+    add("gzip_xlen0_hcrc", 2, s, d.size());
+    gzip_wrap(raw, d, 8'h1e, 5, 0, 0, 1, s);
+    add("gzip_hcrc_bad", 2, s, d.size(), ErrGzipHcrc);
+    gzip_wrap(raw, d, 8'h20, 0, 0, 0, 0, s);
+    add("gzip_reserved_flag", 2, s, d.size(), ErrGzipHeader);
+    gzip_wrap(raw, d, 8'h00, 0, 0, 0, 0, s);
+    s[0] = 8'h1e;
+    add("gzip_magic", 2, s, d.size(), ErrGzipHeader);
+    gzip_wrap(raw, d, 8'h00, 0, 0, 0, 0, s);
+    s[2] = 8'h07;
+    add("gzip_method", 2, s, d.size(), ErrGzipHeader);
+    gzip_wrap(raw, d, 8'h00, 0, 0, 0, 0, s);
+    s[s.size()-6] = s[s.size()-6] ^ 8'h01;
+    add("gzip_crc", 2, s, d.size(), ErrChecksum);
+    gzip_wrap(raw, d, 8'h00, 0, 0, 0, 0, s);
+    s[s.size()-2] = s[s.size()-2] ^ 8'h01;
+    add("gzip_isize", 2, s, d.size(), ErrIsize);
+
+    // Destination sizes and trailing bytes
+    zdeflate(2, 6, d, s);
+    add("dst_exact", 2, s, d.size());
+    add("dst_short", 2, s, d.size() - 1, ErrDstOverflow);
+    add("dst_zero", 2, s, 0, ErrDstOverflow);
+    begin
+      byte unsigned t[];
+      t = new[s.size() + 37];
+      foreach (s[i]) t[i] = s[i];
+      for (int i = s.size(); i < t.size(); i++) t[i] = byte'($urandom);
+      add("trailing_bytes", 2, t, d.size());
+      t = new[s.size() * 2];
+      foreach (s[i]) begin
+        t[i]          = s[i];
+        t[i+s.size()] = s[i];
+      end
+      add("two_members", 2, t, d.size() * 2);
+    end
+
+    // Truncated streams
+    for (int k = 0; k < 12; k++) begin
+      byte unsigned t   [];
+      int           cut;
+      cut = (k == 0) ? 0 : $urandom_range(1, s.size() - 1);
+      t   = new[cut];
+      foreach (t[i]) t[i] = s[i];
+      add($sformatf("truncated_%0d", cut), 2, t, d.size(), ErrTruncated);
+    end
+    add("empty_raw", 0, '{}, 10, ErrTruncated);
+    add("reserved_framing", 3, s, d.size(), ErrDescField);
+  endfunction
+
+  // Fault injection and source errors, one job per batch
+  function automatic void build_faults();
+    bit_writer    w;
+    block_coder   fc;
+    byte unsigned s  [];
+    byte unsigned d  [];
+    fc = fixed_coder();
+    w  = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 64; i++) fc.lit(w, $urandom_range(0, 255));
+    fc.match(w, 64, 64);
+    fc.match(w, 200, 100);
+    fc.eob(w);
+    w.get(s);
+    add("ecc_single", 0, s, 400, ErrNone);
+    cases[cases.size()-1].inject = 1;
+    add("ecc_dual", 0, s, 400, ErrEccUncorr);
+    cases[cases.size()-1].inject = 2;
+    text_data(5000, d);
+    zdeflate(1, 6, d, s);
+    add("table_parity", 1, s, d.size(), ErrParity);
+    cases[cases.size()-1].inject = 3;
+    begin
+      byte unsigned t[];
+      t = new[s.size() / 2];
+      foreach (t[i]) t[i] = s[i];
+      add("src_error_mid", 1, t, d.size(), ErrSrcRead);
+      cases[cases.size()-1].src_err = ErrSrcRead;
+      t                             = new[s.size() + 40];
+      foreach (s[i]) t[i] = s[i];
+      add("src_error_after_end", 1, t, d.size(), ErrSgRead);
+      cases[cases.size()-1].src_err = ErrSgRead;
+    end
+  endfunction
+
+  // zlib-made streams over levels, framings and data
+  function automatic void build_random(int count);
+    byte unsigned d[];
+    for (int k = 0; k < count; k++) begin
+      int n;
+      int framing;
+      int level;
+      int kind;
+      n       = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 64) : $urandom_range(100, 20000);
+      framing = $urandom_range(0, 2);
+      level   = $urandom_range(0, 9);
+      kind    = $urandom_range(0, 3);
+      case (kind)
+        0: text_data(n, d);
+        1: random_data(n, d);
+        2: skewed_data(n, d);
+        default: binary_data(n, d);
+      endcase
+      add_data($sformatf("random_%0d_l%0d_f%0d_k%0d_n%0d", k, level, framing, kind, n), framing,
+               level, d);
+    end
+  endfunction
+
+  // Bit flips against zlib's verdict
+  function automatic void build_flips(int count);
+    byte unsigned d[];
+    byte unsigned s[];
+    for (int k = 0; k < count; k++) begin
+      int framing;
+      framing = $urandom_range(0, 2);
+      text_data($urandom_range(200, 6000), d);
+      zdeflate(framing, $urandom_range(1, 9), d, s);
+      for (int f = 0; f < $urandom_range(1, 3); f++) begin
+        int bit_pos;
+        bit_pos      = $urandom_range(0, s.size() * 8 - 1);
+        s[bit_pos/8] = s[bit_pos/8] ^ byte'(1 << (bit_pos % 8));
+      end
+      add($sformatf("flip_%0d", k), framing, s, d.size() + 100, AnyError);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT and stimulus
+  // ---------------------------------------------------------------------------
+  logic      clk_i;
+  logic      rst_ni;
+  logic      job_valid;
+  logic      job_ready;
+  djob_t     job;
+  logic      src_valid;
+  logic      src_ready;
+  beat_t     src;
+  logic      out_valid;
+  logic      out_ready;
+  beat_t     out;
+  logic      done_valid;
+  logic      done_ready;
+  job_done_t done;
+  ecc_evt_t  hist_ecc_evt;
+  ecc_inj_t  hist_ecc_inj;
+  logic      tab_par_inj;
+  int        ecc_corrected;
+  int        ecc_uncorrectable;
+  int        par_events;
+  logic      tab_par_evt;
+  int        stall_pct;
+  longint    cycle;
+
+  abz_inflate u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .src_valid_i   (src_valid),
+      .src_ready_o   (src_ready),
+      .src_i         (src),
+      .out_valid_o   (out_valid),
+      .out_ready_i   (out_ready),
+      .out_o         (out),
+      .done_valid_o  (done_valid),
+      .done_ready_i  (done_ready),
+      .done_o        (done),
+      .hist_ecc_inj_i(hist_ecc_inj),
+      .hist_ecc_evt_o(hist_ecc_evt),
+      .tab_par_inj_i (tab_par_inj),
+      .tab_par_evt_o (tab_par_evt)
+  );
+
+  initial begin
+    clk_i = 1'b0;
+    forever #1 clk_i = ~clk_i;
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // Decoder trace for debugging, +trace
+  bit trace_on;
+  initial trace_on = $test$plusargs("trace");
+  always @(posedge clk_i) begin
+    if (trace_on && rst_ni) begin
+      $display("%0d st %s nbits %0d win %h ent %p ev %b tok %b", cycle, u_dut.u_dec.state_q.name(),
+               u_dut.u_dec.nbits_q, u_dut.u_dec.win_q[47:0], u_dut.u_dec.entry,
+               u_dut.u_dec.entry_valid_q, u_dut.u_dec.tok_stage_valid_q);
+      if (src_valid && src_ready) begin
+        $display("%0d src beat %h n %0d last %b idx %0d pos %0d", cycle, src.data[47:0],
+                 src.nbytes, src.last, src_idx, src_pos);
+      end
+    end
+  end
+
+  function automatic bit stall();
+    return ($urandom_range(0, 99) < stall_pct);
+  endfunction
+
+  // Job and source drivers, clocked so that a handshake is judged on the values before the edge
+  int batch_end;
+  int job_idx;
+  int src_idx;
+  int src_pos;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (!job_valid || job_ready)) begin
+      if (job_idx < batch_end && !stall()) begin
+        job_valid   <= 1'b1;
+        job.tag     <= tag_t'(job_idx);
+        job.framing <= framing_e'(cases[job_idx].framing);
+        job.src_len <= cases[job_idx].src.size();
+        job.dst_len <= cases[job_idx].dst_len;
+        job_idx     <= job_idx + 1;
+      end else begin
+        job_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (!src_valid || src_ready)) begin
+      if (src_idx < batch_end && !stall()) begin
+        beat_t b;
+        int    n;
+        int    size;
+        size   = cases[src_idx].src.size();
+        n      = (size - src_pos > 32) ? 32 : size - src_pos;
+        b.data = {8{$urandom}};
+        for (int i = 0; i < n; i++) b.data[8*i+:8] = cases[src_idx].src[src_pos+i];
+        b.nbytes = BeatCntW'(n);
+        b.last   = (src_pos + n == size);
+        b.err    = b.last ? cases[src_idx].src_err : ErrNone;
+        src       <= b;
+        src_valid <= 1'b1;
+        if (src_pos + n == size) begin
+          src_idx <= src_idx + 1;
+          src_pos <= 0;
+        end else begin
+          src_pos <= src_pos + n;
+        end
+      end else begin
+        src_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Output and completion monitors
+  int out_job;
+  int done_job;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      out_ready  <= !stall();
+      done_ready <= !stall();
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && out_valid && out_ready) begin
+      for (int i = 0; i < int'(out.nbytes); i++) cases[out_job].out.push_back(out.data[8*i+:8]);
+      if (out.last) out_job++;
+    end
+  end
+
+  longint job_start[int];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_valid && job_ready) job_start[int'(job.tag)] = cycle;
+  end
+
+  // Fault injection at the start of a marked job
+  always @(posedge clk_i) begin
+    hist_ecc_inj <= '0;
+    tab_par_inj  <= 1'b0;
+    if (rst_ni && job_valid && job_ready) begin
+      if (cases[job_idx-1].inject == 1) hist_ecc_inj <= '{single: 1'b1, dual: 1'b0};
+      if (cases[job_idx-1].inject == 2) hist_ecc_inj <= '{single: 1'b0, dual: 1'b1};
+      if (cases[job_idx-1].inject == 3) tab_par_inj <= 1'b1;
+    end
+    if (rst_ni && hist_ecc_evt.corrected) ecc_corrected++;
+    if (rst_ni && hist_ecc_evt.uncorrectable) ecc_uncorrectable++;
+    if (rst_ni && tab_par_evt) par_events++;
+  end
+
+  // Header and table cycles of dynamic blocks
+  int     dyn_blocks;
+  longint dyn_cycles;
+  int     dyn_max;
+  int     dyn_run;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (u_dut.u_dec.state_q inside {u_dut.u_dec.DecDynCounts, u_dut.u_dec.DecDynCl,
+                                      u_dut.u_dec.DecClBuild, u_dut.u_dec.DecDynLens,
+                                      u_dut.u_dec.DecDynWait}) begin
+        dyn_run++;
+      end else if (dyn_run != 0) begin
+        dyn_blocks++;
+        dyn_cycles += dyn_run;
+        if (dyn_run > dyn_max) dyn_max = dyn_run;
+        if (dyn_run > 300) begin
+          $display("long header: %0d cycles in job %0d, %0d lengths", dyn_run, job_idx - 1,
+                   int'(u_dut.u_dec.nlen_q) + int'(u_dut.u_dec.ndist_q));
+        end
+        dyn_run = 0;
+      end
+    end
+  end
+
+  // A completion is checked once the job's last output beat is in too
+  job_done_t done_q[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && done_valid && done_ready) done_q.push_back(done);
+    while (done_q.size() > 0 && out_job > done_job) begin
+      check_done(done_job, done_q.pop_front());
+      done_job++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  function automatic bit is_stream_err(err_e e);
+    return (e >= ErrBlockType && e <= ErrIsize) || e == ErrDstOverflow;
+  endfunction
+
+  function automatic void check_done(int k, job_done_t d);
+    inf_case      c;
+    int           rc;
+    int           consumed;
+    byte unsigned z_out    [];
+    bit           ok;
+    string        why;
+    err_e         want;
+    c        = cases[k];
+    ok       = 1'b1;
+    why      = "";
+    c.cycles = int'(cycle - job_start[k%16]);
+
+    if (c.framing == 3) begin
+      rc = ZlibDataError;
+    end else begin
+      rc = inflate_bytes(c.framing, c.src, c.dst_len, z_out, consumed);
+    end
+    if (d.tag != tag_t'(k)) begin
+      ok  = 0;
+      why = $sformatf("tag %0d", d.tag);
+    end
+
+    if (c.inject >= 2 || c.src_err != ErrNone) begin
+      if (d.err != err_e'(c.expect_err)) begin
+        ok  = 0;
+        why = {why, $sformatf(" err %s, expected %s", d.err.name(), err_e'(c.expect_err))};
+      end
+      if (d.bytes_produced != c.out.size()) begin
+        ok  = 0;
+        why = {why, " produced count"};
+      end
+      if (rc >= 0) begin
+        foreach (c.out[i])
+        if (i < z_out.size() && c.out[i] != z_out[i]) begin
+          ok  = 0;
+          why = {why, " output before the error differs"};
+          break;
+        end
+      end
+      if (c.src_err != ErrNone && d.bytes_consumed != ((rc >= 0) ? consumed : c.src.size())) begin
+        ok  = 0;
+        why = {why, " consumed"};
+      end
+      report(c, d, ok, why);
+      return;
+    end
+
+    verdict_total++;
+    if ((rc >= 0) == (d.err == ErrNone)) verdict_match++;
+
+    if (rc >= 0) begin
+      if (d.err != ErrNone) begin
+        ok  = 0;
+        why = {why, $sformatf(" err %s where zlib accepts", d.err.name())};
+      end else begin
+        if (c.out.size() != z_out.size()) begin
+          ok  = 0;
+          why = {why, $sformatf(" %0d bytes out, zlib %0d", c.out.size(), z_out.size())};
+        end else begin
+          foreach (z_out[i])
+          if (c.out[i] != z_out[i]) begin
+            ok  = 0;
+            why = {why, $sformatf(" byte %0d differs", i)};
+            break;
+          end
+        end
+        if (d.bytes_consumed != consumed) begin
+          ok  = 0;
+          why = {why, $sformatf(" consumed %0d, zlib %0d", d.bytes_consumed, consumed)};
+        end
+        if (d.bytes_produced != z_out.size()) begin
+          ok  = 0;
+          why = {why, $sformatf(" produced %0d", d.bytes_produced)};
+        end
+        if (d.crc32 != crc32_bytes(z_out) || d.adler32 != adler32_bytes(z_out)) begin
+          ok  = 0;
+          why = {why, " checksums"};
+        end
+      end
+      if (c.expect_err != FromZlib && c.expect_err != AnyError && c.expect_err != ErrNone) begin
+        ok  = 0;
+        why = {why, " zlib accepts a stream written to fail"};
+      end
+    end else begin
+      if (c.expect_err == ErrNone) begin
+        ok  = 0;
+        why = {why, $sformatf(" zlib returns %0d for a stream written to pass", rc)};
+      end
+      if (d.err == ErrNone) begin
+        ok  = 0;
+        why = {why, $sformatf(" accepted where zlib returns %0d", rc)};
+      end
+      if (c.expect_err >= 0 && d.err != err_e'(c.expect_err)) begin
+        want = err_e'(c.expect_err);
+        ok   = 0;
+        why  = {why, $sformatf(" err %s, expected %s", d.err.name(), want.name())};
+      end
+      if (d.bytes_produced != c.out.size()) begin
+        ok  = 0;
+        why = {why, $sformatf(" produced %0d but %0d bytes sent", d.bytes_produced, c.out.size())};
+      end
+      if (d.bytes_consumed > c.src.size()) begin
+        ok  = 0;
+        why = {why, " consumed beyond the source"};
+      end
+      if (d.err == ErrTruncated && d.bytes_consumed != c.src.size()) begin
+        ok  = 0;
+        why = {why, $sformatf(" truncated with consumed %0d", d.bytes_consumed)};
+      end
+      if (d.err == ErrDstOverflow) begin
+        int           rc_full;
+        int           consumed_full;
+        byte unsigned full          [];
+        rc_full = inflate_bytes(c.framing, c.src, c.src.size() * 1100 + 70000, full, consumed_full);
+        if (d.bytes_produced != c.dst_len || c.out.size() != c.dst_len) begin
+          ok  = 0;
+          why = {why, $sformatf(" overflow with %0d bytes", c.out.size())};
+        end
+        if (rc_full >= 0) begin
+          foreach (c.out[i])
+          if (c.out[i] != full[i]) begin
+            ok  = 0;
+            why = {why, " overflow output differs"};
+            break;
+          end
+        end
+      end
+      if (!is_stream_err(d.err) && d.err != ErrDescField) begin
+        ok  = 0;
+        why = {why, $sformatf(" unexpected code %s", d.err.name())};
+      end
+    end
+
+    report(c, d, ok, why);
+  endfunction
+
+  function automatic void report(inf_case c, job_done_t d, bit ok, string why);
+    if (ok) begin
+      $display("[%0t] ok   %-28s err %-16s in %6d out %6d cycles %7d", $time, c.name, d.err.name(),
+               d.bytes_consumed, d.bytes_produced, c.cycles);
+    end else begin
+      fails++;
+      $display("[%0t] FAIL %-28s err %-16s in %6d out %6d:%s", $time, c.name, d.err.name(),
+               d.bytes_consumed, d.bytes_produced, why);
+    end
+  endfunction
+
+  // Run a batch of cases with a given stall rate
+  task automatic run_batch(int first, int last, int pct);
+    stall_pct = pct;
+    batch_end = last;
+    while (done_job < last) @(posedge clk_i);
+  endtask
+
+  // Reset in the middle of a long job, then a job in the first cycle after reset
+  task automatic run_reset();
+    byte unsigned d[];
+    int           aborted;
+    int           next;
+    text_data(60000, d);
+    add_data("reset_victim", 1, 6, d);
+    aborted = cases.size() - 1;
+    text_data(3000, d);
+    add_data("after_reset", 2, 6, d);
+    next      = cases.size() - 1;
+    stall_pct = 0;
+    batch_end = aborted + 1;
+    repeat (3000) @(posedge clk_i);
+    $display("reset with job %0d in flight: %0d bytes out so far", aborted,
+             cases[aborted].out.size());
+    rst_ni    <= 1'b0;
+    job_valid <= 1'b0;
+    src_valid <= 1'b0;
+    repeat (4) @(posedge clk_i);
+    job_idx   = next;
+    src_idx   = next;
+    src_pos   = 0;
+    out_job   = next;
+    done_job  = next;
+    batch_end = next + 1;
+    done_q.delete();
+    rst_ni <= 1'b1;
+    while (done_job < next + 1) @(posedge clk_i);
+  endtask
+
+  // Output bytes per cycle on level-6 streams
+  task automatic run_perf();
+    byte unsigned d      [];
+    int           first;
+    longint       bytes;
+    longint       cycles;
+    string        kinds  [4 ] = '{"text", "skewed", "binary", "random"};
+    first = cases.size();
+    for (int k = 0; k < 4; k++) begin
+      for (int sz = 0; sz < 3; sz++) begin
+        int n;
+        n = (sz == 0) ? 4096 : ((sz == 1) ? 65536 : 100000);
+        case (k)
+          0: text_data(n, d);
+          1: skewed_data(n, d);
+          2: binary_data(n, d);
+          default: random_data(n, d);
+        endcase
+        add_data($sformatf("perf_%s_%0d", kinds[k], n), 1, 6, d);
+        cases[cases.size()-1].perf = 1'b1;
+      end
+    end
+    for (int k = first; k < cases.size(); k++) begin
+      run_batch(k, k + 1, 0);
+    end
+    bytes  = 0;
+    cycles = 0;
+    for (int k = first; k < cases.size(); k++) begin
+      $display("perf %-22s %7d bytes %7d cycles %5.2f bytes/cycle", cases[k].name,
+               cases[k].out.size(), cases[k].cycles,
+               real'(cases[k].out.size()) / real'(cases[k].cycles));
+      if (k - first < 9) begin
+        bytes += cases[k].out.size();
+        cycles += cases[k].cycles;
+      end
+    end
+    $display("perf level-6 text, skewed and binary: %5.2f bytes/cycle (target 2.5)",
+             real'(bytes) / real'(cycles));
+  endtask
+
+  initial begin
+    longint watchdog;
+    int     first;
+    fails             = 0;
+    verdict_total     = 0;
+    verdict_match     = 0;
+    out_job           = 0;
+    done_job          = 0;
+    batch_end         = 0;
+    job_idx           = 0;
+    src_idx           = 0;
+    src_pos           = 0;
+    cycle             = 0;
+    stall_pct         = 0;
+    ecc_corrected     = 0;
+    ecc_uncorrectable = 0;
+    par_events        = 0;
+    dyn_blocks        = 0;
+    dyn_cycles        = 0;
+    dyn_max           = 0;
+    dyn_run           = 0;
+    rst_ni            = 1'b0;
+    job_valid         = 1'b0;
+    job               = '0;
+    src_valid         = 1'b0;
+    src               = '0;
+    out_ready         = 1'b0;
+    done_ready        = 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+
+    fork
+      begin
+        $display("directed streams");
+        build_directed();
+        run_batch(0, cases.size(), 0);
+        first = cases.size();
+        $display("fault injection and source errors");
+        build_faults();
+        for (int k = first; k < cases.size(); k++) run_batch(k, k + 1, 0);
+        if (ecc_corrected == 0 || ecc_uncorrectable == 0 || par_events == 0) begin
+          fails++;
+          $display("FAIL fault events: corrected %0d uncorrectable %0d parity %0d", ecc_corrected,
+                   ecc_uncorrectable, par_events);
+        end
+        first = cases.size();
+        $display("zlib streams, random backpressure");
+        build_random(60);
+        run_batch(first, cases.size(), 30);
+        first = cases.size();
+        $display("bit flips");
+        build_flips(60);
+        run_batch(first, cases.size(), 10);
+        $display("reset in mid-traffic");
+        run_reset();
+        $display("throughput");
+        run_perf();
+      end
+      begin
+        watchdog = 0;
+        while (watchdog < WatchdogCycles) begin
+          @(posedge clk_i);
+          watchdog++;
+        end
+        $display("TEST FAILED: watchdog after %0d cycles, %0d of %0d jobs done", watchdog,
+                 done_job, cases.size());
+        $fatal(1, "watchdog");
+      end
+    join_any
+    disable fork;
+
+    $display("verdicts matching zlib: %0d of %0d", verdict_match, verdict_total);
+    $display("dynamic headers: %0d blocks, %0d cycles average, %0d most (target 300)", dyn_blocks,
+             (dyn_blocks == 0) ? 0 : dyn_cycles / dyn_blocks, dyn_max);
+    if (fails == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d of %0d cases", fails, cases.size());
+    $finish;
+  end
+
+endmodule

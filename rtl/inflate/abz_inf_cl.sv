@@ -1,0 +1,166 @@
+// Code-length code table and two-symbol decoder
+
+`include "abz_assert.svh"
+
+module abz_inf_cl
+  import abz_pkg::*;
+  import abz_inflate_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       build_i,
+    input  logic [NumCodeLen-1:0][2:0] lens_i,
+    output err_e                       err_o,
+    input  logic [ 2*ClBitsW-1:0]      bits_i,
+    output logic [           1:0][4:0] sym_o,
+    output logic [           1:0][4:0] nbits_o,
+    output logic [           1:0][7:0] count_o
+);
+
+  localparam int unsigned SymW = 5;
+  localparam int unsigned ClMax = MaxClCodeBits;
+  localparam int unsigned KraftW = ClMax + 6;
+
+  err_e                            err_q;
+  logic                            empty_q;
+  logic [       ClMax:1][ ClMax:0] limit_q;
+  logic [       ClMax:1][ ClMax:0] index_base_q;
+  logic [NumCodeLen-1:0][SymW-1:0] sorted_q;
+
+  // Table from the lengths, in one cycle
+  logic [       ClMax:1][     4:0] counts;
+  logic [       ClMax:1][ ClMax:0] limit_d;
+  logic [       ClMax:1][ ClMax:0] index_base_d;
+  logic [NumCodeLen-1:0][SymW-1:0] sorted_d;
+  logic [    KraftW-1:0]           kraft;
+  logic [     ClMax+1:0]           first;
+  logic [           4:0]           offs;
+
+  always_comb begin
+    counts = '0;
+    for (int unsigned s = 0; s < NumCodeLen; s++) begin
+      for (int unsigned l = 1; l <= ClMax; l++) begin
+        if (lens_i[s] == 3'(l)) counts[l] = counts[l] + 5'd1;
+      end
+    end
+
+    kraft = '0;
+    first = '0;
+    offs  = '0;
+    for (int unsigned l = 1; l <= ClMax; l++) begin
+      kraft           = kraft + (KraftW'(counts[l]) << (ClMax - l));
+      limit_d[l]      = (ClMax + 1)'(first + (ClMax + 2)'(counts[l]));
+      index_base_d[l] = (ClMax + 1)'(offs) - (ClMax + 1)'(first);
+      first           = (first + (ClMax + 2)'(counts[l])) << 1;
+      offs            = offs + counts[l];
+    end
+
+    sorted_d = '0;
+    for (int unsigned s = 0; s < NumCodeLen; s++) begin
+      logic [4:0] rank;
+      rank = '0;
+      for (int unsigned t = 0; t < NumCodeLen; t++) begin
+        if (lens_i[t] != 3'd0 && (lens_i[t] < lens_i[s] || (lens_i[t] == lens_i[s] && t < s))) begin
+          rank = rank + 5'd1;
+        end
+      end
+      if (lens_i[s] != 3'd0 && rank < 5'(NumCodeLen)) sorted_d[rank] = SymW'(s);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q        <= ErrNone;
+      empty_q      <= 1'b0;
+      limit_q      <= '0;
+      index_base_q <= '0;
+      sorted_q     <= '0;
+    end else if (build_i) begin
+      limit_q      <= limit_d;
+      index_base_q <= index_base_d;
+      sorted_q     <= sorted_d;
+      empty_q      <= (kraft == '0);
+      if (kraft > KraftW'(1 << ClMax)) err_q <= ErrClOversub;
+      else if (kraft != '0 && kraft < KraftW'(1 << ClMax)) err_q <= ErrClIncomplete;
+      else err_q <= ErrNone;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Decode at every offset the second symbol can start at
+  logic [ClBitsW:0][SymW-1:0] dec_sym;
+  logic [ClBitsW:0][     4:0] dec_nbits;
+  logic [ClBitsW:0][     7:0] dec_count;
+
+  for (genvar o = 0; o <= ClBitsW; o++) begin : gen_offset
+    logic             valid;
+    logic [      3:0] code_len;
+    logic [ SymW-1:0] sym;
+    logic [ClMax-1:0] after;
+
+    abz_inf_canon #(
+        .MaxLen (ClMax),
+        .NumSyms(NumCodeLen),
+        .SymW   (SymW)
+    ) u_canon (
+        .bits_i      (bits_i[o+:ClMax]),
+        .limit_i     (limit_q),
+        .index_base_i(index_base_q),
+        .sorted_i    (sorted_q),
+        .valid_o     (valid),
+        .len_o       (code_len),
+        .sym_o       (sym)
+    );
+
+    // An empty code reads every symbol as one bit meaning length 0, as zlib does
+    always_comb begin
+      logic [     3:0] len_used;
+      logic [SymW-1:0] sym_used;
+      len_used   = empty_q ? 4'd1 : (valid ? code_len : 4'd1);
+      sym_used   = empty_q ? '0 : sym;
+      after      = ClMax'(bits_i[o+:ClBitsW] >> len_used);
+      dec_sym[o] = sym_used;
+      unique case (sym_used)
+        5'd16: begin
+          dec_nbits[o] = 5'(len_used) + 5'd2;
+          dec_count[o] = 8'd3 + 8'(after[1:0]);
+        end
+        5'd17: begin
+          dec_nbits[o] = 5'(len_used) + 5'd3;
+          dec_count[o] = 8'd3 + 8'(after[2:0]);
+        end
+        5'd18: begin
+          dec_nbits[o] = 5'(len_used) + 5'd7;
+          dec_count[o] = 8'd11 + 8'(after[6:0]);
+        end
+        default: begin
+          dec_nbits[o] = 5'(len_used);
+          dec_count[o] = 8'd1;
+        end
+      endcase
+    end
+  end
+
+  // Second symbol starts where the first one ends
+  always_comb begin
+    sym_o[0]   = dec_sym[0];
+    nbits_o[0] = dec_nbits[0];
+    count_o[0] = dec_count[0];
+    sym_o[1]   = '0;
+    nbits_o[1] = '0;
+    count_o[1] = '0;
+    for (int unsigned o = 1; o <= ClBitsW; o++) begin
+      if (dec_nbits[0] == 5'(o)) begin
+        sym_o[1]   = dec_sym[o];
+        nbits_o[1] = dec_nbits[o];
+        count_o[1] = dec_count[o];
+      end
+    end
+  end
+
+  // Checks
+  `ABZ_ASSERT(ClFirstFits, nbits_o[0] <= 5'(ClBitsW))
+  `ABZ_ASSERT_KNOWN(ClErrKnown, err_q)
+
+endmodule

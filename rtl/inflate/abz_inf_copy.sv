@@ -1,0 +1,366 @@
+// History copier
+
+`include "abz_assert.svh"
+
+module abz_inf_copy
+  import abz_pkg::*;
+  import abz_inflate_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     tok_valid_i,
+    output logic     tok_ready_o,
+    input  token_t   tok_i,
+    output logic     chunk_valid_o,
+    input  logic     chunk_ready_i,
+    output chunk_t   chunk_o,
+    input  ecc_inj_t hist_ecc_inj_i,
+    output ecc_evt_t hist_ecc_evt_o
+);
+
+  localparam int unsigned WordAddrW = $clog2(HistWords);
+  localparam int unsigned RowW = $clog2(HistBankWords);
+
+  // Work item between the generator and the writer
+  typedef struct packed {
+    logic                 job_end;
+    logic                 copy;
+    logic                 from_hist;
+    logic [3:0]           nbytes;
+    logic [63:0]          lits;
+    logic [7:0][4:0]      back;
+    logic [HistAddrW-1:0] src_addr;
+    logic [HistAddrW-1:0] dst_addr;
+    err_e                 err;
+    logic [PosW-1:0]      pos_bits;
+    logic [31:0]          check;
+    logic [31:0]          isize;
+  } item_t;
+
+  // Generator state
+  len_t                                 dst_len_q;
+  tag_t                                 tag_q;
+  framing_e                             framing_q;
+  len_t                                 pos_q;
+  logic     [            8:0]           done_q;
+  logic                                 drop_a_q;
+  item_t                                item;
+  logic                                 item_valid;
+  logic                                 pop;
+  logic                                 advance;
+
+  // Writer state
+  logic                                 b_valid_q;
+  item_t                                b_q;
+  logic                                 b_fire;
+  logic                                 b_drop_q;
+  err_e                                 b_err_q;
+  logic     [       PosW-1:0]           b_err_pos_q;
+  logic     [RecentBytes-1:0][     7:0] recent_q;
+  logic     [           63:0]           asm_q;
+
+  // History banks, even and odd words
+  logic     [            1:0]           hist_wr;
+  logic     [  WordAddrW-1:0]           wr_word;
+  logic     [           63:0]           wr_data;
+  logic     [            1:0][RowW-1:0] rd_row;
+  logic     [            1:0][    63:0] rd_data;
+  logic     [            1:0]           rd_corrected;
+  logic     [            1:0]           rd_uncorrectable;
+  ecc_inj_t                             inj_pending_q;
+  logic     [  WordAddrW-1:0]           rd_word;
+
+  // Back distance of each output byte, replicating patterns shorter than 8
+  function automatic logic [7:0][4:0] back_of(input logic [DistW-1:0] distance);
+    logic [7:0][4:0] back;
+    for (int unsigned i = 0; i < 8; i++) begin
+      logic [3:0] m;
+      m = 4'(i);
+      if (distance < DistW'(8)) begin
+        for (int unsigned k = 0; k < 8; k++) begin
+          if (m >= 4'(distance)) m = m - 4'(distance);
+        end
+      end
+      back[i] = 5'(distance) - 5'(m);
+    end
+    return back;
+  endfunction
+
+  // Generator: one item of up to 8 bytes per cycle
+  always_comb begin
+    logic [DistW-1:0] distance;
+    logic [      8:0] mlen;
+    logic [      8:0] left;
+    logic [      3:0] n;
+    len_t             room;
+
+    item          = '0;
+    item_valid    = 1'b0;
+    pop           = 1'b0;
+    distance      = tok_i.data[31:16];
+    mlen          = tok_i.data[8:0];
+    left          = mlen - done_q;
+    room          = dst_len_q - pos_q;
+    n             = '0;
+
+    item.dst_addr = HistAddrW'(pos_q);
+    item.pos_bits = tok_i.pos_bits;
+
+    if (tok_valid_i) begin
+      unique case (tok_i.kind)
+        TokStart: begin
+          pop = 1'b1;
+        end
+        TokLits: begin
+          pop = 1'b1;
+          if (!drop_a_q) begin
+            n          = tok_i.nlit;
+            item_valid = 1'b1;
+            item.lits  = tok_i.data;
+            if (len_t'(n) > room) begin
+              n        = 4'(room);
+              item.err = ErrDstOverflow;
+            end
+          end
+        end
+        TokMatch: begin
+          if (drop_a_q) begin
+            pop = 1'b1;
+          end else if (len_t'(distance) > pos_q) begin
+            pop        = 1'b1;
+            item_valid = 1'b1;
+            item.err   = ErrDistTooFar;
+          end else begin
+            n              = (left > 9'd8) ? 4'd8 : 4'(left);
+            pop            = (left <= 9'd8);
+            item_valid     = 1'b1;
+            item.copy      = 1'b1;
+            item.from_hist = (distance > DistW'(RecentBytes));
+            item.back      = back_of(distance);
+            item.src_addr  = HistAddrW'(pos_q - len_t'(distance));
+            if (len_t'(n) > room) begin
+              n        = 4'(room);
+              pop      = 1'b1;
+              item.err = ErrDstOverflow;
+            end
+          end
+        end
+        default: begin
+          pop          = 1'b1;
+          item_valid   = 1'b1;
+          item.job_end = 1'b1;
+          item.err     = tok_i.err;
+          item.check   = tok_i.data[31:0];
+          item.isize   = tok_i.data[63:32];
+        end
+      endcase
+    end
+    item.nbytes = n;
+  end
+
+  assign advance     = !b_valid_q || b_fire;
+  assign tok_ready_o = advance && pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_len_q <= '0;
+      tag_q     <= '0;
+      framing_q <= FrameRaw;
+      pos_q     <= '0;
+      done_q    <= '0;
+      drop_a_q  <= 1'b0;
+    end else if (advance && tok_valid_i) begin
+      unique case (tok_i.kind)
+        TokStart: begin
+          dst_len_q <= tok_i.data[31:0];
+          tag_q     <= tok_i.data[35:32];
+          framing_q <= framing_e'(tok_i.data[37:36]);
+          pos_q     <= '0;
+          done_q    <= '0;
+          drop_a_q  <= 1'b0;
+        end
+        TokEnd: begin
+          drop_a_q <= 1'b0;
+          done_q   <= '0;
+        end
+        default: begin
+          if (item_valid) begin
+            pos_q <= pos_q + len_t'(item.nbytes);
+            if (item.err != ErrNone) drop_a_q <= 1'b1;
+          end
+          done_q <= pop ? 9'd0 : done_q + 9'(item.nbytes);
+        end
+      endcase
+    end
+  end
+
+  // Writer stage
+  logic [ 3:0]      emit_n;
+  logic [63:0]      emit_data;
+  logic             ecc_fail;
+  logic             needs_out;
+  logic [15:0][7:0] hist_bytes;
+
+  always_comb begin
+    logic odd;
+    logic hi_used;
+    odd = b_q.src_addr[3];
+    hi_used = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
+
+    // Sixteen bytes from the two banks, low word first
+    hist_bytes = odd ? {rd_data[0], rd_data[1]} : {rd_data[1], rd_data[0]};
+    ecc_fail   = b_q.copy && b_q.from_hist && b_q.nbytes != '0 &&
+                 (rd_uncorrectable[odd] || (hi_used && rd_uncorrectable[!odd]));
+
+    emit_data = b_q.lits;
+    if (b_q.copy) begin
+      for (int unsigned i = 0; i < 8; i++) begin
+        emit_data[8*i+:8] = b_q.from_hist ? hist_bytes[4'(b_q.src_addr[2:0])+4'(i)]
+                                          : recent_q[b_q.back[i]-5'd1];
+      end
+    end
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (4'(i) >= b_q.nbytes) emit_data[8*i+:8] = 8'd0;
+    end
+
+    emit_n    = (b_drop_q || ecc_fail) ? 4'd0 : b_q.nbytes;
+    needs_out = b_q.job_end || (emit_n != '0);
+  end
+
+  assign b_fire = b_valid_q && (chunk_ready_i || !needs_out);
+
+  assign chunk_valid_o = b_valid_q && needs_out;
+  assign chunk_o.data = emit_data;
+  assign chunk_o.nbytes = b_q.job_end ? 4'd0 : emit_n;
+  assign chunk_o.last = b_q.job_end;
+  assign chunk_o.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
+  assign chunk_o.consumed       = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
+                                        PosW'(7) >> 3);
+  assign chunk_o.check = b_q.check;
+  assign chunk_o.isize = b_q.isize;
+  assign chunk_o.framing = framing_q;
+  assign chunk_o.tag = tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q   <= 1'b0;
+      b_q         <= '0;
+      b_drop_q    <= 1'b0;
+      b_err_q     <= ErrNone;
+      b_err_pos_q <= '0;
+      recent_q    <= '0;
+      asm_q       <= '0;
+    end else begin
+      if (advance) begin
+        b_valid_q <= item_valid && tok_valid_i;
+        if (item_valid && tok_valid_i) b_q <= item;
+      end
+
+      if (b_fire) begin
+        if (b_q.job_end) begin
+          b_drop_q    <= 1'b0;
+          b_err_q     <= ErrNone;
+          b_err_pos_q <= '0;
+          asm_q       <= '0;
+        end else begin
+          if (!b_drop_q && (ecc_fail || b_q.err != ErrNone)) begin
+            b_drop_q    <= 1'b1;
+            b_err_q     <= ecc_fail ? ErrEccUncorr : b_q.err;
+            b_err_pos_q <= b_q.pos_bits;
+          end
+          if (emit_n != '0) begin
+            logic [127:0] merged;
+            merged = {64'd0, asm_q} | ({64'd0, emit_data} << {b_q.dst_addr[2:0], 3'd0});
+            asm_q <= ((4'(b_q.dst_addr[2:0]) + emit_n) >= 4'd8) ? merged[127:64] : merged[63:0];
+            for (int unsigned k = 0; k < RecentBytes; k++) begin
+              if (k < 8) begin
+                recent_q[k] <= (4'(k) < emit_n) ? emit_data[8*(emit_n-4'(k)-4'd1)+:8]
+                                                : recent_q[5'(k)-5'(emit_n)];
+              end else begin
+                recent_q[k] <= recent_q[5'(k)-5'(emit_n)];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // History write of each completed word
+  always_comb begin
+    wr_data = asm_q | (emit_data << {b_q.dst_addr[2:0], 3'd0});
+    wr_word = b_q.dst_addr[HistAddrW-1:3];
+    hist_wr = '0;
+    if (b_fire && !b_q.job_end && emit_n != '0 && (4'(b_q.dst_addr[2:0]) + emit_n) >= 4'd8) begin
+      hist_wr[wr_word[0]] = 1'b1;
+    end
+  end
+
+  // Read the two words under the source of the item entering the writer
+  always_comb begin
+    logic [WordAddrW-1:0] next_word;
+    rd_word   = (advance && item_valid && tok_valid_i) ? item.src_addr[HistAddrW-1:3]
+                                                       : b_q.src_addr[HistAddrW-1:3];
+    next_word = rd_word + 1'b1;
+    rd_row[rd_word[0]] = rd_word[WordAddrW-1:1];
+    rd_row[next_word[0]] = next_word[WordAddrW-1:1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_pending_q <= '0;
+    end else if (hist_wr != '0) begin
+      inj_pending_q <= hist_ecc_inj_i;
+    end else if (hist_ecc_inj_i != '0) begin
+      inj_pending_q <= hist_ecc_inj_i;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : gen_hist
+    abz_ram_1r1w_ecc #(
+        .DataW(64),
+        .Depth(HistBankWords)
+    ) u_ram (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .wr_en_i           (hist_wr[b]),
+        .wr_addr_i         (wr_word[WordAddrW-1:1]),
+        .wr_data_i         (wr_data),
+        .inj_i             (hist_wr[b] ? (inj_pending_q | hist_ecc_inj_i) : '0),
+        .rd_en_i           (1'b1),
+        .rd_addr_i         (rd_row[b]),
+        .rd_data_o         (rd_data[b]),
+        .rd_corrected_o    (rd_corrected[b]),
+        .rd_uncorrectable_o(rd_uncorrectable[b])
+    );
+  end
+
+  // Count ECC results only for words the item uses
+  always_comb begin
+    logic odd;
+    logic hi_used;
+    odd            = b_q.src_addr[3];
+    hi_used        = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
+    hist_ecc_evt_o = '0;
+    if (b_fire && b_q.copy && b_q.from_hist && !b_drop_q && b_q.nbytes != '0) begin
+      hist_ecc_evt_o.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
+      hist_ecc_evt_o.uncorrectable = ecc_fail;
+    end
+  end
+
+  // Checks
+  `ABZ_ASSERT_HANDSHAKE(CopyTokHold, tok_valid_i, tok_ready_o, tok_i)
+  `ABZ_ASSERT_HANDSHAKE(CopyChunkHold, chunk_valid_o, chunk_ready_i, chunk_o)
+  `ABZ_ASSERT(CopyWithinJob, b_valid_q && b_q.copy && !b_drop_q |-> b_q.nbytes <= 4'd8)
+  `ABZ_ASSERT(
+      CopyNoOverflow,
+      item_valid && tok_valid_i && !item.job_end |-> pos_q + len_t'(item.nbytes) <= dst_len_q)
+  `ABZ_ASSERT(CopyDistChecked,
+              item_valid && tok_valid_i && item.copy |-> len_t'(tok_i.data[31:16]) <= pos_q)
+  `ABZ_ASSERT(CopyHistPointer,
+              item_valid && tok_valid_i && !item.job_end |-> item.dst_addr == HistAddrW'(pos_q))
+  `ABZ_ASSERT(CopyAsmClean,
+              (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
+  `ABZ_ASSERT(CopyOneWrite, !(hist_wr[0] && hist_wr[1]))
+
+endmodule

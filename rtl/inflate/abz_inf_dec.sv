@@ -1,0 +1,912 @@
+// Huffman decoder
+
+`include "abz_assert.svh"
+
+module abz_inf_dec
+  import abz_pkg::*;
+  import abz_inflate_pkg::*;
+(
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   job_valid_i,
+    output logic   job_ready_o,
+    input  djob_t  job_i,
+    input  logic   src_valid_i,
+    output logic   src_ready_o,
+    input  beat_t  src_i,
+    output logic   tok_valid_o,
+    input  logic   tok_ready_i,
+    output token_t tok_o,
+    input  logic   tab_par_inj_i,
+    output logic   tab_par_evt_o
+);
+
+  localparam int unsigned ConsumeW = 7;
+  localparam int unsigned GzFixedBytes = 10;
+
+  typedef enum logic [4:0] {
+    DecIdle,
+    DecZlibHdr,
+    DecZlibDict,
+    DecGzMagic,
+    DecGzFixed,
+    DecGzXlen,
+    DecGzExtra,
+    DecGzName,
+    DecGzComment,
+    DecGzHcrcWait,
+    DecGzHcrc,
+    DecBlkHdr,
+    DecStoredLen,
+    DecStored,
+    DecDynCounts,
+    DecDynCl,
+    DecClBuild,
+    DecDynLens,
+    DecDynWait,
+    DecDecode,
+    DecTrailer,
+    DecDrain
+  } dec_state_e;
+
+  // Code-length code order
+  localparam logic [NumCodeLen-1:0][4:0] ClOrder = {
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
+  };
+
+  dec_state_e                                        state_q;
+  dec_state_e                                        state_d;
+
+  // Job
+  framing_e                                          framing_q;
+  err_e                                              err_q;
+  err_e                                              err_d;
+  logic                                              trunc_q;
+  logic                                              trunc_d;
+  logic                                              bfinal_q;
+  logic                                              bfinal_d;
+  logic       [                  31:0]               check_q;
+  logic       [                  31:0]               check_d;
+  logic       [                  31:0]               isize_q;
+  logic       [                  31:0]               isize_d;
+
+  // Bit window
+  logic       [           WinBits-1:0]               win_q;
+  logic       [           WinBits-1:0]               win_plus;
+  logic       [           WinBits-1:0]               win_d;
+  logic       [           WinCntW-1:0]               nbits_q;
+  logic       [           WinCntW-1:0]               nbits_plus;
+  logic       [           WinCntW-1:0]               nbits_d;
+  logic       [                   2:0]               phase_q;
+  logic       [          ConsumeW-1:0]               consume;
+  logic       [              PosW-1:0]               bitpos_q;
+  logic       [          ConsumeW-1:0]               consume_q;
+
+  // Source
+  logic                                              src_start;
+  logic                                              src_take;
+  logic       [                  63:0]               src_bytes;
+  logic       [                   3:0]               src_avail;
+  logic                                              src_exhausted;
+  err_e                                              src_err;
+  len_t                                              src_total;
+
+  // Token output stage
+  logic                                              emit;
+  token_t                                            emit_tok;
+  logic                                              tok_stage_valid_q;
+  token_t                                            tok_stage_q;
+  logic                                              fifo_ready;
+  logic       [$clog2(TokDepth+1)-1:0]               fifo_count;
+  logic                                              can_emit;
+
+  // Header state
+  logic       [                  15:0]               gz_count_q;
+  logic       [                  15:0]               gz_count_d;
+  logic       [                   4:1]               gz_flags_q;
+  logic       [                   4:1]               gz_flags_d;
+  logic       [                   1:0]               hcrc_wait_q;
+  logic                                              hcrc_valid;
+  logic       [                   3:0]               hcrc_nbytes;
+  logic       [                  31:0]               hcrc_value;
+  logic       [                  31:0]               hcrc_adler;
+  logic                                              unused_hcrc;
+  logic       [                  15:0]               stored_rem_q;
+  logic       [                  15:0]               stored_rem_d;
+
+  // Dynamic header
+  logic       [                   8:0]               nlen_q;
+  logic       [                   5:0]               ndist_q;
+  logic       [                   4:0]               ncl_q;
+  logic       [                   9:0]               have_q;
+  logic       [                   9:0]               have_d;
+  logic       [                   3:0]               prev_len_q;
+  logic       [                   3:0]               prev_len_d;
+  logic       [        NumCodeLen-1:0][         2:0] cl_len_q;
+  logic                                              cl_build;
+  err_e                                              cl_err;
+  logic       [                   1:0][         4:0] cl_sym;
+  logic       [                   1:0][         4:0] cl_nbits;
+  logic       [                   1:0][         7:0] cl_count;
+
+  // Code lengths and counts
+  logic       [    NumLitLenFixed-1:0][         3:0] ll_len_q;
+  logic       [      NumDistFixed-1:0][         3:0] d_len_q;
+  logic       [         MaxCodeBits:1][  LlCntW-1:0] ll_cnt_q;
+  logic       [         MaxCodeBits:1][DistCntW-1:0] d_cnt_q;
+  logic                                              lens_clear;
+  logic                                              lens_fixed;
+  logic       [                   1:0]               lw_valid;
+  logic       [                   1:0][         9:0] lw_start;
+  logic       [                   1:0][         7:0] lw_count;
+  logic       [                   1:0][         3:0] lw_value;
+
+  // Tables
+  logic                                              tab_start;
+  logic       [                   8:0]               tab_nsyms_q;
+  logic                                              tab_done;
+  err_e                                              tab_err;
+  logic                                              tab_rd_en;
+  logic       [          TabAddrW-1:0]               tab_rd_addr;
+  logic       [          TabAddrW-1:0]               tab_rd_addr_q;
+  tab_entry_t                                        entry;
+  logic                                              entry_par_err;
+  logic                                              entry_valid_q;
+  logic                                              entry_valid_d;
+  logic                                              dtab_start;
+  logic                                              dtab_done;
+  err_e                                              dtab_err;
+  logic       [       MaxDistOffset:1]               dist_ok;
+  logic       [       MaxDistOffset:1][         5:0] dist_bits;
+  logic       [       MaxDistOffset:1][   DistW-1:0] dist_value;
+  logic                                              ll_started_q;
+  logic                                              ll_started_d;
+  logic                                              fixed_tab_q;
+  logic                                              fixed_tab_d;
+
+  abz_inf_src u_src (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .src_valid_i(src_valid_i),
+      .src_ready_o(src_ready_o),
+      .src_i      (src_i),
+      .start_i    (src_start),
+      .take_i     (src_take),
+      .bytes_o    (src_bytes),
+      .avail_o    (src_avail),
+      .exhausted_o(src_exhausted),
+      .err_o      (src_err),
+      .total_o    (src_total)
+  );
+
+  abz_cksum u_hcrc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (src_start),
+      .valid_i  (hcrc_valid),
+      .data_i   (win_q[63:0]),
+      .nbytes_i (hcrc_nbytes),
+      .crc32_o  (hcrc_value),
+      .adler32_o(hcrc_adler)
+  );
+
+  // The header check keeps only the low half of the CRC
+  assign unused_hcrc = ^{hcrc_value[31:16], hcrc_adler};
+
+  abz_inf_cl u_cl (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .build_i(cl_build),
+      .lens_i (cl_len_q),
+      .err_o  (cl_err),
+      .bits_i (win_q[2*ClBitsW-1:0]),
+      .sym_o  (cl_sym),
+      .nbits_o(cl_nbits),
+      .count_o(cl_count)
+  );
+
+  abz_inf_tab u_tab (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (tab_start),
+      .nsyms_i     (tab_nsyms_q),
+      .lens_i      (ll_len_q),
+      .counts_i    (ll_cnt_q),
+      .par_inj_i   (tab_par_inj_i),
+      .done_o      (tab_done),
+      .err_o       (tab_err),
+      .rd_en_i     (tab_rd_en),
+      .rd_addr_i   (tab_rd_addr),
+      .rd_entry_o  (entry),
+      .rd_par_err_o(entry_par_err)
+  );
+
+  abz_inf_dtab u_dtab (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (dtab_start),
+      .lens_i  (d_len_q),
+      .counts_i(d_cnt_q),
+      .done_o  (dtab_done),
+      .err_o   (dtab_err),
+      .window_i(win_q[MaxDistOffset+DistBitsW-1:1]),
+      .ok_o    (dist_ok),
+      .bits_o  (dist_bits),
+      .dist_o  (dist_value)
+  );
+
+  // Refill the window while it has room for eight bytes
+  always_comb begin
+    src_take   = 1'b0;
+    win_plus   = win_q;
+    nbits_plus = nbits_q;
+    if (state_q == DecDrain) begin
+      src_take = 1'b1;
+    end else if (state_q != DecIdle && nbits_q <= WinCntW'(RefillLimit)) begin
+      src_take   = 1'b1;
+      win_plus   = win_q | (WinBits'(src_bytes) << nbits_q);
+      nbits_plus = nbits_q + WinCntW'({src_avail, 3'd0});
+    end
+  end
+
+  assign can_emit = (32'(fifo_count) + 32'(tok_stage_valid_q)) < TokDepth;
+
+  // Bit helpers
+  function automatic logic [31:0] bits_at(input logic [WinBits-1:0] win,
+                                          input logic [ConsumeW-1:0] offset);
+    return 32'(win >> offset);
+  endfunction
+
+  function automatic logic [PrimaryBits-1:0] primary_addr(input logic [PrimaryBits-1:0] bits);
+    return PrimaryBits'(msb_first(MaxCodeBits'(bits), 4'(PrimaryBits)));
+  endfunction
+
+  // Multiple of 31 test on a 16-bit value, by folding 32 into 1
+  function automatic logic mod31_zero(input logic [15:0] value);
+    logic [10:0] fold1;
+    logic [ 6:0] fold2;
+    logic [ 5:0] fold3;
+    fold1 = 11'(value[4:0]) + 11'(value[9:5]) + 11'(value[14:10]) + 11'(value[15]);
+    fold2 = 7'(fold1[4:0]) + 7'(fold1[9:5]) + 7'(fold1[10]);
+    fold3 = 6'(fold2[4:0]) + 6'(fold2[6:5]);
+    return (fold3 == 6'd0) || (fold3 == 6'd31) || (fold3 == 6'd62);
+  endfunction
+
+  // Next gzip field after the one just finished
+  function automatic dec_state_e gz_next(input dec_state_e done_field, input logic [4:1] flags);
+    dec_state_e next;
+    next = DecBlkHdr;
+    if (flags[1]) next = DecGzHcrcWait;
+    if (flags[4] && done_field inside {DecGzFixed, DecGzXlen, DecGzExtra, DecGzName}) begin
+      next = DecGzComment;
+    end
+    if (flags[3] && done_field inside {DecGzFixed, DecGzXlen, DecGzExtra}) next = DecGzName;
+    if (flags[2] && done_field == DecGzFixed) next = DecGzXlen;
+    return next;
+  endfunction
+
+  // Main sequencer
+  logic [        31:0] peek;
+  logic [         2:0] pad;
+  logic [         3:0] take_bytes;
+  logic [         9:0] lens_total;
+  logic                primary_next;
+  logic                sub_read;
+  logic [TabAddrW-1:0] sub_addr;
+  logic [         8:0] match_len;
+  logic [         4:0] len_extra;
+  logic [         4:0] dist_off;
+
+  always_comb begin
+    state_d       = state_q;
+    err_d         = err_q;
+    trunc_d       = trunc_q;
+    bfinal_d      = bfinal_q;
+    check_d       = check_q;
+    isize_d       = isize_q;
+    consume       = '0;
+    emit          = 1'b0;
+    emit_tok      = '0;
+    src_start     = 1'b0;
+    job_ready_o   = 1'b0;
+    gz_count_d    = gz_count_q;
+    gz_flags_d    = gz_flags_q;
+    hcrc_valid    = 1'b0;
+    hcrc_nbytes   = '0;
+    stored_rem_d  = stored_rem_q;
+    have_d        = have_q;
+    prev_len_d    = prev_len_q;
+    cl_build      = 1'b0;
+    lens_clear    = 1'b0;
+    lens_fixed    = 1'b0;
+    lw_valid      = '0;
+    lw_start      = '0;
+    lw_count      = '0;
+    lw_value      = '0;
+    tab_start     = 1'b0;
+    dtab_start    = 1'b0;
+    ll_started_d  = ll_started_q;
+    fixed_tab_d   = fixed_tab_q;
+    primary_next  = 1'b0;
+    sub_read      = 1'b0;
+    sub_addr      = '0;
+    entry_valid_d = 1'b0;
+    tab_par_evt_o = 1'b0;
+    peek          = bits_at(win_q, '0);
+    pad           = 3'd0 - phase_q;
+    take_bytes    = '0;
+    lens_total    = 10'(nlen_q) + 10'(ndist_q);
+    match_len     = '0;
+    len_extra     = '0;
+    dist_off      = '0;
+
+    unique case (state_q)
+      DecIdle: begin
+        job_ready_o = can_emit;
+        if (job_valid_i && can_emit) begin
+          src_start     = 1'b1;
+          emit          = 1'b1;
+          emit_tok.kind = TokStart;
+          emit_tok.data = 64'({job_i.framing, job_i.tag, job_i.dst_len});
+          err_d         = ErrNone;
+          trunc_d       = 1'b0;
+          bfinal_d      = 1'b0;
+          check_d       = '0;
+          isize_d       = '0;
+          unique case (job_i.framing)
+            FrameRaw:  state_d = DecBlkHdr;
+            FrameZlib: state_d = DecZlibHdr;
+            FrameGzip: state_d = DecGzMagic;
+            default: begin
+              err_d   = ErrDescField;
+              state_d = DecDrain;
+            end
+          endcase
+        end
+      end
+
+      DecZlibHdr: begin
+        if (nbits_q >= WinCntW'(16)) begin
+          consume = 7'd16;
+          if (!mod31_zero({peek[7:0], peek[15:8]}) || peek[3:0] != 4'd8 || peek[7:4] > 4'd7) begin
+            err_d   = ErrZlibHeader;
+            state_d = DecDrain;
+          end else begin
+            state_d = peek[13] ? DecZlibDict : DecBlkHdr;
+          end
+        end
+      end
+
+      DecZlibDict: begin
+        if (nbits_q >= WinCntW'(32)) begin
+          consume = 7'd32;
+          err_d   = ErrZlibDict;
+          state_d = DecDrain;
+        end
+      end
+
+      DecGzMagic: begin
+        if (nbits_q >= WinCntW'(16)) begin
+          consume     = 7'd16;
+          hcrc_valid  = 1'b1;
+          hcrc_nbytes = 4'd2;
+          gz_count_d  = 16'd2;
+          if (peek[15:0] != 16'h8b1f) begin
+            err_d   = ErrGzipHeader;
+            state_d = DecDrain;
+          end else begin
+            state_d = DecGzFixed;
+          end
+        end
+      end
+
+      DecGzFixed: begin
+        if (nbits_q >= WinCntW'(8)) begin
+          consume     = 7'd8;
+          hcrc_valid  = 1'b1;
+          hcrc_nbytes = 4'd1;
+          gz_count_d  = gz_count_q + 16'd1;
+          if (gz_count_q == 16'd2 && peek[7:0] != 8'd8) begin
+            err_d   = ErrGzipHeader;
+            state_d = DecDrain;
+          end else if (gz_count_q == 16'd3 && peek[7:5] != 3'd0) begin
+            err_d   = ErrGzipHeader;
+            state_d = DecDrain;
+          end else if (gz_count_q == 16'(GzFixedBytes - 1)) begin
+            state_d = gz_next(DecGzFixed, gz_flags_q[4:1]);
+          end
+          if (gz_count_q == 16'd3) gz_flags_d = peek[4:1];
+        end
+      end
+
+      DecGzXlen: begin
+        if (nbits_q >= WinCntW'(16)) begin
+          consume     = 7'd16;
+          hcrc_valid  = 1'b1;
+          hcrc_nbytes = 4'd2;
+          gz_count_d  = peek[15:0];
+          state_d     = (peek[15:0] == '0) ? gz_next(DecGzExtra, gz_flags_q[4:1]) : DecGzExtra;
+        end
+      end
+
+      DecGzExtra: begin
+        take_bytes = (nbits_q >= WinCntW'(64)) ? 4'd8 : 4'(nbits_q >> 3);
+        if (16'(take_bytes) > gz_count_q) take_bytes = 4'(gz_count_q);
+        if (take_bytes != '0) begin
+          consume     = ConsumeW'({take_bytes, 3'd0});
+          hcrc_valid  = 1'b1;
+          hcrc_nbytes = take_bytes;
+          gz_count_d  = gz_count_q - 16'(take_bytes);
+          if (gz_count_q == 16'(take_bytes)) state_d = gz_next(DecGzExtra, gz_flags_q[4:1]);
+        end
+      end
+
+      DecGzName, DecGzComment: begin
+        if (nbits_q >= WinCntW'(8)) begin
+          consume     = 7'd8;
+          hcrc_valid  = 1'b1;
+          hcrc_nbytes = 4'd1;
+          if (peek[7:0] == 8'd0) state_d = gz_next(state_q, gz_flags_q[4:1]);
+        end
+      end
+
+      DecGzHcrcWait: begin
+        if (hcrc_wait_q == 2'd2) state_d = DecGzHcrc;
+      end
+
+      DecGzHcrc: begin
+        if (nbits_q >= WinCntW'(16)) begin
+          consume = 7'd16;
+          if (peek[15:0] != hcrc_value[15:0]) begin
+            err_d   = ErrGzipHcrc;
+            state_d = DecDrain;
+          end else begin
+            state_d = DecBlkHdr;
+          end
+        end
+      end
+
+      DecBlkHdr: begin
+        if (nbits_q >= WinCntW'(3)) begin
+          consume  = 7'd3;
+          bfinal_d = peek[0];
+          unique case (peek[2:1])
+            2'd0: state_d = DecStoredLen;
+            2'd1: begin
+              ll_started_d = 1'b1;
+              if (!fixed_tab_q) begin
+                lens_fixed  = 1'b1;
+                tab_start   = 1'b1;
+                dtab_start  = 1'b1;
+                fixed_tab_d = 1'b1;
+              end
+              state_d = DecDynWait;
+            end
+            2'd2: state_d = DecDynCounts;
+            default: begin
+              err_d   = ErrBlockType;
+              state_d = DecDrain;
+            end
+          endcase
+        end
+      end
+
+      DecStoredLen: begin
+        if (nbits_q >= WinCntW'(pad) + WinCntW'(32)) begin
+          consume      = ConsumeW'(pad) + 7'd32;
+          peek         = bits_at(win_q, ConsumeW'(pad));
+          stored_rem_d = peek[15:0];
+          if (peek[15:0] != ~peek[31:16]) begin
+            err_d   = ErrStoredLen;
+            state_d = DecDrain;
+          end else if (peek[15:0] == '0) begin
+            state_d = bfinal_q ? DecTrailer : DecBlkHdr;
+          end else begin
+            state_d = DecStored;
+          end
+        end
+      end
+
+      DecStored: begin
+        take_bytes = (nbits_q >= WinCntW'(64)) ? 4'd8 : 4'(nbits_q >> 3);
+        if (16'(take_bytes) > stored_rem_q) take_bytes = 4'(stored_rem_q);
+        if (take_bytes != '0 && can_emit) begin
+          consume       = ConsumeW'({take_bytes, 3'd0});
+          emit          = 1'b1;
+          emit_tok.kind = TokLits;
+          emit_tok.nlit = take_bytes;
+          emit_tok.data = win_q[63:0];
+          stored_rem_d  = stored_rem_q - 16'(take_bytes);
+          if (stored_rem_q == 16'(take_bytes)) state_d = bfinal_q ? DecTrailer : DecBlkHdr;
+        end
+      end
+
+      DecDynCounts: begin
+        if (nbits_q >= WinCntW'(14)) begin
+          consume    = 7'd14;
+          lens_clear = 1'b1;
+          have_d     = '0;
+          prev_len_d = '0;
+          if (peek[4:0] > 5'd29 || peek[9:5] > 5'd29) begin
+            err_d   = ErrTooManySyms;
+            state_d = DecDrain;
+          end else begin
+            state_d = DecDynCl;
+          end
+        end
+      end
+
+      DecDynCl: begin
+        if (nbits_q >= WinCntW'(3) * WinCntW'(ncl_q)) begin
+          consume = ConsumeW'(3 * ncl_q);
+          state_d = DecClBuild;
+        end
+      end
+
+      DecClBuild: begin
+        cl_build = 1'b1;
+        state_d  = DecDynLens;
+      end
+
+      DecDynLens: begin
+        if (cl_err != ErrNone) begin
+          err_d   = cl_err;
+          state_d = DecDrain;
+        end else if (nbits_q >= WinCntW'(2 * ClBitsW) || src_exhausted) begin
+          // First symbol
+          if (WinCntW'(cl_nbits[0]) <= nbits_q) begin
+            consume = ConsumeW'(cl_nbits[0]);
+            if ((cl_sym[0] == 5'd16 && have_q == '0) ||
+                (10'(have_q) + 10'(cl_count[0]) > lens_total)) begin
+              err_d   = ErrBadRepeat;
+              state_d = DecDrain;
+            end else begin
+              lw_valid[0] = 1'b1;
+              lw_start[0] = have_q;
+              lw_count[0] = cl_count[0];
+              lw_value[0] = (cl_sym[0] < 5'd16) ? 4'(cl_sym[0]) :
+                            ((cl_sym[0] == 5'd16) ? prev_len_q : 4'd0);
+              have_d = have_q + 10'(cl_count[0]);
+              prev_len_d = lw_value[0];
+
+              // Second symbol, when the lengths are not complete yet
+              if (have_d < lens_total &&
+                  WinCntW'(cl_nbits[0]) + WinCntW'(cl_nbits[1]) <= nbits_q) begin
+                consume = ConsumeW'(cl_nbits[0]) + ConsumeW'(cl_nbits[1]);
+                if (have_d + 10'(cl_count[1]) > lens_total) begin
+                  err_d   = ErrBadRepeat;
+                  state_d = DecDrain;
+                end else begin
+                  lw_valid[1] = 1'b1;
+                  lw_start[1] = have_d;
+                  lw_count[1] = cl_count[1];
+                  lw_value[1] = (cl_sym[1] < 5'd16) ? 4'(cl_sym[1]) :
+                                ((cl_sym[1] == 5'd16) ? prev_len_d : 4'd0);
+                  have_d = have_d + 10'(cl_count[1]);
+                  prev_len_d = lw_value[1];
+                end
+              end
+            end
+          end
+          if (state_d == DecDynLens && have_d == lens_total) begin
+            dtab_start = 1'b1;
+            state_d    = DecDynWait;
+          end
+        end
+        if (!ll_started_q && have_q >= 10'(nlen_q) && state_q == DecDynLens) begin
+          tab_start    = 1'b1;
+          ll_started_d = 1'b1;
+          fixed_tab_d  = 1'b0;
+        end
+      end
+
+      DecDynWait: begin
+        if (!ll_started_q) begin
+          tab_start    = 1'b1;
+          ll_started_d = 1'b1;
+          fixed_tab_d  = 1'b0;
+        end else if (tab_done && dtab_done && !tab_start) begin
+          if (ll_len_q[EobSym] == 4'd0) begin
+            err_d   = ErrNoEob;
+            state_d = DecDrain;
+          end else if (tab_err != ErrNone) begin
+            err_d   = tab_err;
+            state_d = DecDrain;
+          end else if (dtab_err != ErrNone) begin
+            err_d   = dtab_err;
+            state_d = DecDrain;
+          end else begin
+            state_d = DecDecode;
+          end
+        end
+      end
+
+      DecDecode: begin
+        if (!entry_valid_q) begin
+          primary_next = 1'b1;
+        end else if (entry_par_err) begin
+          tab_par_evt_o = 1'b1;
+          err_d         = ErrParity;
+          state_d       = DecDrain;
+        end else if (nbits_q >= WinCntW'(MaxTokenBits) || src_exhausted) begin
+          unique case (entry.kind)
+            EntLit1, EntLit2: begin
+              consume       = ConsumeW'(entry.nbits);
+              emit_tok.kind = TokLits;
+              emit_tok.nlit = (entry.kind == EntLit2) ? 4'd2 : 4'd1;
+              emit_tok.data = 64'(entry.payload[15:0]);
+            end
+            EntLen: begin
+              dist_off = entry.payload[16:12];
+              len_extra = 5'(bits_at(win_q, ConsumeW'(entry.nbits))) &
+                  ((5'd1 << entry.payload[11:9]) - 5'd1);
+              match_len = entry.payload[8:0] + 9'(len_extra);
+              consume = ConsumeW'(dist_off) + ConsumeW'(dist_bits[dist_off]);
+              emit_tok.kind = TokMatch;
+              emit_tok.data = 64'({dist_value[dist_off], 7'd0, match_len});
+            end
+            EntSub: begin
+              consume = '0;
+            end
+            default: begin
+              consume = ConsumeW'(entry.nbits);
+            end
+          endcase
+
+          if (src_exhausted && (WinCntW'(consume) > nbits_q ||
+                                (entry.kind == EntSub && nbits_q <= WinCntW'(PrimaryBits)))) begin
+            err_d   = ErrTruncated;
+            trunc_d = 1'b1;
+            consume = '0;
+            state_d = DecDrain;
+          end else if (entry.kind == EntSub) begin
+            sub_read = 1'b1;
+            sub_addr      = TabAddrW'(PrimaryEntries) + TabAddrW'(entry.payload[10:0]) +
+                            TabAddrW'(msb_first(MaxCodeBits'(win_q[PrimaryBits+:MaxSubBits]),
+                                                4'(entry.payload[13:11])));
+          end else if (entry.kind == EntBad) begin
+            err_d   = ErrLitLenSym;
+            state_d = DecDrain;
+          end else if (entry.kind == EntLen && !dist_ok[dist_off]) begin
+            err_d   = ErrDistSym;
+            state_d = DecDrain;
+          end else if (entry.kind == EntEob) begin
+            state_d = bfinal_q ? DecTrailer : DecBlkHdr;
+          end else if (can_emit) begin
+            emit         = 1'b1;
+            primary_next = 1'b1;
+          end else begin
+            consume = '0;
+          end
+        end
+      end
+
+      DecTrailer: begin
+        if (framing_q == FrameRaw) begin
+          state_d = DecDrain;
+        end else if (framing_q == FrameZlib) begin
+          if (nbits_q >= WinCntW'(pad) + WinCntW'(32)) begin
+            consume = ConsumeW'(pad) + 7'd32;
+            peek    = bits_at(win_q, ConsumeW'(pad));
+            check_d = {peek[7:0], peek[15:8], peek[23:16], peek[31:24]};
+            state_d = DecDrain;
+          end
+        end else if (nbits_q >= WinCntW'(pad) + WinCntW'(64)) begin
+          consume = ConsumeW'(pad) + 7'd64;
+          check_d = bits_at(win_q, ConsumeW'(pad));
+          isize_d = bits_at(win_q, ConsumeW'(pad) + 7'd32);
+          state_d = DecDrain;
+        end
+      end
+
+      DecDrain: begin
+        if (src_exhausted && can_emit) begin
+          emit = 1'b1;
+          emit_tok.kind = TokEnd;
+          emit_tok.data = {isize_q, check_q};
+          emit_tok.err  = (err_q == ErrNone || err_q == ErrTruncated) && src_err != ErrNone ?
+                          src_err : err_q;
+          state_d = DecIdle;
+        end
+      end
+
+      default: state_d = DecIdle;
+    endcase
+
+    // Stop at the end of the source
+    if (src_exhausted && state_q inside {DecZlibHdr, DecZlibDict, DecGzMagic, DecGzFixed,
+                                         DecGzXlen, DecGzName, DecGzComment, DecGzHcrc,
+                                         DecBlkHdr, DecStoredLen, DecDynCounts, DecDynCl,
+                                         DecTrailer} &&
+        consume == '0 && state_d == state_q) begin
+      err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
+      trunc_d = 1'b1;
+      state_d = DecDrain;
+    end
+    if (src_exhausted && state_q inside {DecGzExtra, DecStored} && nbits_q < WinCntW'(8) &&
+        state_d == state_q) begin
+      err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
+      trunc_d = 1'b1;
+      state_d = DecDrain;
+    end
+    if (src_exhausted && state_q == DecDynLens && consume == '0 && state_d == state_q &&
+        cl_err == ErrNone) begin
+      err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
+      trunc_d = 1'b1;
+      state_d = DecDrain;
+    end
+
+    // Any other stall leaves the window alone
+    win_d       = win_plus >> consume;
+    nbits_d     = nbits_plus - WinCntW'(consume);
+
+    // Next table read
+    tab_rd_en   = (state_d == DecDecode);
+    tab_rd_addr = tab_rd_addr_q;
+    if (state_q != DecDecode || primary_next) begin
+      tab_rd_addr   = TabAddrW'(primary_addr(win_d[PrimaryBits-1:0]));
+      entry_valid_d = (nbits_d >= WinCntW'(PrimaryBits)) || src_exhausted;
+    end else if (sub_read) begin
+      tab_rd_addr   = sub_addr;
+      entry_valid_d = (nbits_q >= WinCntW'(MaxCodeBits)) || src_exhausted;
+    end else begin
+      entry_valid_d = entry_valid_q;
+    end
+    if (state_q == DecDecode && state_d != DecDecode) entry_valid_d = 1'b0;
+    if (tab_start) entry_valid_d = 1'b0;
+  end
+
+  abz_inf_lens u_lens (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (lens_clear),
+      .fixed_i   (lens_fixed),
+      .nlen_i    (nlen_q),
+      .wr_valid_i(lw_valid),
+      .wr_start_i(lw_start),
+      .wr_count_i(lw_count),
+      .wr_value_i(lw_value),
+      .ll_len_o  (ll_len_q),
+      .d_len_o   (d_len_q),
+      .ll_cnt_o  (ll_cnt_q),
+      .d_cnt_o   (d_cnt_q)
+  );
+
+  // Sequencer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= DecIdle;
+      framing_q         <= FrameRaw;
+      err_q             <= ErrNone;
+      trunc_q           <= 1'b0;
+      bfinal_q          <= 1'b0;
+      check_q           <= '0;
+      isize_q           <= '0;
+      win_q             <= '0;
+      nbits_q           <= '0;
+      phase_q           <= '0;
+      bitpos_q          <= '0;
+      consume_q         <= '0;
+      tok_stage_valid_q <= 1'b0;
+      tok_stage_q       <= '0;
+      gz_count_q        <= '0;
+      gz_flags_q        <= '0;
+      hcrc_wait_q       <= '0;
+      stored_rem_q      <= '0;
+      nlen_q            <= '0;
+      ndist_q           <= '0;
+      ncl_q             <= '0;
+      have_q            <= '0;
+      prev_len_q        <= '0;
+      cl_len_q          <= '0;
+      tab_nsyms_q       <= '0;
+      tab_rd_addr_q     <= '0;
+      entry_valid_q     <= 1'b0;
+      ll_started_q      <= 1'b0;
+      fixed_tab_q       <= 1'b0;
+    end else begin
+      state_q           <= state_d;
+      err_q             <= err_d;
+      trunc_q           <= trunc_d;
+      bfinal_q          <= bfinal_d;
+      check_q           <= check_d;
+      isize_q           <= isize_d;
+      win_q             <= win_d;
+      nbits_q           <= nbits_d;
+      phase_q           <= phase_q + consume[2:0];
+      bitpos_q          <= bitpos_q + PosW'(consume_q);
+      consume_q         <= consume;
+      gz_count_q        <= gz_count_d;
+      gz_flags_q        <= gz_flags_d;
+      hcrc_wait_q       <= (state_q == DecGzHcrcWait) ? hcrc_wait_q + 2'd1 : 2'd0;
+      stored_rem_q      <= stored_rem_d;
+      have_q            <= have_d;
+      prev_len_q        <= prev_len_d;
+      tab_rd_addr_q     <= tab_rd_addr;
+      entry_valid_q     <= entry_valid_d;
+      ll_started_q      <= ll_started_d;
+      fixed_tab_q       <= fixed_tab_d;
+
+      // Token stage; its position is known one cycle later
+      tok_stage_valid_q <= emit;
+      if (emit) tok_stage_q <= emit_tok;
+
+      if (state_q == DecIdle && state_d != DecIdle) begin
+        framing_q <= job_i.framing;
+        win_q     <= '0;
+        nbits_q   <= '0;
+        phase_q   <= '0;
+        bitpos_q  <= '0;
+        consume_q <= '0;
+      end
+      if (state_q == DecDynCounts && consume != '0) begin
+        nlen_q       <= 9'(peek[4:0]) + 9'd257;
+        ndist_q      <= 6'(peek[9:5]) + 6'd1;
+        ncl_q        <= 5'(peek[13:10]) + 5'd4;
+        tab_nsyms_q  <= 9'(peek[4:0]) + 9'd257;
+        ll_started_q <= 1'b0;
+      end
+      if (lens_fixed) begin
+        tab_nsyms_q <= 9'(NumLitLenFixed);
+      end
+      if (state_q == DecDynCl && consume != '0) begin
+        for (int unsigned i = 0; i < NumCodeLen; i++) begin
+          cl_len_q[ClOrder[i]] <= (5'(i) < ncl_q) ? win_q[3*i+:3] : 3'd0;
+        end
+      end
+    end
+  end
+
+  // Token FIFO
+  token_t push_tok;
+
+  always_comb begin
+    push_tok          = tok_stage_q;
+    push_tok.pos_bits = bitpos_q + PosW'(consume_q);
+    if (tok_stage_q.kind == TokEnd && trunc_q) push_tok.pos_bits = {src_total, 3'd0};
+  end
+
+  abz_fifo #(
+      .T    (token_t),
+      .Depth(TokDepth)
+  ) u_tok_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tok_stage_valid_q),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (push_tok),
+      .out_valid_o(tok_valid_o),
+      .out_ready_i(tok_ready_i),
+      .out_data_o (tok_o),
+      .count_o    (fifo_count)
+  );
+
+  // Checks
+  `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT_HANDSHAKE(DecTokHold, tok_valid_o, tok_ready_i, tok_o)
+  `ABZ_ASSERT(DecTokFifoRoom, tok_stage_valid_q |-> fifo_ready)
+  `ABZ_ASSERT(DecWindowBound, nbits_q <= WinCntW'(WinBits))
+  `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
+  `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
+  `ABZ_ASSERT(DecHaveBound, have_q <= 10'(nlen_q) + 10'(ndist_q) || state_q != DecDynLens)
+  `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
+
+endmodule

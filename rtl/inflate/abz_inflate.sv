@@ -1,0 +1,232 @@
+// Decompressor
+
+`include "abz_assert.svh"
+
+module abz_inflate
+  import abz_pkg::*;
+  import abz_inflate_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  djob_t     job_i,
+    input  logic      src_valid_i,
+    output logic      src_ready_o,
+    input  beat_t     src_i,
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output beat_t     out_o,
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output job_done_t done_o,
+    input  ecc_inj_t  hist_ecc_inj_i,
+    output ecc_evt_t  hist_ecc_evt_o,
+    input  logic      tab_par_inj_i,
+    output logic      tab_par_evt_o
+);
+
+  localparam int unsigned FillW = $clog2(BeatBytes);
+  localparam int unsigned CksumWait = 3;
+
+  logic   tok_valid;
+  logic   tok_ready;
+  token_t tok;
+  logic   chunk_valid;
+  logic   chunk_ready;
+  chunk_t chunk;
+
+  abz_inf_dec u_dec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (job_valid_i),
+      .job_ready_o  (job_ready_o),
+      .job_i        (job_i),
+      .src_valid_i  (src_valid_i),
+      .src_ready_o  (src_ready_o),
+      .src_i        (src_i),
+      .tok_valid_o  (tok_valid),
+      .tok_ready_i  (tok_ready),
+      .tok_o        (tok),
+      .tab_par_inj_i(tab_par_inj_i),
+      .tab_par_evt_o(tab_par_evt_o)
+  );
+
+  abz_inf_copy u_copy (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tok_valid_i   (tok_valid),
+      .tok_ready_o   (tok_ready),
+      .tok_i         (tok),
+      .chunk_valid_o (chunk_valid),
+      .chunk_ready_i (chunk_ready),
+      .chunk_o       (chunk),
+      .hist_ecc_inj_i(hist_ecc_inj_i),
+      .hist_ecc_evt_o(hist_ecc_evt_o)
+  );
+
+  // Packer and completion
+  logic      [ AxiDataW-1:0] acc_q;
+  logic      [    FillW-1:0] fill_q;
+  len_t                      produced_q;
+  logic                      ending_q;
+  logic      [          1:0] wait_q;
+  err_e                      end_err_q;
+  len_t                      end_consumed_q;
+  logic      [         31:0] end_check_q;
+  logic      [         31:0] end_isize_q;
+  framing_e                  end_framing_q;
+  tag_t                      end_tag_q;
+  logic      [          1:0] out_count;
+  logic      [          1:0] done_count;
+  logic                      beat_push;
+  beat_t                     beat;
+  logic                      beat_ready;
+  logic                      done_push;
+  job_done_t                 done;
+  logic                      done_fifo_ready;
+  logic                      ck_clear;
+  logic                      ck_valid;
+  logic      [         31:0] crc32;
+  logic      [         31:0] adler32;
+  logic      [AxiDataW+63:0] merged;
+  logic                      full_beat;
+  err_e                      final_err;
+
+  always_comb begin
+    merged      = {64'd0, acc_q} | ({{AxiDataW{1'b0}}, chunk.data} << {fill_q, 3'd0});
+    full_beat   = (FillW + 1)'(fill_q) + (FillW + 1)'(chunk.nbytes) >= (FillW + 1)'(BeatBytes);
+    chunk_ready = !ending_q && !chunk.last ? (!full_beat || beat_ready) : !ending_q;
+    ck_valid    = chunk_valid && chunk_ready && !chunk.last && chunk.nbytes != '0;
+
+    // Trailer check once the checksums have settled
+    final_err   = end_err_q;
+    if (end_err_q == ErrNone) begin
+      if (end_framing_q == FrameZlib && adler32 != end_check_q) final_err = ErrChecksum;
+      if (end_framing_q == FrameGzip && crc32 != end_check_q) final_err = ErrChecksum;
+      else if (end_framing_q == FrameGzip && produced_q != end_isize_q) final_err = ErrIsize;
+    end
+
+    beat_push = 1'b0;
+    beat      = '0;
+    done_push = 1'b0;
+    ck_clear  = 1'b0;
+    if (chunk_valid && chunk_ready && !chunk.last && full_beat) begin
+      beat_push   = 1'b1;
+      beat.data   = merged[AxiDataW-1:0];
+      beat.nbytes = BeatCntW'(BeatBytes);
+      beat.err    = ErrNone;
+    end
+    if (ending_q && wait_q == 2'(CksumWait - 1) && beat_ready && done_fifo_ready) begin
+      beat_push   = 1'b1;
+      beat.data   = acc_q;
+      beat.nbytes = BeatCntW'(fill_q);
+      beat.last   = 1'b1;
+      beat.err    = final_err;
+      done_push   = 1'b1;
+      ck_clear    = 1'b1;
+    end
+
+    done.tag            = end_tag_q;
+    done.err            = final_err;
+    done.bytes_consumed = end_consumed_q;
+    done.bytes_produced = produced_q;
+    done.crc32          = crc32;
+    done.adler32        = adler32;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q          <= '0;
+      fill_q         <= '0;
+      produced_q     <= '0;
+      ending_q       <= 1'b0;
+      wait_q         <= '0;
+      end_err_q      <= ErrNone;
+      end_consumed_q <= '0;
+      end_check_q    <= '0;
+      end_isize_q    <= '0;
+      end_framing_q  <= FrameRaw;
+      end_tag_q      <= '0;
+    end else begin
+      if (chunk_valid && chunk_ready) begin
+        if (chunk.last) begin
+          ending_q       <= 1'b1;
+          wait_q         <= '0;
+          end_err_q      <= chunk.err;
+          end_consumed_q <= chunk.consumed;
+          end_check_q    <= chunk.check;
+          end_isize_q    <= chunk.isize;
+          end_framing_q  <= chunk.framing;
+          end_tag_q      <= chunk.tag;
+        end else begin
+          acc_q      <= full_beat ? AxiDataW'(merged[AxiDataW+:64]) : merged[AxiDataW-1:0];
+          fill_q     <= FillW'(fill_q + FillW'(chunk.nbytes));
+          produced_q <= produced_q + len_t'(chunk.nbytes);
+        end
+      end
+      if (ending_q && wait_q != 2'(CksumWait - 1)) wait_q <= wait_q + 2'd1;
+      if (done_push) begin
+        ending_q   <= 1'b0;
+        acc_q      <= '0;
+        fill_q     <= '0;
+        produced_q <= '0;
+      end
+    end
+  end
+
+  abz_cksum u_cksum (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (ck_clear),
+      .valid_i  (ck_valid),
+      .data_i   (chunk.data),
+      .nbytes_i (chunk.nbytes),
+      .crc32_o  (crc32),
+      .adler32_o(adler32)
+  );
+
+  abz_fifo #(
+      .T    (beat_t),
+      .Depth(2)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_push),
+      .in_ready_o (beat_ready),
+      .in_data_i  (beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .count_o    (out_count)
+  );
+
+  abz_fifo #(
+      .T    (job_done_t),
+      .Depth(2)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_push),
+      .in_ready_o (done_fifo_ready),
+      .in_data_i  (done),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o (done_o),
+      .count_o    (done_count)
+  );
+
+  // Checks
+  `ABZ_ASSERT_HANDSHAKE(InfOutHold, out_valid_o, out_ready_i, out_o)
+  `ABZ_ASSERT_HANDSHAKE(InfDoneHold, done_valid_o, done_ready_i, done_o)
+  `ABZ_ASSERT_HANDSHAKE(InfSrcHold, src_valid_i, src_ready_o, src_i)
+  `ABZ_ASSERT(InfBeatRoom, beat_push |-> beat_ready)
+  `ABZ_ASSERT(InfDoneRoom, done_push |-> done_fifo_ready)
+  `ABZ_ASSERT(InfFullBeats, beat_push && !beat.last |-> beat.nbytes == BeatCntW'(BeatBytes))
+  `ABZ_ASSERT(InfChunkBound, chunk_valid |-> chunk.nbytes <= 4'd8)
+  `ABZ_ASSERT(InfOutFifoBound, out_count <= 2'd2)
+  `ABZ_ASSERT(InfDoneFifoBound, done_count <= 2'd2)
+  `ABZ_ASSERT(InfDoneAfterLast, done_push |-> beat_push && beat.last)
+  `ABZ_ASSERT(InfFillBound, ending_q |-> wait_q < 2'(CksumWait))
+
+endmodule
