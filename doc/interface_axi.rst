@@ -1,0 +1,282 @@
+AXI4 manager port
+=================
+
+The engine reaches host memory through one 256-bit AXI4 manager port. The read
+engine (``abz_dma_rd``) drives the AR and R channels and the write engine
+(``abz_dma_wr``) drives AW, W and B. Both engines serve several clients, and
+each client owns one AXI ID, its own data buffer and its own queue, so a client
+that stalls never holds up another. Every transfer is a byte stream between a
+buffer in host memory and one unit of the engine.
+
+Clients and IDs
+---------------
+
+Each client uses exactly one ID, given below by the ``rd_id_e`` and
+``wr_id_e`` values of the shared package. No other ID values are issued.
+
+.. list-table:: Read clients
+   :header-rows: 1
+
+   * - ID
+     - Name
+     - Reads
+   * - 0
+     - ``RdIdSqe``
+     - Job descriptors (64 bytes from a submission ring slot)
+   * - 1
+     - ``RdIdCompSrc``
+     - Compressor source data
+   * - 2
+     - ``RdIdDecompSrc``
+     - Decompressor source data
+   * - 3
+     - ``RdIdCompSrcSg``
+     - SG list of a compressor source
+   * - 4
+     - ``RdIdCompDstSg``
+     - SG list of a compressor destination
+   * - 5
+     - ``RdIdDecSrcSg``
+     - SG list of a decompressor source
+   * - 6
+     - ``RdIdDecDstSg``
+     - SG list of a decompressor destination
+
+.. list-table:: Write clients
+   :header-rows: 1
+
+   * - ID
+     - Name
+     - Writes
+   * - 0
+     - ``WrIdCompOut``
+     - Compressor output
+   * - 1
+     - ``WrIdDecompOut``
+     - Decompressor output
+   * - 2
+     - ``WrIdRecord``
+     - Completion records (32 bytes to a completion ring slot)
+
+Bursts
+------
+
+Every read and write burst has the same shape:
+
+* ``AxBURST`` is INCR (``2'b01``) and ``AxSIZE`` is 5, so every beat is a full
+  32-byte beat.
+* ``AxADDR`` is a multiple of 32. An unaligned start or end is handled by
+  reading whole beats and by write strobes, never by an unaligned address.
+* ``AxLEN`` is 0 to 3, so a burst carries at most 128 bytes.
+* A burst never leaves the aligned 128-byte block that contains its first
+  beat. It therefore never crosses a 4 KiB boundary, and a buffer that starts
+  inside a 128-byte block gets a shorter first burst.
+
+A burst covers only beats that hold at least one byte of the buffer being
+transferred. Reads may return bytes outside the buffer inside those beats,
+and the engine drops them. Writes never strobe a byte outside the buffer.
+
+Reads
+-----
+
+At most 16 read bursts are in flight across all read clients. A burst is in
+flight from its AR handshake until its beat with ``RLAST``. A client issues a
+read only when its own data buffer has room for the whole burst, so
+``RREADY`` is high in every cycle outside reset and R is never backpressured.
+R beats of one ID must come back in the order of their AR requests, as AXI
+requires. Beats of different IDs may be interleaved in any way. The engine
+expects ``RLAST`` on exactly the beat that ends the burst.
+
+Arbitration between read clients that are ready to issue is round-robin. The
+reads of one client are issued in the order of its byte stream. Reads of
+different clients have no defined order among themselves.
+
+.. list-table:: Data buffer per read client
+   :header-rows: 1
+
+   * - Client
+     - Buffer
+   * - Descriptor fetch
+     - 8 beats (256 bytes)
+   * - Compressor source, decompressor source
+     - 64 beats (2 KiB)
+   * - Each SG list walker
+     - 8 beats (256 bytes)
+
+Writes
+------
+
+Each write client assembles a whole burst before it requests the AW channel,
+and the W beats of a burst are sent only after its AW handshake. W bursts
+follow the order of their AW handshakes and are never interleaved, and
+``WLAST`` is set on the last beat of each burst. ``BREADY`` is high in every
+cycle outside reset.
+
+``WSTRB`` marks exactly the bytes of the output that fall in the beat. The
+first beat of an unaligned start and the last beat of an unaligned end are
+partly strobed, and a beat may be partly strobed at both ends when a short
+output or a short SG entry lies inside one beat. Unstrobed byte lanes carry
+unspecified data.
+
+Each write client has at most 16 bursts awaiting their B response. The writes
+of one client are issued in the order of its byte stream. Writes of
+different clients have no defined order among themselves, and arbitration
+between them is round-robin.
+
+Byte streams
+------------
+
+Inside the engine, every transfer is a byte stream of 32-byte beats. Stream
+byte *k* sits in beat *k* / 32 at lane *k* mod 32 (``data[8j+7:8j]`` holds
+lane *j*). Every beat is full except the last beat of a job, which can carry
+0 to 32 bytes and has ``last`` set.
+
+For a read, the first stream byte is the byte at the buffer's start address,
+wherever that falls in a memory beat. The read engine shifts each memory beat
+so that the bytes of the buffer are packed into the stream with no gaps. For
+an SG buffer, the bytes of each entry follow those of the previous entry
+directly, whatever the alignment of either entry. A buffer of length 0 gives
+one last beat with 0 bytes and no read.
+
+For a write, stream byte *k* goes to destination offset *k*, and the write
+engine shifts the stream into place for each destination address in the same
+way.
+
+Scatter-gather lists
+--------------------
+
+A job names its source and its destination either as one contiguous buffer
+(address and length) or as an SG list. For a list, the descriptor gives the
+list address, the number of entries (``sg_count``) and the buffer length.
+The list is ``sg_count`` entries of 16 bytes (``sg_entry_t``) placed one after
+another from the list address, which may have any byte alignment.
+
+.. list-table:: SG entry
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0 to 7
+     - ``addr``
+     - Start of this piece of the buffer, any byte alignment
+   * - 8 to 11
+     - ``len``
+     - Bytes in this piece
+   * - 12 to 15
+     - ``reserved``
+     - Ignored
+
+The walk takes the entries in list order. An entry with ``len`` 0 is skipped.
+Each other entry adds its bytes to the buffer until the entries reach the
+buffer length given in the descriptor, and the entry that reaches it is used
+only up to that length. The entries after it are ignored, whatever their
+lengths. The descriptor's length is therefore the one that counts, and the
+list must cover it.
+
+The walk reads the list in bursts and may read ahead of the entries it
+needs, but it never reads outside the ``16 * sg_count`` bytes of the list.
+The walk stops reading the list once it has the entry that reaches the
+length.
+
+A list whose non-zero entries add up to less than the buffer length fails
+the job with ``ErrSgShort``. For a source, the bytes of every entry in the
+list are delivered first. For a destination, the output is written into the
+entries the list has and the job fails when the walk runs out. A destination
+list that is too short fails the job even if the output would have fitted
+in the entries given, because the walk of a destination always runs to the
+buffer length. A job that uses an SG list with ``sg_count`` of 0 is rejected
+as an invalid descriptor and never reaches the DMA engines.
+
+The walks of the four lists a job can name (compressor source and
+destination, decompressor source and destination) each have their own walker,
+ID and buffer. A walker reads the list of the next job only after it has
+handed over every piece of the current job.
+
+Destination end
+---------------
+
+The destination has a hard stop at its length. When the output of a job is
+longer than the destination, the write engine writes every byte that fits,
+up to and including the last byte of the destination, and writes nothing
+past it. The job then fails with ``ErrDstOverflow``, and the rest of its
+output is taken and discarded so that the compressor or decompressor can
+finish the job. An output of exactly the destination length is not an
+overflow. The decompressor also stops at the destination length on its own.
+
+Errors
+------
+
+A response of SLVERR or DECERR fails only the job that issued the request.
+OKAY and EXOKAY are both treated as success. Other jobs, including later jobs
+of the same client, are not affected.
+
+.. list-table:: Error handling
+   :header-rows: 1
+
+   * - Failing response
+     - Code
+     - What follows
+   * - Any R beat of a source read
+     - ``ErrSrcRead``
+     - The source stream ends with a last beat carrying the code. No more reads
+       are issued for the job, reads already in flight are drained and dropped
+   * - Any R beat of a descriptor read
+     - ``ErrSrcRead``
+     - As for a source read, and the command processor puts the queue in its
+       error state
+   * - An R beat of an SG list that holds part of an entry the walk needs
+     - ``ErrSgRead``
+     - The walk ends. A source stream ends with a last beat carrying the code.
+       A destination accepts no more writes
+   * - Any B response of an output write
+     - ``ErrDstWrite``
+     - No more bursts are issued for the job, and the rest of its output is
+       taken and discarded
+   * - Any B response of a record write
+     - ``ErrDstWrite``
+     - Reported to the command processor, which puts the queue in its error
+       state
+
+When a source read fails, the last beat of the stream also carries every
+stream byte that came from memory beats before the failed beat and did not
+fill a whole stream beat. No byte from the failed beat or a later one is
+delivered. A failed list beat that holds only entries after the one that
+reaches the buffer length is dropped without an error.
+
+The bursts of a failed job whose AW handshake came before the failed response
+still send all their W beats, as AXI requires. Only bursts that have not yet
+been requested on AW are dropped.
+
+The write engine reports one result per job (``wr_done_t``) to the command
+processor, in the job order of each client, once every write of the job has
+its B response. ``bytes_written`` is the number of bytes strobed in the bursts
+issued for the job. The error field is ``ErrDstWrite`` if any B response of the
+job failed. Otherwise it is the first of ``ErrSgRead``, ``ErrSgShort`` and
+``ErrDstOverflow`` met while writing, or ``ErrNone``. An error that the
+producer carries in its output stream is not repeated here, because the
+datapath reports it in its own result.
+
+Idle status
+-----------
+
+The engine's quiescent status bit uses two idle signals from the DMA engines.
+
+.. list-table:: Idle signals
+   :header-rows: 1
+
+   * - Signal
+     - High when
+   * - ``rd_idle_o``
+     - No AR request is waiting, every accepted read burst has had its ``RLAST``
+       beat, and no read client or walker holds a request, including one that is
+       still draining after an error
+   * - ``wr_idle_o``
+     - No AW request or W beat is waiting, every accepted write burst has had its
+       B response, and no write client holds a job or a result not yet handed to
+       the command processor
+
+Both signals are high after reset. Because a walker or a failed job can still
+drain reads after the job's result has been reported, you must wait for both
+signals, not only for the last completion record, before you reset the
+engine alone.
