@@ -1,0 +1,1075 @@
+Abadan-CDE interface
+====================
+
+Abadan-CDE is driven from host memory. You place 64-byte job descriptors in a
+submission queue (SQ), write the new SQ tail to a doorbell register, and the engine
+fetches each job, runs it through the compressor or the decompressor, writes its
+output and then writes exactly one 32-byte completion record to the queue's
+completion queue (CQ). There are eight queues, each with its own pair of rings,
+registers and interrupt line. All registers sit in a 4 KiB space behind a 32-bit
+AXI4-Lite port, and all memory traffic uses one 256-bit AXI4 manager port.
+
+Every value in this document is little-endian. Byte 0 of a structure is the byte
+at its lowest address and sits in bits 7:0 of the field tables below.
+
+Ports
+-----
+
+The block has one clock and one reset. Every input is sampled and every output is
+driven on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 333 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``test_mode_i``
+     - in
+     - 1
+     - Scan mode. When high, ``rst_ni`` drives the internal reset directly and the
+       reset synchronizer is bypassed. Tie low in normal operation
+   * - ``s_axil_awvalid_i``
+     - in
+     - 1
+     - Register write address valid
+   * - ``s_axil_awready_o``
+     - out
+     - 1
+     - Register write address ready
+   * - ``s_axil_awaddr_i``
+     - in
+     - 12
+     - Register byte address
+   * - ``s_axil_wvalid_i``
+     - in
+     - 1
+     - Register write data valid
+   * - ``s_axil_wready_o``
+     - out
+     - 1
+     - Register write data ready
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+     - Register write data
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+     - Register write byte strobes
+   * - ``s_axil_bvalid_o``
+     - out
+     - 1
+     - Register write response valid
+   * - ``s_axil_bready_i``
+     - in
+     - 1
+     - Register write response ready
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - Register write response (OKAY or SLVERR)
+   * - ``s_axil_arvalid_i``
+     - in
+     - 1
+     - Register read address valid
+   * - ``s_axil_arready_o``
+     - out
+     - 1
+     - Register read address ready
+   * - ``s_axil_araddr_i``
+     - in
+     - 12
+     - Register byte address
+   * - ``s_axil_rvalid_o``
+     - out
+     - 1
+     - Register read data valid
+   * - ``s_axil_rready_i``
+     - in
+     - 1
+     - Register read data ready
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+     - Register read data
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+     - Register read response (always OKAY)
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1, 1
+     - Write address handshake
+   * - ``m_axi_awid_o``
+     - out
+     - 4
+     - Write ID
+   * - ``m_axi_awaddr_o``
+     - out
+     - 64
+     - Write address
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - Burst length minus one (at most 3)
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - Always 5 (32-byte beats)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1, 1
+     - Write data handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 256
+     - Write data
+   * - ``m_axi_wstrb_o``
+     - out
+     - 32
+     - Write byte strobes
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1, 1
+     - Write response handshake
+   * - ``m_axi_bid_i``
+     - in
+     - 4
+     - Write response ID
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - Write response
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1, 1
+     - Read address handshake
+   * - ``m_axi_arid_o``
+     - out
+     - 4
+     - Read ID
+   * - ``m_axi_araddr_o``
+     - out
+     - 64
+     - Read address
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - Burst length minus one (at most 3)
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+     - Always 5 (32-byte beats)
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1, 1
+     - Read data handshake
+   * - ``m_axi_rid_i``
+     - in
+     - 4
+     - Read data ID
+   * - ``m_axi_rdata_i``
+     - in
+     - 256
+     - Read data
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     - Read response
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``irq_o``
+     - out
+     - 8
+     - Interrupt per queue, level, active high (bit *q* for queue *q*)
+
+Reset
+-----
+
+``rst_ni`` asserts the internal reset at once, without a clock. Its release is
+synchronized inside the block by a two-flop synchronizer, so the internal reset is
+released on the second rising edge of ``clk_i`` at which ``rst_ni`` is sampled high.
+When ``test_mode_i`` is high the synchronizer is bypassed and the internal reset
+follows ``rst_ni``.
+
+The *first cycle after reset* is the clock cycle that begins at the edge releasing
+the internal reset. The following hold:
+
+* While the internal reset is asserted, every ready and valid output of both AXI
+  ports is low and ``irq_o`` is zero. No transfer is accepted on either port.
+* In the first cycle after reset, the ready outputs of the register port are still
+  low. They rise at the next edge. A register access whose valid is raised in the
+  first cycle after reset is therefore accepted one cycle later and completes
+  normally.
+* After reset every register holds its reset value, the engine is disabled and
+  every queue is disabled, so the engine issues no AXI transaction until you enable
+  it. A doorbell written right after reset is accepted on the port and ignored,
+  because doorbells of a disabled queue have no effect.
+* Reset returns all control state to idle and abandons any AXI transaction in
+  flight. RAM contents are not reset. Host memory is not touched, so the rings keep
+  their contents, but the engine restarts every ring at index 0 with phase 1 when
+  the queue is next enabled.
+
+After a reset the engine cannot tell a late response to an abandoned transaction
+from a new one. Two uses of reset are therefore allowed:
+
+* **Reset with the interconnect.** You may reset the engine at any time, in
+  mid-traffic, provided the interconnect and memory subsystem in front of the AXI
+  manager port are reset at the same time, so that no response of an earlier
+  transaction reaches the engine afterwards. Jobs in flight are lost and get no
+  record.
+* **Reset of the engine alone.** You may reset the engine while its interconnect
+  keeps running only when it is quiescent. Use this sequence:
+
+  1. Clear ``CTRL.ENABLE``. The engine fetches and dispatches no more jobs.
+  2. Clear or disable every queue that is in its error state, because a record
+     parked by a queue error holds the engine busy.
+  3. Poll ``STATUS.QUIESCENT`` until it reads 1.
+  4. Assert ``rst_ni`` for at least one clock period, then release it.
+
+``STATUS.QUIESCENT`` reads 1 only when ``CTRL.ENABLE`` is clear, no dispatched job
+remains (a job counts until its record has been written or discarded), no record
+write is pending, no descriptor fetch is outstanding, and the AXI manager port has
+no transaction outstanding and no request pending that could start one. Once it
+reads 1 it stays 1 until you set ``CTRL.ENABLE`` again.
+
+Operation
+---------
+
+Queue setup
+~~~~~~~~~~~
+
+To bring up queue *q*:
+
+1. Allocate an SQ of 2\ :sup:`s` descriptors aligned to 64 bytes and a CQ of
+   2\ :sup:`c` records aligned to 32 bytes, with 1 ≤ *s*, *c* ≤ 16. Zero the CQ.
+2. Write ``Q_SQ_BASE_LO``/``HI``, ``Q_CQ_BASE_LO``/``HI``, ``Q_SQ_SIZE`` (*s*) and
+   ``Q_CQ_SIZE`` (*c*). Optionally set ``Q_WEIGHT``, ``Q_COAL_COUNT``,
+   ``Q_COAL_TIME`` and ``Q_INT_MASK``.
+3. Write 1 to ``Q_CTRL.ENABLE``. The queue starts with SQ head, SQ tail, CQ head and
+   CQ tail at 0 and the CQ phase at 1.
+4. Set ``CTRL.ENABLE`` once, for the whole engine.
+
+Submitting jobs
+~~~~~~~~~~~~~~~
+
+Write descriptors into consecutive SQ slots, starting at the slot after the last
+tail you wrote, then write the index of the slot after the last new descriptor to
+``Q_SQ_TAIL``. The SQ is empty when the tail equals the engine's SQ head, so a ring
+of *N* slots holds at most *N* − 1 descriptors. You must not overwrite a slot until
+the engine has consumed it. ``Q_SQ_HEAD`` and the ``sq_head`` field of each record
+tell you which slots are free again.
+
+The engine keeps the descriptor at the head of every queue fetched ahead
+(prefetched), so it knows the job's type before it schedules it. It reads one
+descriptor per queue at a time, in SQ order, and no descriptor is read twice except
+after a descriptor read error (see `Queue error state`_).
+
+Scheduling
+~~~~~~~~~~
+
+A prefetched job is dispatched when its datapath can take it, its queue has a free
+CQ slot and one of the engine's 16 job tags is free. Dispatching a job consumes its
+SQ slot (the SQ head advances by one) and reserves the next CQ slot for its record.
+
+Two weighted round-robin schedulers run independently, one for compress jobs and
+one for decompress jobs. A queue whose head job is waiting for one datapath never
+holds up the other datapath, but jobs of one queue are always dispatched in SQ
+order, so a queue's later jobs wait behind its head job whatever their type. Each
+scheduler keeps a current queue and a count of the jobs it has given that queue in
+its turn:
+
+* When the scheduler can dispatch and the current queue has a dispatchable head job
+  of the scheduler's type and its count is below ``Q_WEIGHT``, that queue is
+  dispatched and its count increases.
+* Otherwise the turn passes to the next queue in ascending order (wrapping from 7
+  to 0) that has a dispatchable head job of this type. That job is dispatched and
+  the count starts at 1.
+
+A turn ends as soon as its queue has no dispatchable job at a dispatch decision,
+even if its weight is not used up. A ``Q_WEIGHT`` of 0 acts as 1. Jobs that need no
+datapath (no-operation and invalid descriptors) are dispatched by a plain
+round-robin among queues and do not take part in either weighted schedule. At most
+one job of any kind is dispatched per clock cycle.
+
+The compressor takes its next job while it is still finishing the previous one, so
+several compress jobs can be in flight. At most 16 jobs are in flight across the
+engine. A job holds its tag from dispatch until its record has been written or
+discarded.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+A record is written only after the datapath has reported the job done and every
+write of the job's output has received its write response. Records of one queue are
+written strictly in dispatch order, one at a time, each to the CQ slot reserved for
+it. A record that is complete waits in the engine while an earlier record of the same
+queue is outstanding. Records of different queues are written independently.
+
+The phase bit of a record is 1 on the first pass through the CQ after the queue is
+enabled and flips each time the CQ tail wraps to slot 0. You detect a new record by
+its phase bit. After you have processed records, write the index of the slot after
+the last one processed to ``Q_CQ_HEAD``. A CQ of *N* slots holds at most *N* − 1
+records not yet released, counting records written and records reserved by
+dispatched jobs. When it is full, the queue's head job stays prefetched and is not
+dispatched. Neither datapath stalls, and other queues continue.
+
+Interrupts and coalescing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``irq_o[q]`` is high while any bit of ``Q_INT_STATUS`` is set whose ``Q_INT_MASK``
+bit is clear. ``Q_INT_STATUS.CQ`` is set when records of the queue whose write
+responses have returned are not yet covered by an interrupt, and either of these
+holds:
+
+* their number has reached ``Q_COAL_COUNT`` (a value of 0 acts as 1), or
+* ``Q_COAL_TIME`` is non-zero and that many clock cycles have passed since the
+  response of the first of them.
+
+Setting ``Q_INT_STATUS.CQ`` covers every record counted so far and restarts both
+counts. The time limit is met within two cycles of ``Q_COAL_TIME``. The status bit is set no earlier than the cycle after the write response of
+the last record it covers, so a record is always visible in memory when its
+interrupt is seen. With the reset values (count 1, time 0) every record raises the
+interrupt. ``Q_INT_STATUS.ERR`` is set when the queue enters its error state. You
+clear status bits by writing 1 to them.
+
+Queue error state
+~~~~~~~~~~~~~~~~~
+
+A queue enters its error state on any of the faults in the table below. It then
+fetches and dispatches no more jobs, writes none of its records, sets
+``Q_INT_STATUS.ERR`` and reports the cause in ``Q_ERR_CAUSE`` and ``Q_ERR_INFO``.
+Jobs that it has already dispatched run to completion, and their records are kept
+(parked) in the engine in order. Other queues are not affected. Only the first cause
+is reported until the error is cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 40 30
+
+   * - Cause
+     - Name
+     - Fault
+     - ``Q_ERR_INFO``
+   * - 1
+     - ``SQE_READ``
+     - SLVERR or DECERR on a beat of a descriptor read
+     - SQ slot of the descriptor
+   * - 2
+     - ``CQE_WRITE``
+     - SLVERR or DECERR on the write response of a record
+     - CQ slot of the record
+   * - 3
+     - ``RING_CONFIG``
+     - ``Q_CTRL.ENABLE`` written with 1 while a ring size is outside 1 to 16, the
+       SQ base is not a multiple of 64 or the CQ base is not a multiple of 32
+     - 0
+   * - 4
+     - ``SQ_DOORBELL``
+     - ``Q_SQ_TAIL`` written with a value not below the SQ size
+     - value written
+   * - 5
+     - ``CQ_DOORBELL``
+     - ``Q_CQ_HEAD`` written with a value not below the CQ size, or one that would
+       release a slot past the record currently being written (a record counts as
+       written once its write has been issued, because you may see it in memory
+       before the engine has its write response)
+     - value written
+
+A doorbell write that causes an error is otherwise ignored, so the tail or head
+keeps its old value.
+
+To leave the error state without resetting the engine, write 1 to
+``Q_ERR_CLEAR``. The cause reads 0 again, the parked records are written in order
+starting with the oldest (after a ``CQE_WRITE`` error, that is the failed record,
+which goes to the same slot with the same contents), and the queue then resumes
+fetching at its SQ head. After an ``SQE_READ`` error the failed descriptor is read
+again. A ``RING_CONFIG`` error cannot be cleared this way, because ring registers
+cannot change while the queue is enabled. You leave it by disabling the queue.
+
+Disabling a queue
+~~~~~~~~~~~~~~~~~
+
+Writing 0 to ``Q_CTRL.ENABLE`` stops the queue at once:
+
+* its prefetched descriptor is dropped, and a descriptor read in flight is
+  discarded when its data returns,
+* its dispatched jobs run to completion, but their records are not written,
+* its parked records are not written.
+
+Each record dropped this way adds one to ``Q_DISCARD``. A record whose write had
+already been issued before the disable is written normally, unless its write fails,
+in which case it is counted in ``Q_DISCARD`` and no error state is entered.
+``Q_STATUS.BUSY`` stays set until no job, descriptor read or record write of the
+queue remains. Only then may you reuse the queue's buffers or rings, change its
+ring registers or enable it again. Enabling clears ``Q_DISCARD``, ``Q_ERR_CAUSE``
+and ``Q_ERR_INFO``.
+
+Registers
+---------
+
+Every register is 32 bits wide at a 4-byte aligned offset. Address bits 1:0 are
+ignored. A write must have all four byte strobes set; a write with any strobe
+clear is ignored and answered with SLVERR. Reads of reserved offsets and reserved
+bits return 0, and writes to them are ignored with an OKAY response. Read
+responses are always OKAY.
+
+Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
+(reads return 0).
+
+Engine registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 8 14 40
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x4142_5A01
+     - Engine identity ("ABZ" in ASCII in bits 31:8, revision 1 in bits 7:0)
+   * - 0x004
+     - ``CAP``
+     - 31:0
+     - RO
+     - 0x0610_1008
+     - Capabilities: bits 7:0 number of queues (8), bits 15:8 number of job tags
+       (16), bits 23:16 largest ring size log2 (16), bits 27:24 number of
+       protected memories (6)
+   * - 0x008
+     - ``CTRL``
+     - 0
+     - RW
+     - 0
+     - ``ENABLE``. While clear, no descriptor is fetched and no job is dispatched.
+       Jobs in flight complete and their records are written
+   * - 0x00C
+     - ``STATUS``
+     - 0
+     - RO
+     - 1
+     - ``QUIESCENT`` (see `Reset`_)
+   * -
+     -
+     - 1
+     - RO
+     - 1
+     - ``AXI_IDLE``. The AXI manager port has nothing outstanding or pending
+   * -
+     -
+     - 15:8
+     - RO
+     - 0
+     - ``Q_BUSY``. Copy of ``Q_STATUS.BUSY`` of queues 7 to 0
+   * -
+     -
+     - 23:16
+     - RO
+     - 0
+     - ``Q_ERROR``. Queue *q* is in its error state
+   * - 0x010
+     - ``IRQ``
+     - 7:0
+     - RO
+     - 0
+     - Current level of ``irq_o``
+   * - 0x020
+     - ``ECC_INJECT``
+     - 2:0
+     - WO
+     - 0
+     - ``MEM``. Memory to inject into (table below). Values 6 and 7 are ignored
+   * -
+     -
+     - 8
+     - WO
+     - 0
+     - ``DOUBLE``. 0 flips one bit, 1 flips two bits
+   * - 0x040 + 4\ *m*
+     - ``ECC_COUNT[m]``
+     - 15:0
+     - RO
+     - 0
+     - ``CORRECTED``. Single-bit errors corrected in memory *m* (0 to 5)
+   * -
+     -
+     - 31:16
+     - RO
+     - 0
+     - ``UNCORRECTABLE``. Double-bit ECC errors, or parity errors for the decode
+       table, detected in memory *m*
+
+A write to ``ECC_INJECT`` arms one injection for the named memory: the next word
+written into that memory is stored with one or two bits flipped. Writing again
+before that word is written re-arms it with the new setting. An error counts only
+when the word it affects is used. The counters saturate at 0xFFFF and are cleared
+only by reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - *m*
+     - Memory
+     - Protection
+   * - 0
+     - Match finder window
+     - SECDED
+   * - 1
+     - Match finder hash banks
+     - SECDED. An uncorrectable error drops the candidate and does not fail the job
+   * - 2
+     - Token buffer raw ring
+     - SECDED
+   * - 3
+     - Token buffer match ring
+     - SECDED
+   * - 4
+     - Decompressor history
+     - SECDED
+   * - 5
+     - Decompressor decode table
+     - Parity. ``CORRECTED`` stays 0. ``DOUBLE`` is ignored and one bit is flipped
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue *q* (0 to 7) has its registers at 0x100 + 0x80 × *q* plus the offset below.
+Offsets 0x58 to 0x7C of each block are reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 8 10 44
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``Q_CTRL``
+     - 0
+     - RW
+     - 0
+     - ``ENABLE``. Writing 1 while the queue is disabled and not busy enables it
+       (see `Queue setup`_). Writing 1 while ``BUSY`` is set and the queue is
+       disabled is ignored with SLVERR. Writing 0 disables it (see `Disabling a
+       queue`_)
+   * - 0x04
+     - ``Q_STATUS``
+     - 0
+     - RO
+     - 0
+     - ``ENABLED``. Copy of ``Q_CTRL.ENABLE``
+   * -
+     -
+     - 1
+     - RO
+     - 0
+     - ``BUSY``. A dispatched job, a parked record, a descriptor read or a record
+       write of this queue remains
+   * -
+     -
+     - 2
+     - RO
+     - 0
+     - ``ERROR``. The queue is in its error state
+   * -
+     -
+     - 3
+     - RO
+     - 0
+     - ``HEAD_VALID``. A prefetched descriptor is held
+   * - 0x08
+     - ``Q_SQ_BASE_LO``
+     - 31:0
+     - RW
+     - 0
+     - SQ base address, bits 31:0
+   * - 0x0C
+     - ``Q_SQ_BASE_HI``
+     - 31:0
+     - RW
+     - 0
+     - SQ base address, bits 63:32
+   * - 0x10
+     - ``Q_CQ_BASE_LO``
+     - 31:0
+     - RW
+     - 0
+     - CQ base address, bits 31:0
+   * - 0x14
+     - ``Q_CQ_BASE_HI``
+     - 31:0
+     - RW
+     - 0
+     - CQ base address, bits 63:32
+   * - 0x18
+     - ``Q_SQ_SIZE``
+     - 4:0
+     - RW
+     - 0
+     - SQ size as log2 of the number of slots, 1 to 16
+   * - 0x1C
+     - ``Q_CQ_SIZE``
+     - 4:0
+     - RW
+     - 0
+     - CQ size as log2 of the number of slots, 1 to 16
+   * - 0x20
+     - ``Q_WEIGHT``
+     - 7:0
+     - RW
+     - 1
+     - Jobs per scheduler turn
+   * - 0x24
+     - ``Q_COAL_COUNT``
+     - 7:0
+     - RW
+     - 1
+     - Records per interrupt
+   * - 0x28
+     - ``Q_COAL_TIME``
+     - 15:0
+     - RW
+     - 0
+     - Clock cycles from the first uncovered record to the interrupt, 0 for none
+   * - 0x30
+     - ``Q_SQ_TAIL``
+     - 15:0
+     - RW
+     - 0
+     - SQ tail doorbell. Reads return the last tail accepted
+   * - 0x34
+     - ``Q_CQ_HEAD``
+     - 15:0
+     - RW
+     - 0
+     - CQ head doorbell. Reads return the last head accepted
+   * - 0x38
+     - ``Q_SQ_HEAD``
+     - 15:0
+     - RO
+     - 0
+     - Next SQ slot to dispatch. Slots before it are free
+   * - 0x3C
+     - ``Q_CQ_TAIL``
+     - 15:0
+     - RO
+     - 0
+     - Next CQ slot to be written (records before it have their write response)
+   * -
+     -
+     - 31
+     - RO
+     - 0
+     - Phase that the record in that slot will carry
+   * - 0x40
+     - ``Q_INT_STATUS``
+     - 0
+     - W1C
+     - 0
+     - ``CQ``. Coalesced completion interrupt
+   * -
+     -
+     - 1
+     - W1C
+     - 0
+     - ``ERR``. The queue entered its error state
+   * - 0x44
+     - ``Q_INT_MASK``
+     - 1:0
+     - RW
+     - 0
+     - A set bit keeps the matching ``Q_INT_STATUS`` bit off ``irq_o[q]``
+   * - 0x48
+     - ``Q_ERR_CAUSE``
+     - 3:0
+     - RO
+     - 0
+     - Error cause (see `Queue error state`_), 0 when not in error
+   * - 0x4C
+     - ``Q_ERR_INFO``
+     - 31:0
+     - RO
+     - 0
+     - Slot or rejected doorbell value belonging to the cause
+   * - 0x50
+     - ``Q_ERR_CLEAR``
+     - 0
+     - WO
+     - 0
+     - Writing 1 clears the error state
+   * - 0x54
+     - ``Q_DISCARD``
+     - 15:0
+     - RO
+     - 0
+     - Records discarded since the queue was last enabled (saturates at 0xFFFF)
+
+``Q_SQ_BASE_LO``, ``Q_SQ_BASE_HI``, ``Q_CQ_BASE_LO``, ``Q_CQ_BASE_HI``,
+``Q_SQ_SIZE`` and ``Q_CQ_SIZE`` can be written only while the queue is disabled and
+not busy. A write at any other time is ignored and answered with SLVERR.
+``Q_WEIGHT``, ``Q_COAL_COUNT``, ``Q_COAL_TIME`` and ``Q_INT_MASK`` can be written at
+any time and take effect at the next clock. Doorbell writes to a disabled queue are
+ignored with an OKAY response. While the queue is in its error state, doorbell
+writes are still checked and accepted, but nothing is fetched until the error is
+cleared.
+
+Job descriptor
+--------------
+
+A descriptor is 64 bytes, read from SQ base + 64 × slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 18 58
+
+   * - Bytes
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 7:0
+     - ``opcode``
+     - 0x00 no-operation, 0x01 compress, 0x02 decompress
+   * - 1
+     - 8
+     - ``flags.src_sg``
+     - Source is a scatter-gather list
+   * -
+     - 9
+     - ``flags.dst_sg``
+     - Destination is a scatter-gather list
+   * -
+     - 10
+     - ``flags.verify``
+     - Inflate the compressed output and compare its CRC-32 (compress only)
+   * -
+     - 15:11
+     - ``flags.reserved``
+     - Must be 0
+   * - 2
+     - 17:16
+     - ``framing``
+     - 0 raw, 1 zlib, 2 gzip. 3 is invalid
+   * - 2 to 3
+     - 31:18
+     - ``reserved_ctl``
+     - Must be 0
+   * - 4 to 7
+     - 63:32
+     - ``job_id``
+     - Copied into the record
+   * - 8 to 15
+     - 127:64
+     - ``src_addr``
+     - Source buffer address, or address of the source SG list
+   * - 16 to 19
+     - 159:128
+     - ``src_len``
+     - Source length in bytes
+   * - 20 to 21
+     - 175:160
+     - ``src_sg_count``
+     - Number of source SG entries (used when ``src_sg`` is set)
+   * - 22 to 23
+     - 191:176
+     - ``reserved_src``
+     - Must be 0
+   * - 24 to 31
+     - 255:192
+     - ``dst_addr``
+     - Destination buffer address, or address of the destination SG list
+   * - 32 to 35
+     - 287:256
+     - ``dst_len``
+     - Destination length in bytes. Nothing is written past it
+   * - 36 to 37
+     - 303:288
+     - ``dst_sg_count``
+     - Number of destination SG entries (used when ``dst_sg`` is set)
+   * - 38 to 39
+     - 319:304
+     - ``reserved_dst``
+     - Must be 0
+   * - 40 to 63
+     - 511:320
+     - ``reserved``
+     - Must be 0
+
+Addresses and lengths may have any byte alignment. A compress job of
+``src_len`` 0 is valid and produces the framing of an empty stream. A no-operation
+job reads and writes nothing and completes with error code 0. The count fields are
+ignored when the matching SG flag is clear.
+
+Scatter-gather entry
+--------------------
+
+An SG list is an array of 16-byte entries, ``src_sg_count`` or ``dst_sg_count``
+long, starting at ``src_addr`` or ``dst_addr``. How the list is walked, and what
+happens when it is shorter than the job's length, is given in `AXI4 manager port`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 18 58
+
+   * - Bytes
+     - Bits
+     - Field
+     - Description
+   * - 0 to 7
+     - 63:0
+     - ``addr``
+     - Start address of the piece
+   * - 8 to 11
+     - 95:64
+     - ``len``
+     - Length of the piece in bytes
+   * - 12 to 15
+     - 127:96
+     - ``reserved``
+     - Ignored
+
+Completion record
+-----------------
+
+A record is 32 bytes, written as one aligned beat to CQ base + 32 × slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 18 58
+
+   * - Bytes
+     - Bits
+     - Field
+     - Description
+   * - 0 to 3
+     - 31:0
+     - ``job_id``
+     - From the descriptor
+   * - 4
+     - 39:32
+     - ``err``
+     - Error code (see `Error codes`_), 0 on success
+   * - 5
+     - 47:40
+     - ``opcode``
+     - Opcode byte of the descriptor, as read
+   * - 6
+     - 55:48
+     - ``qid``
+     - Queue number, 0 to 7
+   * - 7
+     - 63:56
+     - ``reserved_st``
+     - 0
+   * - 8 to 11
+     - 95:64
+     - ``bytes_consumed``
+     - Source bytes consumed
+   * - 12 to 15
+     - 127:96
+     - ``bytes_produced``
+     - Bytes written to the destination
+   * - 16 to 19
+     - 159:128
+     - ``crc32``
+     - CRC-32 of the uncompressed data
+   * - 20 to 23
+     - 191:160
+     - ``adler32``
+     - Adler-32 of the uncompressed data
+   * - 24 to 25
+     - 207:192
+     - ``sq_head``
+     - SQ slot after this job's descriptor, (slot + 1) mod SQ size
+   * - 26 to 27
+     - 223:208
+     - ``reserved_mid``
+     - 0
+   * - 28 to 31
+     - 254:224
+     - ``reserved_hi``
+     - 0
+   * - 31
+     - 255
+     - ``phase``
+     - Phase bit
+
+The fields hold these values:
+
+* For a compress job that succeeds, ``bytes_consumed`` equals ``src_len``,
+  ``bytes_produced`` is the length of the compressed stream including its framing,
+  and the checksums are those of the source.
+* For a decompress job that succeeds, ``bytes_consumed`` is the length of the
+  compressed stream up to and including its trailer, ``bytes_produced`` is the
+  length of the decompressed data, and the checksums are those of the
+  decompressed data. The bytes of the source after the end of the stream are read
+  but not counted.
+* For ``DST_OVERFLOW`` (0x13), ``bytes_produced`` equals ``dst_len``.
+* For a no-operation job or an invalid descriptor, ``bytes_consumed``,
+  ``bytes_produced``, ``crc32`` and ``adler32`` are 0.
+* For other errors, ``bytes_consumed``, ``bytes_produced`` and the checksums tell
+  you how far the job got, and you must not rely on their values.
+
+Error codes
+-----------
+
+A job that fails still gets exactly one record. The datapath and the write engine
+each report at most one error for a job. When both report one, the record carries
+the datapath's code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Reported when
+   * - 0x00
+     - ``NONE``
+     - The job succeeded
+   * - 0x01
+     - ``DESC_OPCODE``
+     - The opcode is not 0x00, 0x01 or 0x02. The job does not run
+   * - 0x02
+     - ``DESC_FIELD``
+     - ``framing`` is 3, any reserved field of the descriptor is non-zero, an SG
+       flag is set with a count of 0, or ``verify`` is set on a job that is not a
+       compress job. The job does not run. ``DESC_OPCODE`` takes precedence
+   * - 0x10
+     - ``SRC_READ``
+     - SLVERR or DECERR on a beat of source data
+   * - 0x11
+     - ``SG_READ``
+     - SLVERR or DECERR on a beat of an SG list
+   * - 0x12
+     - ``DST_WRITE``
+     - SLVERR or DECERR on the write response of the job's output
+   * - 0x13
+     - ``DST_OVERFLOW``
+     - The output does not fit in the destination. Every byte that fits is
+       written, and nothing past ``dst_len``
+   * - 0x14
+     - ``SG_SHORT``
+     - An SG list ends before the job's length is reached
+   * - 0x20
+     - ``ECC_UNCORR``
+     - A double-bit ECC error in a word used from the window, the raw ring, the
+       match ring or the history
+   * - 0x21
+     - ``PARITY``
+     - A parity error in a word used from the decode table
+   * - 0x22
+     - ``VERIFY``
+     - The CRC-32 of the inflated output of a verify job differs from that of its
+       source
+   * - 0x30 to 0x44
+     - stream checks
+     - A decompress job, or the inflate pass of a verify job, found a stream
+       error. The decompression specification gives the rule for each code:
+       0x30 ``BLOCK_TYPE``, 0x31 ``STORED_LEN``, 0x32 ``TOO_MANY_SYMS``,
+       0x33 ``CL_OVERSUB``, 0x34 ``CL_INCOMPLETE``, 0x35 ``BAD_REPEAT``,
+       0x36 ``NO_EOB``, 0x37 ``LIT_OVERSUB``, 0x38 ``LIT_INCOMPLETE``,
+       0x39 ``DIST_OVERSUB``, 0x3A ``DIST_INCOMPLETE``, 0x3B ``LITLEN_SYM``,
+       0x3C ``DIST_SYM``, 0x3D ``DIST_TOO_FAR``, 0x3E ``TRUNCATED``,
+       0x3F ``ZLIB_HEADER``, 0x40 ``ZLIB_DICT``, 0x41 ``GZIP_HEADER``,
+       0x42 ``GZIP_HCRC``, 0x43 ``CHECKSUM``, 0x44 ``ISIZE``
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one queue or
+resource. Where it says that the order is free, a test must accept either outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - ``Q_SQ_TAIL`` written while a descriptor of the queue is being fetched
+     - The fetch in flight is not affected. The new tail is used for the next
+       fetch, which starts after the current one has returned and its job has been
+       dispatched. No doorbell is lost
+   * - ``Q_SQ_TAIL`` written in the same cycle as a fetch decision
+     - The decision uses the old tail. Whether the new descriptor is fetched in
+       this round or the next is free, and it is fetched exactly once
+   * - CQ full
+     - The head job stays prefetched and is not dispatched. Neither datapath
+       stalls and other queues continue. Writing ``Q_CQ_HEAD`` frees slots and
+       dispatch resumes
+   * - A compress job and a later decompress job of one queue finish in either
+       order
+     - The records are written in dispatch order. If the later job finishes first,
+       its record waits in the engine until the earlier record's write response has
+       returned. The interrupt for the later record never precedes the earlier
+       record
+   * - Jobs of different queues finish at the same time
+     - The order of their record writes is free
+   * - ``Q_CTRL.ENABLE`` cleared with jobs in flight
+     - See `Disabling a queue`_. The jobs run to completion, their output is
+       written, their records are discarded and counted, and ``BUSY`` clears when
+       the last of them has finished
+   * - ``Q_CTRL.ENABLE`` cleared while a record write of the queue is outstanding
+     - That record is written. If its write fails it is counted in ``Q_DISCARD``
+       instead and no error is raised
+   * - ``Q_ERR_CLEAR`` written with jobs in flight
+     - The parked records are written in order, later completions follow in order,
+       and fetching resumes
+   * - A second fault while the queue is in its error state
+     - The first cause and info are kept. A rejected doorbell is ignored
+   * - Ring register written while the queue is enabled or busy
+     - Ignored, answered with SLVERR
+   * - ``Q_WEIGHT``, ``Q_COAL_COUNT`` or ``Q_COAL_TIME`` written while the queue is
+       enabled
+     - Takes effect at the next clock. A coalescing threshold lowered below the
+       number of uncovered records raises the interrupt at once
+   * - ``Q_INT_STATUS.CQ`` cleared in the same cycle as it is set again
+     - The bit stays set
+   * - ``CTRL.ENABLE`` cleared with descriptors fetched and jobs in flight
+     - Prefetched descriptors are kept and dispatched when the engine is enabled
+       again. Jobs in flight complete and their records are written
+   * - ``rst_ni`` asserted in mid-traffic
+     - See `Reset`_. Allowed only with the interconnect reset too. Every queue and
+       register returns to its reset value and jobs in flight get no record
+   * - Quiesce, then reset of the engine alone
+     - See `Reset`_. Every job dispatched before ``CTRL.ENABLE`` was cleared has its
+       record written before ``QUIESCENT`` reads 1
+
+.. include:: interface_axi.rst

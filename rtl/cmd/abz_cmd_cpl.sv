@@ -1,0 +1,389 @@
+// Job tags and completion records
+
+module abz_cmd_cpl
+  import abz_pkg::*;
+  import abz_cmd_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Dispatch
+    input  logic                               alloc_valid_i,
+    input  tag_alloc_t                         alloc_i,
+    output logic       [  NumTags-1:0]         tags_free_o,
+    // Datapath and write engine results
+    input  logic                               cdone_valid_i,
+    output logic                               cdone_ready_o,
+    // The record reports bytes written, so bytes_produced of a datapath result is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_done_t                          cdone_i,
+    input  logic                               cwr_done_valid_i,
+    output logic                               cwr_done_ready_o,
+    input  wr_done_t                           cwr_done_i,
+    input  logic                               ddone_valid_i,
+    output logic                               ddone_ready_o,
+    input  job_done_t                          ddone_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               dwr_done_valid_i,
+    output logic                               dwr_done_ready_o,
+    input  wr_done_t                           dwr_done_i,
+    // Record writes
+    output logic                               rec_req_valid_o,
+    input  logic                               rec_req_ready_i,
+    output buf_req_t                           rec_req_o,
+    output logic                               rec_valid_o,
+    input  logic                               rec_ready_i,
+    output beat_t                              rec_o,
+    input  logic                               rec_done_valid_i,
+    output logic                               rec_done_ready_o,
+    // Only the tag and the response of a record write matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_done_t                           rec_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Queues
+    input  rec_mode_e  [NumQueues-1:0]         rec_mode_i,
+    input  q_cfg_t     [NumQueues-1:0]         cfg_i,
+    output logic       [NumQueues-1:0][TagW:0] jobs_o,
+    output logic       [NumQueues-1:0]         rec_ok_o,
+    output logic       [NumQueues-1:0]         rec_fail_o,
+    output ring_idx_t                          rec_fail_slot_o,
+    output logic       [NumQueues-1:0]         discard_o,
+    output logic       [NumQueues-1:0]         rec_busy_o,
+    output logic                               idle_o
+);
+
+  `include "abz_assert.svh"
+
+  localparam int unsigned CqeShift = $clog2(CqeBytes);
+
+  logic                            live_q;
+
+  // Tag table
+  logic      [  NumTags-1:0]       in_use_q;
+  logic      [  NumTags-1:0]       local_q;
+  logic      [  NumTags-1:0]       dp_done_q;
+  logic      [  NumTags-1:0]       wr_done_q;
+  logic      [  NumTags-1:0]       rec_sent_q;
+  qid_t      [  NumTags-1:0]       qid_q;
+  opcode_e   [  NumTags-1:0]       opcode_q;
+  logic      [  NumTags-1:0][31:0] job_id_q;
+  ring_idx_t [  NumTags-1:0]       slot_q;
+  logic      [  NumTags-1:0]       phase_q;
+  ring_idx_t [  NumTags-1:0]       sq_head_q;
+  err_e      [  NumTags-1:0]       dp_err_q;
+  err_e      [  NumTags-1:0]       wr_err_q;
+  len_t      [  NumTags-1:0]       consumed_q;
+  len_t      [  NumTags-1:0]       produced_q;
+  logic      [  NumTags-1:0][31:0] crc_q;
+  logic      [  NumTags-1:0][31:0] adler_q;
+  logic      [  NumTags-1:0]       complete;
+
+  // Per-queue dispatch order
+  logic      [NumQueues-1:0]       order_push;
+  logic      [NumQueues-1:0]       order_in_ready;
+  logic      [NumQueues-1:0]       order_valid;
+  logic      [NumQueues-1:0]       order_pop;
+  tag_t      [NumQueues-1:0]       order_head;
+  logic      [NumQueues-1:0]       head_complete;
+  logic      [NumQueues-1:0]       rec_out_q;
+
+  logic      [NumQueues-1:0]       write_want;
+  logic      [NumQueues-1:0]       discard_now;
+  logic      [NumQueues-1:0]       write_gnt;
+  qid_t                            write_idx;
+  logic                            stage_free;
+  logic                            load;
+  tag_t                            load_tag;
+  cqe_t                            cqe;
+
+  logic                            rec_req_valid_q;
+  logic                            rec_valid_q;
+  buf_req_t                        rec_req_q;
+  beat_t                           rec_q;
+
+  logic                            rec_done_fire;
+  tag_t                            done_tag;
+  qid_t                            done_qid;
+  logic                            done_ok;
+  logic                            done_discard;
+
+  logic      [  NumTags-1:0]       free_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Results are always taken
+  assign cdone_ready_o    = live_q;
+  assign cwr_done_ready_o = live_q;
+  assign ddone_ready_o    = live_q;
+  assign dwr_done_ready_o = live_q;
+  assign rec_done_ready_o = live_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      complete[t] = in_use_q[t] && (local_q[t] || (dp_done_q[t] && wr_done_q[t]));
+    end
+  end
+
+  // Keep each queue's tags in dispatch order
+  for (genvar q = 0; q < NumQueues; q++) begin : g_order
+    logic [$clog2(NumTags+1)-1:0] count;
+
+    assign order_push[q] = alloc_valid_i && (alloc_i.qid == qid_t'(q));
+
+    abz_fifo #(
+        .T    (tag_t),
+        .Depth(NumTags)
+    ) u_order (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (order_push[q]),
+        .in_ready_o (order_in_ready[q]),
+        .in_data_i  (alloc_i.tag),
+        .out_valid_o(order_valid[q]),
+        .out_ready_i(order_pop[q]),
+        .out_data_o (order_head[q]),
+        .count_o    (count)
+    );
+
+    assign jobs_o[q]        = (TagW + 1)'(count);
+    assign head_complete[q] = order_valid[q] && complete[order_head[q]];
+    assign write_want[q]    = head_complete[q] && !rec_out_q[q] && (rec_mode_i[q] == RecWrite);
+    assign discard_now[q]   = head_complete[q] && !rec_out_q[q] && (rec_mode_i[q] == RecDiscard);
+  end
+
+  // Choose the next record to write
+  abz_rr_arb #(
+      .N(NumQueues)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (write_want),
+      .advance_i(load),
+      .gnt_o    (write_gnt),
+      .gnt_idx_o(write_idx)
+  );
+
+  assign stage_free = !rec_req_valid_q && !rec_valid_q;
+  assign load       = stage_free && (write_want != '0);
+  assign load_tag   = order_head[write_idx];
+
+  // Build the record; a failed datapath outranks a failed write
+  always_comb begin
+    cqe                = '0;
+    cqe.job_id         = job_id_q[load_tag];
+    cqe.opcode         = opcode_q[load_tag];
+    cqe.qid            = 8'(qid_q[load_tag]);
+    cqe.sq_head        = sq_head_q[load_tag];
+    cqe.phase          = phase_q[load_tag];
+    cqe.err            = (dp_err_q[load_tag] != ErrNone) ? dp_err_q[load_tag] : wr_err_q[load_tag];
+    cqe.bytes_consumed = consumed_q[load_tag];
+    cqe.bytes_produced = produced_q[load_tag];
+    cqe.crc32          = crc_q[load_tag];
+    cqe.adler32        = adler_q[load_tag];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_req_valid_q <= 1'b0;
+      rec_valid_q     <= 1'b0;
+      rec_req_q       <= '0;
+      rec_q           <= '0;
+    end else begin
+      if (rec_req_ready_i) begin
+        rec_req_valid_q <= 1'b0;
+      end
+      if (rec_ready_i) begin
+        rec_valid_q <= 1'b0;
+      end
+      if (load) begin
+        rec_req_valid_q <= 1'b1;
+        rec_valid_q     <= 1'b1;
+        rec_req_q       <= '0;
+        rec_req_q.tag   <= load_tag;
+        rec_req_q.addr  <= cfg_i[write_idx].cq_base + (addr_t'(slot_q[load_tag]) << CqeShift);
+        rec_req_q.len   <= len_t'(CqeBytes);
+        rec_q.data      <= AxiDataW'(cqe);
+        rec_q.nbytes    <= BeatCntW'(CqeBytes);
+        rec_q.last      <= 1'b1;
+        rec_q.err       <= ErrNone;
+      end
+    end
+  end
+
+  assign rec_req_valid_o = rec_req_valid_q;
+  assign rec_req_o       = rec_req_q;
+  assign rec_valid_o     = rec_valid_q;
+  assign rec_o           = rec_q;
+
+  // Record write responses
+  assign rec_done_fire   = rec_done_valid_i && rec_done_ready_o;
+  assign done_tag        = rec_done_i.tag;
+  assign done_qid        = qid_q[done_tag];
+  assign done_ok         = (rec_done_i.err == ErrNone);
+  assign done_discard    = rec_mode_i[done_qid] == RecDiscard;
+
+  always_comb begin
+    order_pop  = discard_now;
+    rec_ok_o   = '0;
+    rec_fail_o = '0;
+    discard_o  = discard_now;
+    free_now   = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (discard_now[q]) begin
+        free_now[order_head[q]] = 1'b1;
+      end
+    end
+    if (rec_done_fire) begin
+      if (done_ok || done_discard) begin
+        order_pop[done_qid] = 1'b1;
+        free_now[done_tag]  = 1'b1;
+      end
+      if (done_ok) begin
+        rec_ok_o[done_qid] = 1'b1;
+      end else if (done_discard) begin
+        discard_o[done_qid] = 1'b1;
+      end else begin
+        rec_fail_o[done_qid] = 1'b1;
+      end
+    end
+  end
+
+  assign rec_fail_slot_o = slot_q[done_tag];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_out_q <= '0;
+    end else begin
+      if (rec_done_fire) begin
+        rec_out_q[done_qid] <= 1'b0;
+      end
+      if (load) begin
+        rec_out_q[write_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // Tag table control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q   <= '0;
+      local_q    <= '0;
+      dp_done_q  <= '0;
+      wr_done_q  <= '0;
+      rec_sent_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (free_now[t]) begin
+          in_use_q[t] <= 1'b0;
+        end
+        if (load && load_tag == tag_t'(t)) begin
+          rec_sent_q[t] <= 1'b1;
+        end
+        if (rec_done_fire && !done_ok && !done_discard && done_tag == tag_t'(t)) begin
+          rec_sent_q[t] <= 1'b0;
+        end
+        if (cdone_valid_i && cdone_ready_o && cdone_i.tag == tag_t'(t)) begin
+          dp_done_q[t] <= 1'b1;
+        end
+        if (ddone_valid_i && ddone_ready_o && ddone_i.tag == tag_t'(t)) begin
+          dp_done_q[t] <= 1'b1;
+        end
+        if (cwr_done_valid_i && cwr_done_ready_o && cwr_done_i.tag == tag_t'(t)) begin
+          wr_done_q[t] <= 1'b1;
+        end
+        if (dwr_done_valid_i && dwr_done_ready_o && dwr_done_i.tag == tag_t'(t)) begin
+          wr_done_q[t] <= 1'b1;
+        end
+        if (alloc_valid_i && alloc_i.tag == tag_t'(t)) begin
+          in_use_q[t]   <= 1'b1;
+          local_q[t]    <= alloc_i.local_job;
+          dp_done_q[t]  <= 1'b0;
+          wr_done_q[t]  <= 1'b0;
+          rec_sent_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Tag table contents
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTags; t++) begin
+      if (alloc_valid_i && alloc_i.tag == tag_t'(t)) begin
+        qid_q[t]      <= alloc_i.qid;
+        opcode_q[t]   <= alloc_i.opcode;
+        job_id_q[t]   <= alloc_i.job_id;
+        slot_q[t]     <= alloc_i.slot;
+        phase_q[t]    <= alloc_i.phase;
+        sq_head_q[t]  <= alloc_i.sq_head;
+        dp_err_q[t]   <= alloc_i.local_err;
+        wr_err_q[t]   <= ErrNone;
+        consumed_q[t] <= '0;
+        produced_q[t] <= '0;
+        crc_q[t]      <= '0;
+        adler_q[t]    <= '0;
+      end
+      if (cdone_valid_i && cdone_ready_o && cdone_i.tag == tag_t'(t)) begin
+        dp_err_q[t]   <= cdone_i.err;
+        consumed_q[t] <= cdone_i.bytes_consumed;
+        crc_q[t]      <= cdone_i.crc32;
+        adler_q[t]    <= cdone_i.adler32;
+      end
+      if (ddone_valid_i && ddone_ready_o && ddone_i.tag == tag_t'(t)) begin
+        dp_err_q[t]   <= ddone_i.err;
+        consumed_q[t] <= ddone_i.bytes_consumed;
+        crc_q[t]      <= ddone_i.crc32;
+        adler_q[t]    <= ddone_i.adler32;
+      end
+      if (cwr_done_valid_i && cwr_done_ready_o && cwr_done_i.tag == tag_t'(t)) begin
+        wr_err_q[t]   <= cwr_done_i.err;
+        produced_q[t] <= cwr_done_i.bytes_written;
+      end
+      if (dwr_done_valid_i && dwr_done_ready_o && dwr_done_i.tag == tag_t'(t)) begin
+        wr_err_q[t]   <= dwr_done_i.err;
+        produced_q[t] <= dwr_done_i.bytes_written;
+      end
+    end
+  end
+
+  assign tags_free_o = ~in_use_q;
+  assign rec_busy_o  = rec_out_q;
+  assign idle_o      = (in_use_q == '0) && stage_free;
+
+  // Handshakes
+  `ABZ_ASSERT_HANDSHAKE(RecReqHold_A, rec_req_valid_o, rec_req_ready_i, rec_req_o)
+  `ABZ_ASSERT_HANDSHAKE(RecHold_A, rec_valid_o, rec_ready_i, rec_o)
+
+  // Results only for live jobs, once each
+  `ABZ_ASSERT(
+      CdoneLive_A,
+      cdone_valid_i |-> in_use_q[cdone_i.tag] && !local_q[cdone_i.tag] && !dp_done_q[cdone_i.tag])
+  `ABZ_ASSERT(
+      DdoneLive_A,
+      ddone_valid_i |-> in_use_q[ddone_i.tag] && !local_q[ddone_i.tag] && !dp_done_q[ddone_i.tag])
+  `ABZ_ASSERT(
+      CwrDoneLive_A,
+      cwr_done_valid_i |-> in_use_q[cwr_done_i.tag] && !local_q[cwr_done_i.tag] && !wr_done_q[cwr_done_i.tag])
+  `ABZ_ASSERT(
+      DwrDoneLive_A,
+      dwr_done_valid_i |-> in_use_q[dwr_done_i.tag] && !local_q[dwr_done_i.tag] && !wr_done_q[dwr_done_i.tag])
+  `ABZ_ASSERT(OneResultPerTag_A, cdone_valid_i && ddone_valid_i |-> cdone_i.tag != ddone_i.tag)
+  `ABZ_ASSERT(OneWrDonePerTag_A,
+              cwr_done_valid_i && dwr_done_valid_i |-> cwr_done_i.tag != dwr_done_i.tag)
+
+  // Exactly one record per job
+  `ABZ_ASSERT(WriteGrant_A, load |-> write_gnt[write_idx])
+  `ABZ_ASSERT(AllocFreeTag_A, alloc_valid_i |-> !in_use_q[alloc_i.tag])
+  `ABZ_ASSERT(OrderRoom_A, alloc_valid_i |-> order_in_ready[alloc_i.qid])
+  `ABZ_ASSERT(RecordOncePerJob_A, load |-> complete[load_tag] && !rec_sent_q[load_tag])
+  `ABZ_ASSERT(
+      RecDoneExpected_A,
+      rec_done_valid_i |-> in_use_q[done_tag] && rec_sent_q[done_tag] && rec_out_q[done_qid] && order_head[done_qid] == done_tag)
+  `ABZ_ASSERT(FreeOnlyFinished_A, (free_now & ~in_use_q) == '0 && (free_now & ~complete) == '0)
+  `ABZ_ASSERT(FreeWrittenOrDiscarded_A, rec_done_fire && done_ok |-> rec_sent_q[done_tag])
+
+endmodule

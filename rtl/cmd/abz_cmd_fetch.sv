@@ -1,0 +1,213 @@
+// Descriptor prefetch
+
+module abz_cmd_fetch
+  import abz_pkg::*;
+  import abz_cmd_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Queues asking for their head descriptor
+    input  logic      [NumQueues-1:0] want_i,
+    input  ring_idx_t [NumQueues-1:0] idx_i,
+    input  q_cfg_t    [NumQueues-1:0] cfg_i,
+    output logic      [NumQueues-1:0] issue_o,
+    // Read client
+    output logic                      sqe_req_valid_o,
+    input  logic                      sqe_req_ready_i,
+    output buf_req_t                  sqe_req_o,
+    input  logic                      sqe_valid_i,
+    output logic                      sqe_ready_o,
+    input  beat_t                     sqe_i,
+    // Fetch results
+    output logic      [NumQueues-1:0] done_o,
+    output logic                      err_o,
+    output head_t     [NumQueues-1:0] head_o,
+    output logic                      idle_o
+);
+
+  `include "abz_assert.svh"
+
+  localparam int unsigned DescBeats = SqeBytes / BeatBytes;
+  localparam int unsigned SqeShift = $clog2(SqeBytes);
+  localparam int unsigned OutstandingW = $clog2(NumQueues + 1);
+
+  logic                        live_q;
+  logic                        req_valid_q;
+  buf_req_t                    req_q;
+  qid_t                        req_qid_q;
+
+  logic     [   NumQueues-1:0] gnt;
+  qid_t                        gnt_idx;
+  logic                        pick;
+
+  logic                        pend_in_ready;
+  logic                        pend_out_valid;
+  qid_t                        pend_qid;
+  logic     [OutstandingW-1:0] pend_count;
+
+  logic                        beat_fire;
+  logic                        first_seen_q;
+  logic     [    AxiDataW-1:0] first_data_q;
+  logic                        first_err_q;
+
+  desc_t                       desc;
+  logic                        fetch_err;
+  logic                        opcode_ok;
+  logic                        field_err;
+  head_t                       decoded;
+  head_t    [   NumQueues-1:0] head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Choose the next queue to fetch
+  abz_rr_arb #(
+      .N(NumQueues)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_i),
+      .advance_i(pick),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx)
+  );
+
+  assign pick    = !req_valid_q && (want_i != '0);
+  assign issue_o = pick ? gnt : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+      req_qid_q   <= '0;
+    end else begin
+      if (pick) begin
+        req_valid_q <= 1'b1;
+        req_qid_q   <= gnt_idx;
+        req_q       <= '0;
+        req_q.tag   <= tag_t'(gnt_idx);
+        req_q.addr  <= cfg_i[gnt_idx].sq_base + (addr_t'(idx_i[gnt_idx]) << SqeShift);
+        req_q.len   <= len_t'(SqeBytes);
+      end else if (sqe_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sqe_req_valid_o = req_valid_q;
+  assign sqe_req_o       = req_q;
+
+  // Remember which queue each read belongs to
+  abz_fifo #(
+      .T    (qid_t),
+      .Depth(NumQueues)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sqe_req_valid_o && sqe_req_ready_i),
+      .in_ready_o (pend_in_ready),
+      .in_data_i  (req_qid_q),
+      .out_valid_o(pend_out_valid),
+      .out_ready_i(beat_fire && sqe_i.last),
+      .out_data_o (pend_qid),
+      .count_o    (pend_count)
+  );
+
+  // Collect the two beats of a descriptor
+  assign sqe_ready_o = live_q;
+  assign beat_fire   = sqe_valid_i && sqe_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_seen_q <= 1'b0;
+      first_data_q <= '0;
+      first_err_q  <= 1'b0;
+    end else if (beat_fire) begin
+      if (sqe_i.last) begin
+        first_seen_q <= 1'b0;
+        first_err_q  <= 1'b0;
+      end else begin
+        first_seen_q <= 1'b1;
+        first_data_q <= sqe_i.data;
+        first_err_q  <= (sqe_i.err != ErrNone) || (sqe_i.nbytes != BeatCntW'(BeatBytes))
+            || first_seen_q;
+      end
+    end
+  end
+
+  // Check the descriptor
+  assign desc = {sqe_i.data, first_data_q};
+  assign fetch_err = !first_seen_q || first_err_q || (sqe_i.err != ErrNone)
+      || (sqe_i.nbytes != BeatCntW'(BeatBytes));
+  assign opcode_ok = (desc.opcode == OpNop) || (desc.opcode == OpCompress)
+      || (desc.opcode == OpDecompress);
+  assign field_err = (desc.framing == FrameRsvd) || (desc.flags.reserved != '0)
+      || (desc.reserved_ctl != '0) || (desc.reserved_src != '0) || (desc.reserved_dst != '0)
+      || (desc.reserved != '0) || (desc.flags.src_sg && desc.src_sg_count == '0)
+      || (desc.flags.dst_sg && desc.dst_sg_count == '0)
+      || (desc.flags.verify && desc.opcode != OpCompress);
+
+  always_comb begin
+    decoded              = '0;
+    decoded.opcode       = desc.opcode;
+    decoded.verify       = desc.flags.verify;
+    decoded.framing      = desc.framing;
+    decoded.job_id       = desc.job_id;
+    decoded.src_sg       = desc.flags.src_sg;
+    decoded.src_addr     = desc.src_addr;
+    decoded.src_len      = desc.src_len;
+    decoded.src_sg_count = desc.src_sg_count;
+    decoded.dst_sg       = desc.flags.dst_sg;
+    decoded.dst_addr     = desc.dst_addr;
+    decoded.dst_len      = desc.dst_len;
+    decoded.dst_sg_count = desc.dst_sg_count;
+    if (!opcode_ok) begin
+      decoded.err  = ErrDescOpcode;
+      decoded.kind = KindLocal;
+    end else if (field_err) begin
+      decoded.err  = ErrDescField;
+      decoded.kind = KindLocal;
+    end else begin
+      decoded.err = ErrNone;
+      unique case (desc.opcode)
+        OpCompress: decoded.kind = KindCompress;
+        OpDecompress: decoded.kind = KindDecompress;
+        default: decoded.kind = KindLocal;
+      endcase
+    end
+  end
+
+  // Hold each queue's head descriptor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (beat_fire && sqe_i.last && !fetch_err) begin
+      head_q[pend_qid] <= decoded;
+    end
+  end
+
+  always_comb begin
+    done_o = '0;
+    if (beat_fire && sqe_i.last) begin
+      done_o[pend_qid] = 1'b1;
+    end
+  end
+
+  assign err_o  = fetch_err;
+  assign head_o = head_q;
+  assign idle_o = !req_valid_q && (pend_count == '0);
+
+  // Handshakes and tracking
+  `ABZ_ASSERT_HANDSHAKE(SqeReqHold_A, sqe_req_valid_o, sqe_req_ready_i, sqe_req_o)
+  `ABZ_ASSERT(PendingRoom_A, sqe_req_valid_o && sqe_req_ready_i |-> pend_in_ready)
+  `ABZ_ASSERT(BeatExpected_A, sqe_valid_i |-> pend_out_valid)
+  `ABZ_ASSERT(IssueOneHot_A, $onehot0(issue_o))
+  `ABZ_ASSERT(DoneOneHot_A, $onehot0(done_o))
+  `ABZ_STATIC_ASSERT(TwoBeatDescriptor_A, DescBeats == 2)
+
+endmodule
