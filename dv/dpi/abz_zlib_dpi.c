@@ -1,0 +1,245 @@
+/* zlib bridge for the testbench */
+
+#include <limits.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include <zlib.h>
+
+#include "svdpi.h"
+
+/* Verilator compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Map a framing code to zlib windowBits */
+static int abz_window_bits(int framing) {
+  switch (framing) {
+    case 0:
+      return -15;
+    case 1:
+      return 15;
+    case 2:
+      return 31;
+    default:
+      return 0;
+  }
+}
+
+/* Copy an open array into a plain buffer */
+static int abz_gather(const svOpenArrayHandle handle, int len, unsigned char *buf) {
+  int low;
+  int size;
+  int i;
+
+  size = svSize(handle, 1);
+  if (len < 0 || len > size) {
+    return -1;
+  }
+  if (svGetArrayPtr(handle) != NULL) {
+    memcpy(buf, svGetArrayPtr(handle), (size_t)len);
+    return 0;
+  }
+  low = svLow(handle, 1);
+  for (i = 0; i < len; i++) {
+    const unsigned char *elem = (const unsigned char *)svGetArrElemPtr1(handle, low + i);
+    if (elem == NULL) {
+      return -1;
+    }
+    buf[i] = *elem;
+  }
+  return 0;
+}
+
+/* Copy a plain buffer into an open array */
+static int abz_scatter(const svOpenArrayHandle handle, int len, const unsigned char *buf) {
+  int low;
+  int size;
+  int i;
+
+  size = svSize(handle, 1);
+  if (len < 0 || len > size) {
+    return -1;
+  }
+  if (svGetArrayPtr(handle) != NULL) {
+    memcpy(svGetArrayPtr(handle), buf, (size_t)len);
+    return 0;
+  }
+  low = svLow(handle, 1);
+  for (i = 0; i < len; i++) {
+    unsigned char *elem = (unsigned char *)svGetArrElemPtr1(handle, low + i);
+    if (elem == NULL) {
+      return -1;
+    }
+    *elem = buf[i];
+  }
+  return 0;
+}
+
+int abz_zlib_deflate(int framing, int level, const svOpenArrayHandle src, int src_len,
+                     const svOpenArrayHandle dst, int dst_cap) {
+  z_stream strm;
+  unsigned char *in_buf;
+  unsigned char *out_buf;
+  uLong bound;
+  int bits;
+  int rc;
+  int produced;
+
+  bits = abz_window_bits(framing);
+  if (bits == 0 || src_len < 0 || dst_cap < 0 || dst_cap > svSize(dst, 1)) {
+    return Z_STREAM_ERROR;
+  }
+
+  /* Stage the input */
+  in_buf = (unsigned char *)malloc((size_t)src_len + 1);
+  if (in_buf == NULL) {
+    return Z_MEM_ERROR;
+  }
+  if (abz_gather(src, src_len, in_buf) != 0) {
+    free(in_buf);
+    return Z_STREAM_ERROR;
+  }
+
+  memset(&strm, 0, sizeof(strm));
+  rc = deflateInit2(&strm, level, Z_DEFLATED, bits, 8, Z_DEFAULT_STRATEGY);
+  if (rc != Z_OK) {
+    free(in_buf);
+    return rc;
+  }
+
+  /* Compress into a buffer that always fits, then check the caller's capacity */
+  bound = deflateBound(&strm, (uLong)src_len) + 64;
+  out_buf = (unsigned char *)malloc(bound);
+  if (out_buf == NULL) {
+    deflateEnd(&strm);
+    free(in_buf);
+    return Z_MEM_ERROR;
+  }
+  strm.next_in = in_buf;
+  strm.avail_in = (uInt)src_len;
+  strm.next_out = out_buf;
+  strm.avail_out = (uInt)bound;
+  rc = deflate(&strm, Z_FINISH);
+  produced = (int)strm.total_out;
+  deflateEnd(&strm);
+  free(in_buf);
+  if (rc != Z_STREAM_END) {
+    free(out_buf);
+    return rc < 0 ? rc : Z_BUF_ERROR;
+  }
+  if (produced > dst_cap) {
+    free(out_buf);
+    return Z_BUF_ERROR;
+  }
+
+  rc = abz_scatter(dst, produced, out_buf);
+  free(out_buf);
+  return rc == 0 ? produced : Z_STREAM_ERROR;
+}
+
+int abz_zlib_inflate(int framing, const svOpenArrayHandle src, int src_len,
+                     const svOpenArrayHandle dst, int dst_cap, int *consumed) {
+  z_stream strm;
+  unsigned char *in_buf;
+  unsigned char *out_buf;
+  int bits;
+  int rc;
+  int produced;
+
+  *consumed = 0;
+  bits = abz_window_bits(framing);
+  if (bits == 0 || src_len < 0 || dst_cap < 0 || dst_cap > svSize(dst, 1)) {
+    return Z_STREAM_ERROR;
+  }
+
+  /* Stage the input */
+  in_buf = (unsigned char *)malloc((size_t)src_len + 1);
+  out_buf = (unsigned char *)malloc((size_t)dst_cap + 1);
+  if (in_buf == NULL || out_buf == NULL) {
+    free(in_buf);
+    free(out_buf);
+    return Z_MEM_ERROR;
+  }
+  if (abz_gather(src, src_len, in_buf) != 0) {
+    free(in_buf);
+    free(out_buf);
+    return Z_STREAM_ERROR;
+  }
+
+  memset(&strm, 0, sizeof(strm));
+  rc = inflateInit2(&strm, bits);
+  if (rc != Z_OK) {
+    free(in_buf);
+    free(out_buf);
+    return rc;
+  }
+
+  /* Inflate in one call, all input and all room given */
+  strm.next_in = in_buf;
+  strm.avail_in = (uInt)src_len;
+  strm.next_out = out_buf;
+  strm.avail_out = (uInt)dst_cap;
+  rc = inflate(&strm, Z_FINISH);
+  produced = (int)strm.total_out;
+  *consumed = (int)strm.total_in;
+  inflateEnd(&strm);
+  free(in_buf);
+
+  /* Anything short of the stream end is an error. Z_BUF_ERROR covers both truncated
+     input (all input consumed) and a full destination; Z_NEED_DICT is positive in
+     zlib, so it is reported as a data error. */
+  if (rc != Z_STREAM_END) {
+    free(out_buf);
+    if (rc == Z_NEED_DICT || rc >= 0) {
+      return rc == Z_NEED_DICT ? Z_DATA_ERROR : Z_BUF_ERROR;
+    }
+    return rc;
+  }
+
+  rc = abz_scatter(dst, produced, out_buf);
+  free(out_buf);
+  return rc == 0 ? produced : Z_STREAM_ERROR;
+}
+
+int abz_zlib_crc32(const svOpenArrayHandle src, int src_len) {
+  unsigned char *buf;
+  uLong crc;
+
+  if (src_len < 0) {
+    return 0;
+  }
+  buf = (unsigned char *)malloc((size_t)src_len + 1);
+  if (buf == NULL || abz_gather(src, src_len, buf) != 0) {
+    free(buf);
+    return 0;
+  }
+  crc = crc32(0L, Z_NULL, 0);
+  crc = crc32(crc, buf, (uInt)src_len);
+  free(buf);
+  return (int)(uint32_t)crc;
+}
+
+int abz_zlib_adler32(const svOpenArrayHandle src, int src_len) {
+  unsigned char *buf;
+  uLong adler;
+
+  if (src_len < 0) {
+    return 1;
+  }
+  buf = (unsigned char *)malloc((size_t)src_len + 1);
+  if (buf == NULL || abz_gather(src, src_len, buf) != 0) {
+    free(buf);
+    return 1;
+  }
+  adler = adler32(0L, Z_NULL, 0);
+  adler = adler32(adler, buf, (uInt)src_len);
+  free(buf);
+  return (int)(uint32_t)adler;
+}
+
+#ifdef __cplusplus
+}
+#endif

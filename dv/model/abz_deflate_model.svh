@@ -1,0 +1,211 @@
+// Whole-job compression model
+
+typedef enum int {
+  BlockStored  = 0,
+  BlockFixed   = 1,
+  BlockDynamic = 2
+} abz_block_type_e;
+
+// Summary of one block as the model emitted it
+typedef struct {
+  int unsigned start;
+  int unsigned len;
+  int unsigned tokens;
+  int unsigned start_bit;
+  abz_block_type_e kind;
+  int unsigned stored_bits;
+  int unsigned fixed_bits;
+  int unsigned dyn_bits;
+  int unsigned hdr_bits;
+  bit final_block;
+} abz_block_info_t;
+
+class abz_deflate_model;
+
+  abz_lz_model lz;
+  abz_tree_model tree;
+  abz_bit_writer writer;
+
+  // Results of the last job
+  abz_lz_tok_t toks[$];
+  int unsigned block_ends[$];
+  abz_block_info_t blocks[$];
+  int unsigned crc32;
+  int unsigned adler32;
+
+  function new();
+    lz     = new();
+    tree   = new();
+    writer = new();
+  endfunction
+
+  // Compress one job: match, then encode
+  function void compress(input byte unsigned data[], input int framing, ref byte unsigned out[$]);
+    toks.delete();
+    block_ends.delete();
+    lz.run(data, toks, block_ends);
+    encode(data, toks, block_ends, framing, out);
+  endfunction
+
+  // Stored size of a block of len bytes starting at bit position pos
+  static function int unsigned stored_bits(int unsigned len, int unsigned pos);
+    int unsigned pieces = (len > 65535) ? (len + 65534) / 65535 : 1;
+    return 8 * len + 40 * pieces - 5 + ((13 - pos) % 8);
+  endfunction
+
+  // Encode given tokens and block ends into a framed stream
+  function void encode(input byte unsigned data[], input abz_lz_tok_t tokens[$],
+                       input int unsigned ends[$], input int framing, ref byte unsigned out[$]);
+    int unsigned tok_index = 0;
+    int unsigned start = 0;
+    int unsigned cuts          [$];
+
+    writer.clear();
+    blocks.delete();
+    crc32   = abz_checksum::crc32(data);
+    adler32 = abz_checksum::adler32(data);
+
+    // Write the framing header
+    if (framing == int'(FrameZlib)) begin
+      writer.put_byte(8'h68);
+      writer.put_byte(8'h05);
+    end else if (framing == int'(FrameGzip)) begin
+      byte unsigned gzip_header[10] = '{8'h1f, 8'h8b, 8'h08, 0, 0, 0, 0, 0, 8'h04, 8'hff};
+      foreach (gzip_header[i]) writer.put_byte(gzip_header[i]);
+    end
+
+    // An empty job or a missing last cut still makes one final block
+    cuts = ends;
+    if (cuts.size() == 0 || cuts[$] != data.size()) cuts.push_back(data.size());
+
+    foreach (cuts[b]) begin
+      abz_lz_tok_t block_toks[$];
+      while (tok_index < tokens.size() && tokens[tok_index].pos < cuts[b]) begin
+        block_toks.push_back(tokens[tok_index]);
+        tok_index++;
+      end
+      encode_block(data, start, cuts[b] - start, block_toks, b == cuts.size() - 1);
+      start = cuts[b];
+    end
+    writer.align();
+
+    // Write the framing trailer
+    if (framing == int'(FrameZlib)) begin
+      for (int k = 3; k >= 0; k--) writer.put_byte(8'(adler32 >> (8 * k)));
+    end else if (framing == int'(FrameGzip)) begin
+      for (int k = 0; k < 4; k++) writer.put_byte(8'(crc32 >> (8 * k)));
+      for (int k = 0; k < 4; k++) writer.put_byte(8'(data.size() >> (8 * k)));
+    end
+    out = writer.bytes;
+  endfunction
+
+  // Choose and write one block
+  function void encode_block(input byte unsigned data[], input int unsigned start,
+                             input int unsigned len, input abz_lz_tok_t block_toks[$],
+                             input bit final_block);
+    int unsigned     ll_freq  [286];
+    int unsigned     dist_freq[ 30];
+    int unsigned     ll_len   [286];
+    int unsigned     dist_len [ 30];
+    int unsigned     ll_code  [ ];
+    int unsigned     dist_code[ ];
+    int unsigned     lens     [ ];
+    abz_block_info_t info;
+
+    // Count the symbols
+    foreach (ll_freq[i]) ll_freq[i] = 0;
+    foreach (dist_freq[i]) dist_freq[i] = 0;
+    foreach (block_toks[i]) begin
+      if (block_toks[i].len == 0) begin
+        ll_freq[9'(data[block_toks[i].pos])]++;
+      end else begin
+        ll_freq[257+abz_len_index(block_toks[i].len)]++;
+        dist_freq[abz_dist_code(block_toks[i].distance)]++;
+      end
+    end
+    ll_freq[EobSym] = 1;
+
+    // Build the dynamic code and header
+    tree.block(ll_freq, dist_freq);
+    ll_len           = tree.block_ll_len;
+    dist_len         = tree.block_dist_len;
+
+    info.start       = start;
+    info.len         = len;
+    info.tokens      = block_toks.size();
+    info.start_bit   = writer.bit_pos();
+    info.final_block = final_block;
+    info.stored_bits = stored_bits(len, writer.bit_pos());
+    info.fixed_bits  = tree.fixed_bits;
+    info.dyn_bits    = tree.dyn_bits;
+    info.hdr_bits    = tree.hdr_bits;
+
+    // Pick the smallest, ties to stored and then fixed
+    if (info.stored_bits <= info.fixed_bits && info.stored_bits <= info.dyn_bits)
+      info.kind = BlockStored;
+    else if (info.fixed_bits <= info.dyn_bits) info.kind = BlockFixed;
+    else info.kind = BlockDynamic;
+    blocks.push_back(info);
+
+    // Write a stored block as sub-blocks of at most 65,535 bytes
+    if (info.kind == BlockStored) begin
+      int unsigned done = 0;
+      do begin
+        int unsigned piece = (len - done > 65535) ? 65535 : len - done;
+        writer.put(64'(final_block && (done + piece == len)), 1);
+        writer.put(0, 2);
+        writer.align();
+        writer.put(64'(piece), 16);
+        writer.put(64'(~piece), 16);
+        for (int unsigned k = 0; k < piece; k++) writer.put_byte(data[start+done+k]);
+        done += piece;
+      end while (done < len);
+      return;
+    end
+
+    // Pick the code tables
+    if (info.kind == BlockFixed) begin
+      // Include symbols 286 and 287, which shift every 9-bit code
+      lens = new[288];
+      foreach (lens[i]) lens[i] = abz_fixed_ll_len(i);
+      abz_canonical_codes(lens, ll_code);
+      lens = new[30];
+      foreach (lens[i]) lens[i] = 5;
+      abz_canonical_codes(lens, dist_code);
+      foreach (ll_len[i]) ll_len[i] = abz_fixed_ll_len(i);
+      foreach (dist_len[i]) dist_len[i] = 5;
+    end else begin
+      lens = new[286];
+      foreach (lens[i]) lens[i] = ll_len[i];
+      abz_canonical_codes(lens, ll_code);
+      lens = new[30];
+      foreach (lens[i]) lens[i] = dist_len[i];
+      abz_canonical_codes(lens, dist_code);
+    end
+
+    // Write the block header
+    writer.put(64'(final_block), 1);
+    writer.put((info.kind == BlockFixed) ? 64'd1 : 64'd2, 2);
+    if (info.kind == BlockDynamic) begin
+      for (int unsigned i = 0; i < tree.hdr_bits; i++)
+      writer.put(64'(tree.hdr_words[i/HdrWordW][i%HdrWordW]), 1);
+    end
+
+    // Write the tokens and the end of block
+    foreach (block_toks[i]) begin
+      if (block_toks[i].len == 0) begin
+        int unsigned sym = 32'(data[block_toks[i].pos]);
+        writer.put_code(ll_code[sym], ll_len[sym]);
+      end else begin
+        int unsigned li = abz_len_index(block_toks[i].len);
+        int unsigned dc = abz_dist_code(block_toks[i].distance);
+        writer.put_code(ll_code[257+li], ll_len[257+li]);
+        writer.put(64'(block_toks[i].len - LenBase[li]), LenExtra[li]);
+        writer.put_code(dist_code[dc], dist_len[dc]);
+        writer.put(64'(block_toks[i].distance - DistBase[dc]), DistExtra[dc]);
+      end
+    end
+    writer.put_code(ll_code[EobSym], ll_len[EobSym]);
+  endfunction
+
+endclass

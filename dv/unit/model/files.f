@@ -1,0 +1,7 @@
+-LDFLAGS -lz
++incdir+dv/model
+rtl/pkg/abz_pkg.sv
+dv/dpi/abz_zlib_dpi_pkg.sv
+dv/dpi/abz_zlib_dpi.c
+dv/model/abz_model_pkg.sv
+dv/unit/model/tb_model.sv

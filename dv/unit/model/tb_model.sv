@@ -1,0 +1,432 @@
+// Reference model testbench
+
+module tb_model;
+  import abz_pkg::*;
+  import abz_zlib_dpi_pkg::*;
+  import abz_model_pkg::*;
+
+  localparam real RatioTarget = 1.10;
+
+  int          errors = 0;
+
+  // Sizes per corpus cut: model bytes, zlib level 1 bytes, source bytes, files
+  longint      model_total            [string];
+  longint      zlib_total             [string];
+  longint      source_total           [string];
+  int          files_total            [string];
+  int unsigned most_block_matches = 0;
+
+  function automatic void fail(string msg);
+    $display("ERROR: %s", msg);
+    errors++;
+  endfunction
+
+  // Round trip one buffer through zlib
+  task automatic check_zlib_round_trip(input int framing, input int level, input int len);
+    byte unsigned src         [];
+    byte unsigned packed_bytes[];
+    byte unsigned back        [];
+    byte unsigned cut         [];
+    int           clen;
+    int           dlen;
+    int           consumed;
+
+    src = new[len];
+    foreach (src[i]) src[i] = 8'(($urandom_range(0, 3) == 0) ? $urandom : i % 7);
+    clen = deflate_bytes(framing, level, src, packed_bytes);
+    if (clen <= 0) begin
+      fail($sformatf(
+           "zlib deflate framing %0d level %0d len %0d returned %0d", framing, level, len, clen));
+      return;
+    end
+    dlen = inflate_bytes(framing, packed_bytes, len + 16, back, consumed);
+    if (dlen != len || consumed != clen || back != src) begin
+      fail($sformatf(
+           "zlib inflate framing %0d returned %0d consumed %0d, expected %0d and %0d",
+           framing,
+           dlen,
+           consumed,
+           len,
+           clen
+           ));
+      return;
+    end
+
+    // Drop the last byte and expect an error
+    cut  = new[clen - 1] (packed_bytes);
+    dlen = inflate_bytes(framing, cut, len + 16, back, consumed);
+    if (dlen >= 0) fail($sformatf("truncated framing %0d stream accepted (%0d)", framing, dlen));
+
+    // Give one byte too little room and expect an error
+    if (len > 0) begin
+      dlen = inflate_bytes(framing, packed_bytes, len - 1, back, consumed);
+      if (dlen >= 0) fail($sformatf("short destination framing %0d accepted (%0d)", framing, dlen));
+    end
+    $display("zlib round trip framing %0d level %0d: %0d -> %0d bytes", framing, level, len, clen);
+  endtask
+
+  // Call the imports directly on fixed-size arrays
+  task automatic check_zlib_direct();
+    byte unsigned src                   [ 64];
+    byte unsigned dst                   [256];
+    byte unsigned back                  [ 64];
+    string        pattern = "abcabcabd";
+    int           clen;
+    int           dlen;
+    int           consumed;
+
+    foreach (src[i]) src[i] = pattern[i%9];
+    clen = abz_zlib_deflate(ZlibFrameGzip, 9, src, 64, dst, 256);
+    dlen = abz_zlib_inflate(ZlibFrameGzip, dst, clen, back, 64, consumed);
+    if (clen <= 0 || dlen != 64 || consumed != clen || back != src)
+      fail($sformatf("direct call gave clen %0d dlen %0d consumed %0d", clen, dlen, consumed));
+    if (abz_zlib_crc32(src, 0) != 0 || abz_zlib_adler32(src, 0) != 1) fail("empty checksums");
+    if (crc32_bytes(
+            '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39}
+        ) != 32'hcbf43926)
+      fail("CRC-32 check value");
+    $display("zlib direct imports: 64 -> %0d bytes", clen);
+  endtask
+
+  // Compare bytes against a hex string
+  function automatic string to_hex(input byte unsigned data[$]);
+    string text = "";
+    foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
+    return text;
+  endfunction
+
+  // Check the streams of an empty job
+  task automatic check_empty_jobs(abz_deflate_model model);
+    string expected[3] = '{"0300", "6805030000000001", "1f8b08000000000004ff03000000000000000000"};
+    byte unsigned none[];
+    byte unsigned out[$];
+    none = new[0];
+    for (int framing = 0; framing < 3; framing++) begin
+      model.compress(none, framing, out);
+      if (to_hex(out) != expected[framing])
+        fail($sformatf(
+             "empty job framing %0d gave %s, expected %s", framing, to_hex(out), expected[framing]
+             ));
+    end
+    $display("empty jobs checked");
+  endtask
+
+  // Check the tree rule on hand-made histograms
+  task automatic check_tree(abz_tree_model tree);
+    int unsigned     freq    [];
+    int unsigned     lens    [];
+    int unsigned     expected[];
+    longint unsigned kraft;
+
+    // Four symbols with a tie between a leaf and a merged node
+    freq     = new[4];
+    freq     = '{1, 1, 2, 4};
+    expected = '{3, 3, 2, 1};
+    tree.lengths(freq, 15, lens);
+    if (lens != expected) fail("tree lengths for counts 1 1 2 4");
+
+    // Fibonacci counts on 30 symbols must be limited to 15 with a Kraft sum of one
+    freq    = new[30];
+    freq[0] = 1;
+    freq[1] = 1;
+    for (int i = 2; i < 30; i++) freq[i] = freq[i-1] + freq[i-2];
+    tree.lengths(freq, 15, lens);
+    kraft = 0;
+    foreach (lens[i]) begin
+      if (lens[i] == 0 || lens[i] > 15) fail($sformatf("limited length %0d", lens[i]));
+      kraft += 64'd1 << (15 - lens[i]);
+    end
+    if (kraft != 64'd1 << 15 || !tree.limited)
+      fail($sformatf("Fibonacci limit gave Kraft %0d", kraft));
+
+    // One used symbol
+    freq = new[30];
+    foreach (freq[i]) freq[i] = 0;
+    freq[7] = 9;
+    tree.lengths(freq, 15, lens);
+    if (lens[7] != 1 || lens.sum() != 1) fail("single symbol length");
+    $display("tree rule checked");
+  endtask
+
+  // Check the match rule on a run of 32 equal bytes
+  task automatic check_match_rule(abz_lz_model lz);
+    byte unsigned data  [];
+    abz_lz_tok_t  toks  [$ ];
+    int unsigned  ends  [$ ];
+    lz_group_t    groups[$ ];
+
+    data = new[32];
+    foreach (data[i]) data[i] = 8'h61;
+    lz.run(data, toks, ends);
+    if (toks.size() != 9 || toks[8].pos != 8 || toks[8].len != 24 || toks[8].distance != 1
+        || ends.size() != 1 || ends[0] != 32)
+      fail($sformatf(
+           "32 equal bytes gave %0d tokens, last at %0d length %0d",
+           toks.size(),
+           toks[$].pos,
+           toks[$].len
+           ));
+    abz_lz_model::to_groups(data, toks, ends, 4'd3, groups);
+    if (groups.size() != 4 || groups[0].lit_mask != 8'hff || groups[1].lit_mask != 0
+        || !groups[1].starts[0].valid || groups[1].starts[0].len != 24 || !groups[3].job_last)
+      fail("32 equal bytes gave wrong groups");
+    $display("match rule checked");
+  endtask
+
+  // Read the whole of a file
+  function automatic bit read_file(input string path, output byte unsigned data[]);
+    int           fd;
+    int           value;
+    byte unsigned bytes [$];
+    fd = $fopen(path, "rb");
+    if (fd == 0) return 0;
+    forever begin
+      value = $fgetc(fd);
+      if (value < 0) break;
+      bytes.push_back(8'(value));
+    end
+    $fclose(fd);
+    data = bytes;
+    return 1;
+  endfunction
+
+  // Compress random jobs made of copies, runs and noise, and check them
+  task automatic run_random(abz_deflate_model model, abz_stream_checker inspector, int jobs);
+    for (int job = 0; job < jobs; job++) begin
+      byte unsigned data                                               [];
+      byte unsigned bytes                                              [$ ];
+      byte unsigned out                                                [$ ];
+      byte unsigned stream                                             [];
+      byte unsigned back                                               [];
+      byte unsigned checked                                            [$ ];
+      string        token_errors                                       [$ ];
+      int unsigned  size = (job < 12) ? job : $urandom_range(1, 24000);
+      int           framing = $urandom_range(0, 2);
+      int           produced;
+      int           consumed;
+
+      // Build the job from segments
+      while (bytes.size() < size) begin
+        int unsigned kind = $urandom_range(0, 3);
+        int unsigned len = $urandom_range(1, 300);
+        if (kind == 0 || bytes.size() < 20) begin
+          repeat (len) bytes.push_back(8'($urandom_range(0, 255)));
+        end else if (kind == 1) begin
+          byte unsigned value = 8'($urandom);
+          repeat (len) bytes.push_back(value);
+        end else begin
+          int unsigned distance = $urandom_range(1, (bytes.size() < 20000) ? bytes.size() : 20000);
+          repeat (len) bytes.push_back(bytes[bytes.size()-distance]);
+        end
+      end
+      while (bytes.size() > size) void'(bytes.pop_back());
+      data = bytes;
+
+      model.compress(data, framing, out);
+      stream = out;
+      abz_lz_model::check_tokens(data, model.toks, model.block_ends, token_errors);
+      foreach (token_errors[i]) fail($sformatf("random job %0d: %s", job, token_errors[i]));
+      produced = inflate_bytes(framing, stream, data.size() + 1, back, consumed);
+      if (produced != data.size() || consumed != stream.size() || back != data)
+        fail($sformatf("random job %0d (%0d bytes): zlib inflate returned %0d", job, size, produced
+             ));
+      if (!inspector.check(stream, framing, checked) || checked.size() != data.size())
+        foreach (inspector.errors[i])
+        fail($sformatf("random job %0d: %s", job, inspector.errors[i]));
+    end
+    $display("%0d random jobs checked", jobs);
+  endtask
+
+  // Add one file to the size totals of a group
+  function automatic void add_sizes(string group, int model_bytes, int zlib_bytes,
+                                    int source_bytes);
+    if (!model_total.exists(group)) begin
+      model_total[group]  = 0;
+      zlib_total[group]   = 0;
+      source_total[group] = 0;
+      files_total[group]  = 0;
+    end
+    model_total[group] += longint'(model_bytes);
+    zlib_total[group] += longint'(zlib_bytes);
+    source_total[group] += longint'(source_bytes);
+    files_total[group]++;
+  endfunction
+
+  // Compress one corpus file, inflate it both ways and check the stream
+  task automatic run_file(abz_deflate_model model, abz_stream_checker inspector, string dir,
+                          string name, int size, string cut, string kind, int unsigned crc,
+                          int index);
+    byte unsigned data                [];
+    byte unsigned out                 [$ ];
+    byte unsigned stream              [];
+    byte unsigned back                [];
+    byte unsigned zlib_out            [];
+    byte unsigned checked             [$ ];
+    int           framing = index % 3;
+    int           produced;
+    int           consumed;
+    int           zlib_len;
+    int           stored = 0;
+    int           fixed = 0;
+    int           dynamic = 0;
+
+    if (!read_file(
+            {dir, "/", name}, data
+        ) || data.size() != size || abz_checksum::crc32(
+            data
+        ) != crc) begin
+      fail($sformatf("cannot read %s with %0d bytes and CRC-32 %08h", name, size, crc));
+      return;
+    end
+    model.compress(data, framing, out);
+    stream = out;
+
+    // Check the tokens against the match limits
+    begin
+      string token_errors[$];
+      abz_lz_model::check_tokens(data, model.toks, model.block_ends, token_errors);
+      foreach (token_errors[i]) fail($sformatf("%s: %s", name, token_errors[i]));
+    end
+
+    // Inflate with zlib
+    produced = inflate_bytes(framing, stream, data.size() + 1, back, consumed);
+    if (produced != data.size() || consumed != stream.size() || back != data)
+      fail($sformatf(
+           "%s: zlib inflate returned %0d consumed %0d of %0d",
+           name,
+           produced,
+           consumed,
+           stream.size()
+           ));
+
+    // Parse and check the invariants
+    if (!inspector.check(stream, framing, checked)) begin
+      foreach (inspector.errors[i]) fail($sformatf("%s: %s", name, inspector.errors[i]));
+    end else if (checked.size() != data.size() || inspector.consumed != stream.size()) begin
+      fail($sformatf(
+           "%s: inspector inflated %0d bytes and consumed %0d",
+           name,
+           checked.size(),
+           inspector.consumed
+           ));
+    end
+
+    // Track the largest match count of one block
+    begin
+      int unsigned block = 0;
+      int unsigned count = 0;
+      foreach (model.toks[i]) begin
+        while (model.toks[i].pos >= model.block_ends[block]) begin
+          block++;
+          count = 0;
+        end
+        if (model.toks[i].len != 0) count++;
+        if (count > most_block_matches) most_block_matches = count;
+      end
+    end
+
+    // Compare with zlib level 1
+    zlib_len = deflate_bytes(framing, 1, data, zlib_out);
+    if (zlib_len <= 0) fail($sformatf("%s: zlib deflate returned %0d", name, zlib_len));
+    foreach (model.blocks[i]) begin
+      case (model.blocks[i].kind)
+        BlockStored: stored++;
+        BlockFixed: fixed++;
+        default: dynamic++;
+      endcase
+    end
+    add_sizes(cut, stream.size(), zlib_len, data.size());
+    if (cut == "whole") add_sizes({"whole ", kind}, stream.size(), zlib_len, data.size());
+    $display("%-48s %7d -> %7d (zlib-1 %7d, %5.3f) framing %0d blocks S%0d F%0d D%0d", name,
+             data.size(), stream.size(), zlib_len,
+             (zlib_len > 0) ? real'(stream.size()) / real'(zlib_len) : 0.0, framing, stored, fixed,
+             dynamic);
+  endtask
+
+  // Walk the corpus manifest
+  task automatic run_corpus(abz_deflate_model model, abz_stream_checker inspector, string dir);
+    int    fd;
+    string line;
+    int    index = 0;
+    real   ratio;
+
+    fd = $fopen({dir, "/manifest.txt"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no corpus manifest in %s", dir));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      string       name;
+      string       cut;
+      string       kind;
+      int          size;
+      int unsigned crc;
+      int          zlib_size;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line, "%s %d %s %s %h %d", name, size, cut, kind, crc, zlib_size
+          ) != 6 || size < 0 || zlib_size < 0) begin
+        fail($sformatf("cannot parse manifest line '%s'", line));
+        continue;
+      end
+      run_file(model, inspector, dir, name, size, cut, kind, crc, index);
+      index++;
+    end
+    $fclose(fd);
+    if (index == 0) fail("empty corpus manifest");
+
+    // Report the ratio against zlib level 1
+    $display("");
+    $display("%-18s %6s %10s %10s %10s %7s", "group", "files", "source", "model", "zlib-1",
+             "ratio");
+    foreach (model_total[group]) begin
+      ratio = real'(model_total[group]) / real'(zlib_total[group]);
+      $display("%-18s %6d %10d %10d %10d %7.4f", group, files_total[group], source_total[group],
+               model_total[group], zlib_total[group], ratio);
+    end
+    $display("largest match count in one block: %0d", most_block_matches);
+    $display("codes that needed the length limit: %0d", model.tree.limited_codes);
+    if (model_total.exists("whole")) begin
+      ratio = real'(model_total["whole"]) / real'(zlib_total["whole"]);
+      $display("RATIO model / zlib level 1 over whole corpus files: %0.4f (target %0.2f)", ratio,
+               RatioTarget);
+      if (ratio > RatioTarget) fail("compression ratio target missed");
+    end else begin
+      fail("no whole files in the corpus");
+    end
+  endtask
+
+  initial begin
+    abz_deflate_model  model;
+    abz_stream_checker inspector;
+    string             corpus;
+
+    model     = new();
+    inspector = new();
+
+    // Check the zlib bridge
+    check_zlib_direct();
+    for (int framing = 0; framing < 3; framing++) begin
+      check_zlib_round_trip(framing, 1, 0);
+      check_zlib_round_trip(framing, 1, 4096);
+      check_zlib_round_trip(framing, 6, 65536);
+    end
+
+    // Check fixed parts of the model
+    check_empty_jobs(model);
+    check_tree(model.tree);
+    check_match_rule(model.lz);
+    run_random(model, inspector, 60);
+
+    // Run the corpus
+    if (!$value$plusargs("corpus=%s", corpus)) fail("no +corpus=<folder> given");
+    else run_corpus(model, inspector, corpus);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
