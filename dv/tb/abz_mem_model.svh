@@ -1,0 +1,518 @@
+// AXI4 host memory model
+
+class abz_mem_model;
+  typedef struct {
+    bit [AxiIdW-1:0] id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned due;
+  } rd_burst_t;
+
+  typedef struct {
+    bit [AxiIdW-1:0] id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    bit [1:0]        resp;
+  } wr_burst_t;
+
+  typedef struct {
+    bit [AxiDataW-1:0] data;
+    bit [AxiStrbW-1:0] strb;
+    bit                last;
+  } wr_beat_t;
+
+  typedef struct {
+    bit [AxiIdW-1:0] id;
+    bit [1:0]        resp;
+    longint unsigned due;
+  } wr_resp_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int              owner;
+    int              client;
+    string           what;
+  } region_t;
+
+  typedef struct {
+    bit              is_write;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit [1:0]        resp;
+    int unsigned     remaining;
+  } inject_t;
+
+  virtual abz_axi_if vif;
+  virtual abz_tb_ctl_if ctl;
+  abz_rng rng;
+
+  // Timing and backpressure
+  int unsigned latency = 150;
+  int unsigned ar_ready_pct = 100;
+  int unsigned aw_ready_pct = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned r_valid_pct = 100;
+  int unsigned b_valid_pct = 100;
+  bit interleave = 1'b1;
+  int unsigned max_burst_beats = BurstBeats;
+  int unsigned max_reads = MaxRdOutstanding;
+
+  // Contents, one entry per 32-byte line
+  bit [AxiDataW-1:0] lines[longint unsigned];
+
+  // Writes the test allows, and lines whose last write time is kept
+  region_t regions[$];
+  region_t readable[$];
+  int last_readable;
+  region_t watched[$];
+  longint unsigned write_cycle[longint unsigned];
+
+  // Error injection
+  inject_t injects[$];
+  int unsigned injected = 0;
+
+  // Traffic in flight
+  rd_burst_t rd_q[1 << AxiIdW][$];
+  wr_burst_t aw_q[$];
+  wr_beat_t w_early[$];
+  wr_resp_t b_q[1 << AxiIdW][$];
+  bit r_busy;
+  int r_id;
+  bit r_locked;
+  bit b_busy;
+  int b_id;
+  int unsigned reads_in_flight = 0;
+  int unsigned awake = 0;
+
+  // Statistics
+  int unsigned max_reads_seen = 0;
+  longint unsigned read_beats = 0;
+  longint unsigned write_beats = 0;
+  longint unsigned bytes_written = 0;
+  int unsigned rule_errors = 0;
+
+  function new(virtual abz_axi_if vif, virtual abz_tb_ctl_if ctl, longint unsigned seed);
+    this.vif = vif;
+    this.ctl = ctl;
+    rng = new(seed ^ 64'h6d656d);
+  endfunction
+
+  // Set every ready and valid probability at once
+  function void set_backpressure(int unsigned pct);
+    ar_ready_pct = pct;
+    aw_ready_pct = pct;
+    w_ready_pct = pct;
+    r_valid_pct = pct;
+    b_valid_pct = pct;
+  endfunction
+
+  function longint unsigned now();
+    return ctl.cycle;
+  endfunction
+
+  // Byte access for the host driver
+  function byte unsigned read_byte(longint unsigned addr);
+    longint unsigned key;
+    key = addr >> 5;
+    if (!lines.exists(key)) return fill_byte(addr);
+    return lines[key][(addr&31)*8+:8];
+  endfunction
+
+  function void write_byte(longint unsigned addr, byte unsigned value);
+    longint unsigned key;
+    key = addr >> 5;
+    if (!lines.exists(key)) lines[key] = fill_line(key);
+    lines[key][(addr&31)*8+:8] = value;
+  endfunction
+
+  function void write_bytes(longint unsigned addr, const ref bytes_t data);
+    foreach (data[i]) write_byte(addr + i, data[i]);
+  endfunction
+
+  function void read_bytes(longint unsigned addr, int unsigned len, ref bytes_t data);
+    data = new[len];
+    foreach (data[i]) data[i] = read_byte(addr + i);
+  endfunction
+
+  function void write_u64(longint unsigned addr, longint unsigned value);
+    for (int i = 0; i < 8; i++) write_byte(addr + i, byte'(value >> (8 * i)));
+  endfunction
+
+  // Never-written memory reads as a pattern of its address
+  function byte unsigned fill_byte(longint unsigned addr);
+    return byte'((addr * 8'h9d) ^ (addr >> 8) ^ 8'h5a);
+  endfunction
+
+  function bit [AxiDataW-1:0] fill_line(longint unsigned key);
+    bit [AxiDataW-1:0] line;
+    for (int i = 0; i < 32; i++) line[i*8+:8] = fill_byte(key * 32 + i);
+    return line;
+  endfunction
+
+  // Allowed write regions
+  // Bytes that one write client may write
+  function void allow(longint unsigned lo, longint unsigned len, int owner, string what, int client);
+    region_t region;
+    if (len == 0) return;
+    region.lo = lo;
+    region.hi = lo + len;
+    region.owner = owner;
+    region.client = client;
+    region.what = what;
+    regions.push_back(region);
+  endfunction
+
+  // Buffers the engine may read; kept to the end because walks may read ahead
+  function void allow_read(longint unsigned lo, longint unsigned len);
+    region_t region;
+    if (len == 0) return;
+    region.lo = lo;
+    region.hi = lo + len;
+    readable.push_back(region);
+  endfunction
+
+  function bit beat_readable(longint unsigned beat_addr);
+    if (last_readable < readable.size() && beat_addr < readable[last_readable].hi &&
+        beat_addr + 32 > readable[last_readable].lo) begin
+      return 1'b1;
+    end
+    foreach (readable[i]) begin
+      if (beat_addr < readable[i].hi && beat_addr + 32 > readable[i].lo) begin
+        last_readable = i;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void revoke(int owner);
+    for (int i = regions.size() - 1; i >= 0; i--) begin
+      if (regions[i].owner == owner) regions.delete(i);
+    end
+  endfunction
+
+  function void watch(longint unsigned lo, longint unsigned len);
+    region_t region;
+    region.lo = lo;
+    region.hi = lo + len;
+    watched.push_back(region);
+  endfunction
+
+  // 0 outside every region, 1 inside one of this client, 2 inside another client's only
+  function int allowed_for(longint unsigned addr, int client);
+    int verdict;
+    verdict = 0;
+    foreach (regions[i]) begin
+      if (addr >= regions[i].lo && addr < regions[i].hi) begin
+        if (regions[i].client == client) return 1;
+        verdict = 2;
+      end
+    end
+    return verdict;
+  endfunction
+
+  function bit is_watched(longint unsigned addr);
+    foreach (watched[i]) begin
+      if (addr >= watched[i].lo && addr < watched[i].hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Error injection on the first beat or response touching lo..lo+len-1
+  function void inject(bit is_write, longint unsigned lo, longint unsigned len, axi_resp_e resp,
+                       int unsigned count = 1);
+    inject_t entry;
+    entry.is_write = is_write;
+    entry.lo = lo;
+    entry.hi = lo + len;
+    entry.resp = resp;
+    entry.remaining = count;
+    injects.push_back(entry);
+  endfunction
+
+  function bit [1:0] take_inject(bit is_write, longint unsigned lo, longint unsigned hi);
+    foreach (injects[i]) begin
+      if (injects[i].is_write == is_write && injects[i].remaining > 0 && lo < injects[i].hi &&
+          hi > injects[i].lo) begin
+        injects[i].remaining--;
+        injected++;
+        abz_info($sformatf("mem: %s injected on %s 0x%0h..0x%0h",
+                           axi_resp_e'(injects[i].resp), abz_pick(is_write, "write", "read"), lo, hi - 1));
+        return injects[i].resp;
+      end
+    end
+    return RespOkay;
+  endfunction
+
+  function void rule_error(string msg);
+    rule_errors++;
+    abz_error($sformatf("AXI rule: %s (cycle %0d)", msg, now()));
+  endfunction
+
+  // Drop all traffic, as the interconnect does in reset
+  function void reset();
+    foreach (rd_q[i]) rd_q[i].delete();
+    foreach (b_q[i]) b_q[i].delete();
+    aw_q.delete();
+    w_early.delete();
+    r_busy = 0;
+    r_locked = 0;
+    b_busy = 0;
+    reads_in_flight = 0;
+    vif.rvalid = 0;
+    vif.bvalid = 0;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+  endfunction
+
+  function bit idle();
+    if (aw_q.size() != 0 || w_early.size() != 0 || r_busy || b_busy) return 1'b0;
+    foreach (rd_q[i]) if (rd_q[i].size() != 0) return 1'b0;
+    foreach (b_q[i]) if (b_q[i].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Check the burst rules shared by both directions
+  function void check_burst(string dir, bit [AxiIdW-1:0] id, longint unsigned addr,
+                            int unsigned len, bit [2:0] size, bit [1:0] burst);
+    longint unsigned last_byte;
+    if (size != 3'd5) rule_error($sformatf("%s size %0d, expected 5 (32 bytes)", dir, size));
+    if (burst != 2'b01) rule_error($sformatf("%s burst type %0d, expected INCR", dir, burst));
+    if (len + 1 > max_burst_beats) begin
+      rule_error($sformatf("%s of %0d beats at 0x%0h, at most %0d allowed", dir, len + 1, addr,
+                           max_burst_beats));
+    end
+    if (addr[4:0] != 0) rule_error($sformatf("%s address 0x%0h is not 32-byte aligned", dir, addr));
+    if (((addr & 64'h7f) >> 5) + len + 1 > BurstBeats) begin
+      rule_error($sformatf("%s at 0x%0h of %0d beats leaves its 128-byte block", dir, addr, len + 1));
+    end
+    last_byte = (addr & ~64'h1f) + (len + 1) * 32 - 1;
+    if ((last_byte >> 12) != (addr >> 12)) begin
+      rule_error($sformatf("%s at 0x%0h of %0d beats crosses a 4 KiB boundary", dir, addr, len + 1));
+    end
+  endfunction
+
+  // Read address
+  function void take_ar();
+    rd_burst_t burst;
+    rd_id_e id;
+    burst.id = vif.arid;
+    burst.addr = vif.araddr;
+    burst.len = vif.arlen;
+    burst.beat = 0;
+    burst.due = now() + latency;
+    id = rd_id_e'(vif.arid);
+    if (id.name() == "") rule_error($sformatf("AR ID %0d is not a read client ID", vif.arid));
+    check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+    for (int unsigned b = 0; b <= burst.len; b++) begin
+      if (!beat_readable((burst.addr & ~64'h1f) + 32 * b)) begin
+        rule_error($sformatf("AR ID %0d reads beat 0x%0h, which holds no byte of any buffer", burst.id,
+                             (burst.addr & ~64'h1f) + 32 * b));
+      end
+    end
+    rd_q[burst.id].push_back(burst);
+    reads_in_flight++;
+    if (reads_in_flight > max_reads_seen) max_reads_seen = reads_in_flight;
+    if (reads_in_flight > max_reads) begin
+      rule_error($sformatf("%0d reads in flight, at most %0d allowed", reads_in_flight, max_reads));
+    end
+  endfunction
+
+  // Write address
+  function void take_aw();
+    wr_burst_t burst;
+    wr_id_e id;
+    burst.id = vif.awid;
+    burst.addr = vif.awaddr;
+    burst.len = vif.awlen;
+    burst.beat = 0;
+    burst.resp = RespOkay;
+    id = wr_id_e'(vif.awid);
+    if (id.name() == "") rule_error($sformatf("AW ID %0d is not a write client ID", vif.awid));
+    check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+    aw_q.push_back(burst);
+    while (w_early.size() != 0 && aw_q.size() != 0) begin
+      apply_w(w_early.pop_front());
+    end
+  endfunction
+
+  // Write data beat, once its address is known
+  function void apply_w(wr_beat_t beat);
+    longint unsigned base;
+    longint unsigned key;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit any;
+    bit [1:0] resp;
+    base = (aw_q[0].addr & ~64'h1f) + aw_q[0].beat * 32;
+    key = base >> 5;
+    if (beat.last != (aw_q[0].beat == aw_q[0].len)) begin
+      rule_error($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at 0x%0h", beat.last,
+                           aw_q[0].beat, aw_q[0].len + 1, aw_q[0].addr));
+    end
+
+    // Store strobed bytes, each inside an allowed region
+    any = 0;
+    lo = 0;
+    hi = 0;
+    for (int i = 0; i < 32; i++) begin
+      if (beat.strb[i]) begin
+        case (allowed_for(base + i, aw_q[0].id))
+          0: abz_fatal($sformatf("write outside every allowed buffer at 0x%0h (ID %0d, cycle %0d)",
+                                 base + i, aw_q[0].id, now()));
+          2: abz_fatal($sformatf("write ID %0d at 0x%0h lands in a buffer of another client (cycle %0d)",
+                                 aw_q[0].id, base + i, now()));
+          default: ;
+        endcase
+        if (!any) lo = base + i;
+        hi = base + i + 1;
+        any = 1;
+      end
+    end
+    if (any) begin
+      if (!lines.exists(key)) lines[key] = fill_line(key);
+      for (int i = 0; i < 32; i++) begin
+        if (beat.strb[i]) lines[key][i*8+:8] = beat.data[i*8+:8];
+      end
+      bytes_written += $countones(beat.strb);
+      if (is_watched(base)) write_cycle[key] = now();
+      resp = take_inject(1'b1, lo, hi);
+      if (resp != RespOkay && aw_q[0].resp == RespOkay) aw_q[0].resp = resp;
+    end
+    write_beats++;
+
+    // Close the burst on its last beat
+    if (aw_q[0].beat == aw_q[0].len || beat.last) begin
+      wr_resp_t response;
+      response.id = aw_q[0].id;
+      response.resp = aw_q[0].resp;
+      response.due = now() + latency;
+      b_q[response.id].push_back(response);
+      void'(aw_q.pop_front());
+    end else begin
+      aw_q[0].beat++;
+    end
+  endfunction
+
+  function void take_w();
+    wr_beat_t beat;
+    beat.data = vif.wdata;
+    beat.strb = vif.wstrb;
+    beat.last = vif.wlast;
+    if (aw_q.size() != 0) begin
+      apply_w(beat);
+    end else begin
+      rule_error("W beat before its AW handshake");
+      w_early.push_back(beat);
+    end
+  endfunction
+
+  // Read data beat taken
+  function void take_r();
+    if (!r_busy) begin
+      rule_error("R handshake without a beat on offer");
+      return;
+    end
+    read_beats++;
+    rd_q[r_id][0].beat++;
+    r_locked = 1;
+    if (rd_q[r_id][0].beat > rd_q[r_id][0].len) begin
+      void'(rd_q[r_id].pop_front());
+      reads_in_flight--;
+      r_locked = 0;
+    end
+    r_busy = 0;
+  endfunction
+
+  function void take_b();
+    if (!b_busy) begin
+      rule_error("B handshake without a response on offer");
+      return;
+    end
+    void'(b_q[b_id].pop_front());
+    b_busy = 0;
+  endfunction
+
+  // Choose the next R beat
+  function void offer_r();
+    int candidates[$];
+    longint unsigned beat_addr;
+    rd_burst_t burst;
+    if (r_busy) return;
+    vif.rvalid = 0;
+    if (!rng.chance(r_valid_pct)) return;
+    if (r_locked && !interleave) begin
+      candidates.push_back(r_id);
+    end else begin
+      foreach (rd_q[i]) begin
+        if (rd_q[i].size() != 0 && rd_q[i][0].due <= now()) candidates.push_back(i);
+      end
+      if (candidates.size() == 0) return;
+      r_id = candidates[rng.range(0, candidates.size() - 1)];
+    end
+    burst = rd_q[r_id][0];
+    beat_addr = (burst.addr & ~64'h1f) + burst.beat * 32;
+    r_busy = 1;
+    vif.rvalid = 1;
+    vif.rid = burst.id;
+    vif.rdata = lines.exists(beat_addr >> 5) ? lines[beat_addr>>5] : fill_line(beat_addr >> 5);
+    vif.rresp = take_inject(1'b0, beat_addr, beat_addr + 32);
+    vif.rlast = burst.beat == burst.len;
+  endfunction
+
+  // Choose the next B response
+  function void offer_b();
+    int candidates[$];
+    if (b_busy) return;
+    vif.bvalid = 0;
+    if (!rng.chance(b_valid_pct)) return;
+    foreach (b_q[i]) begin
+      if (b_q[i].size() != 0 && b_q[i][0].due <= now()) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return;
+    b_id = candidates[rng.range(0, candidates.size() - 1)];
+    b_busy = 1;
+    vif.bvalid = 1;
+    vif.bid = b_q[b_id][0].id;
+    vif.bresp = b_q[b_id][0].resp;
+  endfunction
+
+  // Ready rules of the manager, checked once the engine has been out of reset a while
+  function void check_readies();
+    if (awake < 8) return;
+    if (vif.rvalid && !vif.rready) rule_error("RREADY low while an R beat is on offer");
+    if (vif.bvalid && !vif.bready) rule_error("BREADY low while a B response is on offer");
+  endfunction
+
+  task run();
+    reset();
+    vif.rid = 0;
+    vif.rdata = 0;
+    vif.rresp = 0;
+    vif.rlast = 0;
+    vif.bid = 0;
+    vif.bresp = 0;
+    forever begin
+      @(posedge vif.clk_i);
+      awake = vif.rst_ni ? awake + 1 : 0;
+      if (vif.rst_ni) begin
+        check_readies();
+        if (vif.awvalid && vif.awready) take_aw();
+        if (vif.wvalid && vif.wready) take_w();
+        if (vif.arvalid && vif.arready) take_ar();
+        if (vif.rvalid && vif.rready) take_r();
+        if (vif.bvalid && vif.bready) take_b();
+      end
+      @(negedge vif.clk_i);
+      vif.arready = rng.chance(ar_ready_pct);
+      vif.awready = rng.chance(aw_ready_pct);
+      vif.wready = rng.chance(w_ready_pct);
+      offer_r();
+      offer_b();
+    end
+  endtask
+endclass

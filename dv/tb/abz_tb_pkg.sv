@@ -1,0 +1,22 @@
+// Top-level testbench classes
+
+package abz_tb_pkg;
+  import abz_pkg::*;
+
+
+  localparam int unsigned ClockPeriodPs = 3000;
+
+  typedef class abz_scoreboard;
+
+  `include "abz_regs.svh"
+  `include "abz_tb_util.svh"
+  `include "abz_mem_model.svh"
+  `include "abz_axil_agent.svh"
+  `include "abz_job.svh"
+  `include "abz_scoreboard.svh"
+  `include "abz_host.svh"
+  `include "abz_env.svh"
+  `include "abz_test_base.svh"
+  `include "abz_tests.svh"
+  `include "abz_tests_perf.svh"
+endpackage

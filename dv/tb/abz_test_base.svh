@@ -1,0 +1,171 @@
+// Test base
+
+class abz_test;
+  string  name;
+  abz_env env;
+  abz_rng rng;
+  bit     perf_failed;
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function void attach(abz_env env);
+    this.env = env;
+    rng = new(env.seed ^ 64'h74657374);
+  endfunction
+
+  // Functional tests run with random latency and backpressure
+  virtual function void configure();
+    env.mem.latency = rng.range(40, 200);
+    env.mem.set_backpressure(rng.range(60, 100));
+    env.mem.interleave = rng.chance(70);
+    env.axil.max_delay = rng.range(0, 3);
+    abz_info($sformatf("%s: memory latency %0d, ready/valid %0d%%, R interleave %0d", name,
+                       env.mem.latency, env.mem.ar_ready_pct, env.mem.interleave));
+  endfunction
+
+  virtual task run();
+  endtask
+
+  // Reset release, first-cycle access and queue bring-up
+  task bring_up(bit [NumQueues-1:0] mask = '1, int unsigned sq_log2 = 6, int unsigned cq_log2 = 6,
+                bit irq_mix = 0);
+    env.first_cycle_access();
+    for (int q = 0; q < NumQueues; q++) begin
+      if (mask[q]) begin
+        env.host.setup_queue(q, sq_log2, cq_log2, rng.range(1, 4), irq_mix && q[0],
+                             irq_mix ? rng.range(1, 3) : 1, irq_mix ? 300 : 0);
+      end
+    end
+    env.host.enable_engine();
+    env.host.start();
+  endtask
+
+  function longint unsigned dst_bound(longint unsigned len);
+    return len + 5 * (len / 65535 + 1) + len / 64 + 64;
+  endfunction
+
+  function abz_buf make_buf(longint unsigned len, bit sg, int unsigned entries);
+    if (sg) return env.host.sg_buf(len, entries, 1, rng.range(0, 2));
+    return env.host.plain_buf(len, rng.chance(50) ? rng.range(0, 63) : 0);
+  endfunction
+
+  function abz_job compress_job(int unsigned q, const ref bytes_t data, input framing_e framing,
+                                bit src_sg = 0, bit dst_sg = 0, int unsigned entries = 6,
+                                longint dst_len = -1);
+    abz_job job;
+    job = new();
+    job.qid = q;
+    job.opcode = OpCompress;
+    job.framing = framing;
+    job.src = data;
+    job.plain = data;
+    job.src_buf = make_buf(data.size(), src_sg, entries);
+    job.dst_buf = make_buf(dst_len < 0 ? dst_bound(data.size()) : dst_len, dst_sg, entries);
+    return job;
+  endfunction
+
+  // zlib stream of the data at a level
+  function void zlib_stream(const ref bytes_t data, input framing_e framing, input int level,
+                           ref bytes_t stream);
+    int rc;
+    rc = abz_zlib_dpi_pkg::deflate_bytes(int'(framing), level, data, stream);
+    if (rc < 0) abz_fatal($sformatf("zlib deflate failed with %0d", rc));
+  endfunction
+
+  function abz_job decompress_job(int unsigned q, const ref bytes_t plain, input framing_e framing,
+                                  int level = 6, bit src_sg = 0, bit dst_sg = 0,
+                                  int unsigned entries = 6, longint dst_len = -1);
+    abz_job job;
+    job = new();
+    job.qid = q;
+    job.opcode = OpDecompress;
+    job.framing = framing;
+    job.plain = plain;
+    zlib_stream(plain, framing, level, job.src);
+    job.src_buf = make_buf(job.src.size(), src_sg, entries);
+    job.dst_buf = make_buf(dst_len < 0 ? plain.size() : dst_len, dst_sg, entries);
+    job.label = $sformatf("level %0d, %0d bytes", level, plain.size());
+    return job;
+  endfunction
+
+  // Decompress job of a given stream, judged against zlib
+  function abz_job stream_job(int unsigned q, const ref bytes_t stream, input framing_e framing,
+                              longint unsigned dst_len);
+    abz_job job;
+    job = new();
+    job.qid = q;
+    job.opcode = OpDecompress;
+    job.framing = framing;
+    job.src = stream;
+    job.expect_kind = abz_job::ExpectZlib;
+    job.src_buf = make_buf(stream.size(), 0, 1);
+    job.dst_buf = make_buf(dst_len, 0, 1);
+    return job;
+  endfunction
+
+  function void data(abz_data::kind_e kind, int unsigned len, ref bytes_t out);
+    abz_data::make(kind, rng, len, out);
+  endfunction
+
+  task run_jobs(abz_job jobs[$], string what = "jobs");
+    foreach (jobs[i]) env.host.submit(jobs[i]);
+    env.host.wait_all(what);
+  endtask
+
+  // Corpus manifest: name, size, cut, class
+  function int load_manifest(ref string names[$], ref string cuts[$]);
+    int fd;
+    string line;
+    fd = $fopen({env.corpus_dir, "/manifest.txt"}, "r");
+    if (fd == 0) return 0;
+    while ($fgets(line, fd)) begin
+      string file_name;
+      string cut;
+      string kind;
+      int size;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %s %s", file_name, size, cut, kind) != 4) begin
+        abz_error($sformatf("cannot parse corpus manifest line '%s'", line));
+        continue;
+      end
+      names.push_back(file_name);
+      cuts.push_back(cut);
+    end
+    $fclose(fd);
+    return names.size();
+  endfunction
+
+  function void load_corpus_file(string file_name, ref bytes_t out);
+    if (!abz_data::load_file({env.corpus_dir, "/", file_name}, out)) begin
+      abz_fatal($sformatf("cannot read corpus file %s/%s", env.corpus_dir, file_name));
+    end
+  endfunction
+
+  // Print one measured figure with its conditions
+  function void figure(string what, real value, string unit, string target, bit met, string conditions);
+    string verdict;
+    verdict = target == "-" ? "reported" : met ? "met" : "MISSED";
+    $display("PERF %-48s %10.3f %-8s target %-8s %-8s [%s]", what, value, unit, target, verdict,
+             conditions);
+    if (!met) perf_failed = 1;
+  endfunction
+
+  task finish();
+    bit failed;
+    env.host.stop();
+    env.sb.report();
+    abz_info($sformatf("memory: %0d read beats, %0d write beats, %0d reads in flight at most, %0d errors injected",
+                       env.mem.read_beats, env.mem.write_beats, env.mem.max_reads_seen, env.mem.injected));
+    failed = abz_error_count != 0 || perf_failed;
+    if (env.sb.model_not_run != 0) begin
+      $display("TEST FAILED: %s, reference model comparison not run", name);
+    end else if (failed) begin
+      $display("TEST FAILED: %s, %0d errors%s", name, abz_error_count, abz_pick(perf_failed, ", target missed", ""));
+    end else begin
+      $display("TEST PASSED: %s", name);
+    end
+    $finish;
+  endtask
+endclass

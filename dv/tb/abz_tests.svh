@@ -1,0 +1,697 @@
+// Top-level tests
+
+// Compress and decompress in every framing
+class abz_test_smoke extends abz_test;
+  function new();
+    super.new("smoke");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    framing_e framings[3] = '{FrameRaw, FrameZlib, FrameGzip};
+    bring_up(8'h03);
+    foreach (framings[f]) begin
+      bytes_t text;
+      data(abz_data::DataText, 3000 + f * 500, text);
+      jobs.push_back(compress_job(0, text, framings[f]));
+      jobs.push_back(decompress_job(1, text, framings[f], 6));
+    end
+    begin
+      abz_job nop;
+      nop = new();
+      nop.qid = 0;
+      nop.opcode = OpNop;
+      jobs.push_back(nop);
+    end
+    run_jobs(jobs, "smoke jobs");
+  endtask
+endclass
+
+// Job sizes from empty to 100 KiB in both directions
+class abz_test_sizes extends abz_test;
+  function new();
+    super.new("sizes");
+  endfunction
+
+  virtual task run();
+    int unsigned sizes[6] = '{0, 1, 7, 4096, 65536, 102400};
+    abz_data::kind_e kinds[3] = '{abz_data::DataText, abz_data::DataBinary, abz_data::DataRandom};
+    abz_job jobs[$];
+    bring_up(8'h0f);
+    foreach (sizes[i]) begin
+      bytes_t plain;
+      framing_e framing;
+      framing = framing_e'(i % 3);
+      data(kinds[i%3], sizes[i], plain);
+      jobs.push_back(compress_job(i % 2, plain, framing));
+      jobs.push_back(decompress_job(2 + i % 2, plain, framing, 6));
+    end
+    run_jobs(jobs, "size jobs");
+  endtask
+endclass
+
+// All eight queues with mixed jobs, weights and completion modes
+class abz_test_queues extends abz_test;
+  function new();
+    super.new("queues");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bring_up('1, 5, 5, 1);
+    for (int i = 0; i < 48; i++) begin
+      bytes_t plain;
+      int unsigned q;
+      q = rng.range(0, NumQueues - 1);
+      data(abz_data::kind_e'(rng.range(0, 3)), rng.range(100, 8192), plain);
+      if (rng.chance(50)) begin
+        jobs.push_back(compress_job(q, plain, framing_e'(rng.range(0, 2))));
+        jobs[$].verify = rng.chance(25);
+      end else jobs.push_back(decompress_job(q, plain, framing_e'(rng.range(0, 2)), rng.range(1, 9)));
+    end
+    run_jobs(jobs, "mixed queue jobs");
+  endtask
+endclass
+
+// Small rings wrapping many times, checking the phase bit
+class abz_test_ring_wrap extends abz_test;
+  function new();
+    super.new("ring_wrap");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bit [31:0] value;
+    env.first_cycle_access();
+    env.host.setup_queue(0, 2, 2);
+    env.host.setup_queue(1, 1, 1);
+    env.host.setup_queue(2, 3, 1, 1, 1);
+    env.host.enable_engine();
+    env.host.start();
+    for (int i = 0; i < 45; i++) begin
+      bytes_t plain;
+      data(abz_data::DataText, rng.range(16, 600), plain);
+      if (i % 3 == 1) jobs.push_back(decompress_job(i % 3, plain, FrameRaw, 6));
+      else jobs.push_back(compress_job(i % 3, plain, FrameRaw));
+    end
+    run_jobs(jobs, "ring jobs");
+
+    // Tail register and phase agree with the host
+    env.wait_cycles(200);
+    for (int q = 0; q < 3; q++) begin
+      env.axil.read(qreg(q, QCqTail), value);
+      if (value[15:0] != env.host.queues[q].cq_head || value[31] != env.host.queues[q].cq_phase) begin
+        abz_error($sformatf("queue %0d: Q_CQ_TAIL 0x%08h, host at slot %0d phase %0d", q, value,
+                            env.host.queues[q].cq_head, env.host.queues[q].cq_phase));
+      end
+      env.axil.read(qreg(q, QSqHead), value);
+      if (value[15:0] != env.host.queues[q].sq_tail) begin
+        abz_error($sformatf("queue %0d: Q_SQ_HEAD %0d, expected %0d", q, value[15:0], env.host.queues[q].sq_tail));
+      end
+    end
+  endtask
+endclass
+
+// A full CQ holds back its queue and no other
+class abz_test_cq_full extends abz_test;
+  function new();
+    super.new("cq_full");
+  endfunction
+
+  virtual task run();
+    abz_job held[$];
+    abz_job others[$];
+    bit [31:0] value;
+    env.first_cycle_access();
+    env.host.setup_queue(0, 4, 1);
+    env.host.setup_queue(1, 4, 4);
+    env.host.enable_engine();
+    env.host.hold_cq[0] = 1;
+    env.host.start();
+    for (int i = 0; i < 5; i++) begin
+      bytes_t plain;
+      data(abz_data::DataBinary, rng.range(200, 3000), plain);
+      held.push_back(compress_job(0, plain, FrameZlib));
+      others.push_back(i % 2 ? compress_job(1, plain, FrameRaw) : decompress_job(1, plain, FrameRaw, 6));
+    end
+    foreach (held[i]) env.host.submit(held[i]);
+    foreach (others[i]) env.host.submit(others[i]);
+
+    // Queue 1 completes while queue 0 has one record and no free slot
+    while (env.host.queues[1].pending.size() != 0) env.wait_cycles(50);
+    env.wait_cycles(2000);
+    if (env.host.queues[0].records != 1) begin
+      abz_error($sformatf("queue 0 wrote %0d records into a CQ with one usable slot", env.host.queues[0].records));
+    end
+    env.axil.read(qreg(0, QSqHead), value);
+    if (value[15:0] != 1) abz_error($sformatf("queue 0 dispatched %0d jobs with its CQ full", value[15:0]));
+    env.axil.read(qreg(0, QStatus), value);
+    if (!value[3]) abz_error("queue 0 holds no prefetched descriptor while its CQ is full");
+    abz_info("cq_full: queue 0 held at one record while queue 1 finished");
+
+    // Releasing the slot lets the rest through
+    env.host.hold_cq[0] = 0;
+    env.host.wait_all("jobs behind the full CQ");
+  endtask
+endclass
+
+// Long SG lists with unaligned pieces on both sides, both datapaths at once
+class abz_test_sg extends abz_test;
+  function new();
+    super.new("sg");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bring_up(8'h0f);
+    for (int i = 0; i < 16; i++) begin
+      bytes_t plain;
+      int unsigned entries;
+      entries = rng.range(8, 40);
+      data(abz_data::kind_e'(rng.range(0, 3)), rng.range(1000, 20000), plain);
+      if (i % 2 == 0) begin
+        jobs.push_back(compress_job(i % 4, plain, framing_e'(rng.range(0, 2)), i % 4 != 2, i % 4 != 0, entries));
+        jobs[$].verify = i % 8 == 4;
+      end else begin
+        jobs.push_back(decompress_job(i % 4, plain, framing_e'(rng.range(0, 2)), 6, i % 4 != 3, 1, entries));
+      end
+    end
+    run_jobs(jobs, "SG jobs");
+  endtask
+endclass
+
+// Error responses on source, SG and output traffic fail only their own job
+class abz_test_axi_errors extends abz_test;
+  function new();
+    super.new("axi_errors");
+  endfunction
+
+  virtual task run();
+    abz_job good[$];
+    abz_job bad[$];
+    abz_job job;
+    bytes_t plain;
+    bring_up(8'h07);
+
+    // Background work on queue 0
+    for (int i = 0; i < 6; i++) begin
+      data(abz_data::DataText, 8192, plain);
+      good.push_back(i % 2 ? decompress_job(0, plain, FrameZlib, 6) : compress_job(0, plain, FrameZlib));
+    end
+
+    // Source beat
+    data(abz_data::DataText, 6000, plain);
+    job = compress_job(1, plain, FrameRaw);
+    env.mem.inject(0, job.src_buf.addr + 2500, 1, RespSlvErr);
+    expect_error(job, ErrSrcRead, "SLVERR on a source beat");
+    bad.push_back(job);
+    job = decompress_job(2, plain, FrameGzip, 6);
+    env.mem.inject(0, job.src_buf.addr + job.src.size() / 2, 1, RespDecErr);
+    expect_error(job, ErrSrcRead, "DECERR on a source beat");
+    bad.push_back(job);
+
+    // SG list beat
+    job = compress_job(1, plain, FrameRaw, 1, 0, 10);
+    env.mem.inject(0, job.src_buf.addr, 1, RespSlvErr);
+    expect_error(job, ErrSgRead, "SLVERR on a source SG beat");
+    bad.push_back(job);
+    job = decompress_job(2, plain, FrameRaw, 6, 0, 1, 10);
+    env.mem.inject(0, job.dst_buf.addr, 1, RespDecErr);
+    expect_error(job, ErrSgRead, "DECERR on a destination SG beat");
+    bad.push_back(job);
+
+    // Output write response
+    job = compress_job(1, plain, FrameZlib);
+    env.mem.inject(1, job.dst_buf.addr, 64, RespSlvErr);
+    expect_error(job, ErrDstWrite, "SLVERR on an output response");
+    bad.push_back(job);
+    job = decompress_job(2, plain, FrameRaw, 6);
+    env.mem.inject(1, job.dst_buf.addr + 2048, 1, RespDecErr);
+    expect_error(job, ErrDstWrite, "DECERR on an output response");
+    bad.push_back(job);
+
+    foreach (good[i]) env.host.submit(good[i], 0);
+    env.host.ring_doorbell(0);
+    foreach (bad[i]) env.host.submit(bad[i]);
+    env.host.wait_all("error jobs");
+    if (env.mem.injected != bad.size()) begin
+      abz_error($sformatf("%0d of %0d injected errors were reached", env.mem.injected, bad.size()));
+    end
+
+    // The failing queues keep working
+    good.delete();
+    data(abz_data::DataBinary, 5000, plain);
+    good.push_back(compress_job(1, plain, FrameGzip));
+    good.push_back(decompress_job(2, plain, FrameZlib, 9));
+    run_jobs(good, "jobs after the errors");
+  endtask
+
+  function void expect_error(abz_job job, err_e code, string what);
+    job.expect_kind = abz_job::ExpectErr;
+    job.expect_err = code;
+    job.label = what;
+  endfunction
+endclass
+
+// Invalid descriptors complete with an error and leave the queue working
+class abz_test_bad_desc extends abz_test;
+  function new();
+    super.new("bad_desc");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bytes_t plain;
+    bring_up(8'h01);
+    data(abz_data::DataText, 1000, plain);
+    for (int i = 0; i < 8; i++) begin
+      abz_job job;
+      err_e code;
+      string what;
+      job = i == 6 ? decompress_job(0, plain, FrameRaw, 6) : compress_job(0, plain, FrameRaw, i == 5);
+      env.host.build_desc(job);
+      code = ErrDescField;
+      case (i)
+        0: begin job.desc.opcode = opcode_e'(8'h07); code = ErrDescOpcode; what = "opcode 0x07"; end
+        1: begin job.desc.framing = FrameRsvd; what = "framing 3"; end
+        2: begin job.desc.reserved[100] = 1'b1; what = "reserved byte set"; end
+        3: begin job.desc.flags.reserved = 5'h4; what = "reserved flag set"; end
+        4: begin job.desc.reserved_ctl = 14'h1; what = "reserved control bits"; end
+        5: begin job.desc.src_sg_count = 0; what = "SG flag with count 0"; end
+        6: begin job.desc.flags.verify = 1'b1; what = "verify on a decompress job"; end
+        default: begin job.desc.opcode = opcode_e'(8'hff); job.desc.framing = FrameRsvd; code = ErrDescOpcode; what = "opcode 0xff and framing 3"; end
+      endcase
+      job.raw_desc = 1;
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err = code;
+      job.label = what;
+      jobs.push_back(job);
+      jobs.push_back(compress_job(0, plain, FrameGzip));
+    end
+    run_jobs(jobs, "descriptor jobs");
+  endtask
+endclass
+
+// Destination exactly the output size and one byte short
+class abz_test_dst_exact extends abz_test;
+  function new();
+    super.new("dst_exact");
+  endfunction
+
+  virtual task run();
+    abz_job first[$];
+    abz_job jobs[$];
+    bytes_t plain[3];
+    bring_up(8'h03);
+    data(abz_data::DataText, 5000, plain[0]);
+    data(abz_data::DataBinary, 70000, plain[1]);
+    data(abz_data::DataRandom, 300, plain[2]);
+
+    // Learn each compressed size with room to spare
+    foreach (plain[i]) first.push_back(compress_job(0, plain[i], framing_e'(i)));
+    run_jobs(first, "sizing jobs");
+
+    foreach (plain[i]) begin
+      abz_job job;
+      longint unsigned size;
+      size = first[i].cqe.bytes_produced;
+      jobs.push_back(compress_job(0, plain[i], framing_e'(i), 0, i == 1, 5, size));
+      job = compress_job(0, plain[i], framing_e'(i), 0, i == 1, 5, size - 1);
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err = ErrDstOverflow;
+      job.label = "compress, destination one byte short";
+      jobs.push_back(job);
+      jobs.push_back(decompress_job(1, plain[i], framing_e'(i), 6, 0, i == 2, 5, plain[i].size()));
+      job = decompress_job(1, plain[i], framing_e'(i), 6, 0, i == 2, 5, plain[i].size() - 1);
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err = ErrDstOverflow;
+      job.label = "decompress, destination one byte short";
+      jobs.push_back(job);
+    end
+    run_jobs(jobs, "exact and short destinations");
+
+    // Every byte that fits is written
+    foreach (jobs[i]) begin
+      bytes_t written;
+      bytes_t expected_bytes;
+      if (jobs[i].expect_err != ErrDstOverflow) continue;
+      expected_bytes = jobs[i].opcode == OpCompress ? jobs[i - 1].out : jobs[i].plain;
+      jobs[i].dst_buf.get(env.mem, jobs[i].dst_buf.len, written);
+      for (int b = 0; b < written.size(); b++) begin
+        if (b >= expected_bytes.size() || written[b] != expected_bytes[b]) begin
+          abz_error($sformatf("%s: byte %0d of the short destination is wrong", jobs[i].describe(), b));
+          break;
+        end
+      end
+    end
+  endtask
+endclass
+
+// A long compress job followed by short ones
+class abz_test_long_short extends abz_test;
+  function new();
+    super.new("long_short");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bytes_t plain;
+    bring_up(8'h03);
+    data(abz_data::DataText, 65536, plain);
+    jobs.push_back(compress_job(0, plain, FrameZlib));
+    for (int i = 0; i < 6; i++) begin
+      data(abz_data::kind_e'(i % 4), 4096, plain);
+      jobs.push_back(compress_job(i % 2, plain, framing_e'(i % 3)));
+    end
+    run_jobs(jobs, "long and short jobs");
+  endtask
+endclass
+
+// Corpus files through both datapaths
+class abz_test_corpus extends abz_test;
+  function new();
+    super.new("corpus");
+  endfunction
+
+  virtual task run();
+    string names[$];
+    string cuts[$];
+    int levels[3] = '{1, 6, 9};
+    int limit;
+    abz_job jobs[$];
+    if (load_manifest(names, cuts) == 0) abz_fatal({"no corpus manifest in ", env.corpus_dir});
+    limit = 0;
+    void'($value$plusargs("CORPUS_MAX=%d", limit));
+    bring_up('1);
+    foreach (names[i]) begin
+      bytes_t plain;
+      if (cuts[i] == "piece4k" && i % 2 == 1) continue;
+      if (limit > 0 && jobs.size() >= limit) break;
+      load_corpus_file(names[i], plain);
+      foreach (levels[l]) begin
+        abz_job job;
+        job = decompress_job((i + l) % NumQueues, plain, FrameZlib, levels[l]);
+        job.label = {names[i], " ", job.label};
+        jobs.push_back(job);
+      end
+      jobs.push_back(compress_job((i + 3) % NumQueues, plain, FrameZlib));
+      jobs[$].label = names[i];
+    end
+    abz_info($sformatf("corpus: %0d jobs", jobs.size()));
+    run_jobs(jobs, "corpus jobs");
+  endtask
+endclass
+
+// Bit-flipped and truncated streams against zlib's verdict
+class abz_test_fuzz extends abz_test;
+  function new();
+    super.new("fuzz");
+  endfunction
+
+  virtual task run();
+    abz_rng fixed;
+    abz_job jobs[$];
+    int unsigned count;
+    real rate;
+    int only;
+    int first;
+    count = 240;
+    only = -1;
+    first = 0;
+    void'($value$plusargs("FUZZ_COUNT=%d", count));
+    void'($value$plusargs("FUZZ_ONLY=%d", only));
+    void'($value$plusargs("FUZZ_FROM=%d", first));
+    bring_up(8'h0f);
+
+    // Streams come from fixed seeds, whatever the run's seed
+    fixed = new(64'h5eed_f022);
+    for (int i = 0; i < count; i++) begin
+      bytes_t plain;
+      bytes_t stream;
+      framing_e framing;
+      abz_job job;
+      string how;
+      framing = framing_e'(fixed.range(0, 2));
+      abz_data::make(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.range(1, 3000), plain);
+      zlib_stream(plain, framing, int'(fixed.range(1, 9)), stream);
+      if (fixed.chance(30)) begin
+        int unsigned keep;
+        keep = fixed.range(0, stream.size() - 1);
+        stream = new[keep](stream);
+        how = $sformatf("truncated to %0d", keep);
+      end else begin
+        int unsigned flips;
+        flips = fixed.range(1, 3);
+        how = "flipped";
+        for (int f = 0; f < flips; f++) begin
+          int unsigned bit_index;
+          bit_index = fixed.range(0, stream.size() * 8 - 1);
+          stream[bit_index/8] ^= 8'(1 << (bit_index % 8));
+          how = $sformatf("%s %0d", how, bit_index);
+        end
+      end
+      job = stream_job(i % 4, stream, framing, plain.size() + fixed.range(0, 64));
+      job.soft_verdict = 1;
+      job.label = $sformatf("fuzz %0d, %s", i, how);
+      if ((only < 0 && i >= first) || i == only) jobs.push_back(job);
+      if (i == only) print_stream(stream);
+    end
+    run_jobs(jobs, "fuzz streams");
+
+    if (only >= 0) return;
+    rate = env.sb.verdict_total == 0 ? 0.0 :
+           100.0 * (env.sb.verdict_total - env.sb.verdict_miss) / env.sb.verdict_total;
+    figure("zlib verdict agreement", rate, "%", ">= 99", rate >= 99.0,
+           $sformatf("%0d streams, %0d misses", env.sb.verdict_total, env.sb.verdict_miss));
+  endtask
+
+  // Hex dump of one stream for a failure report
+  function void print_stream(const ref bytes_t stream);
+    string line;
+    line = "";
+    foreach (stream[i]) begin
+      line = {line, $sformatf("%02h", stream[i])};
+      if (i % 32 == 31 || i == stream.size() - 1) begin
+        $display("fuzz stream %04h: %s", i & ~31, line);
+        line = "";
+      end
+    end
+  endfunction
+endclass
+
+// Reset in mid-traffic with the memory model reset too
+class abz_test_reset_traffic extends abz_test;
+  function new();
+    super.new("reset_traffic");
+  endfunction
+
+  virtual task run();
+    for (int round = 0; round < 3; round++) begin
+      abz_job jobs[$];
+      if (round == 0) bring_up(8'h0f);
+      for (int i = 0; i < 12; i++) begin
+        bytes_t plain;
+        data(abz_data::kind_e'(rng.range(0, 3)), rng.range(500, 20000), plain);
+        jobs.push_back(i % 2 ? compress_job(i % 4, plain, FrameRaw) : decompress_job(i % 4, plain, FrameZlib, 6));
+      end
+      foreach (jobs[i]) env.host.submit(jobs[i]);
+      if (round == 2) begin
+        env.host.wait_all("jobs of the last round");
+        break;
+      end
+      env.wait_cycles(rng.range(1500, 8000));
+      abz_info($sformatf("reset_traffic: round %0d, reset with %0d jobs outstanding", round, env.host.outstanding()));
+      env.host.stop();
+      env.reset_dut(1, rng.range(1, 6));
+      env.host.drop_pending();
+      bring_up(8'h0f);
+    end
+  endtask
+endclass
+
+// Quiesce, then reset the engine alone while memory keeps running
+class abz_test_reset_quiesce extends abz_test;
+  function new();
+    super.new("reset_quiesce");
+  endfunction
+
+  virtual task run();
+    for (int round = 0; round < 2; round++) begin
+      abz_job jobs[$];
+      int unsigned dispatched;
+      if (round == 0) bring_up(8'h03);
+      for (int i = 0; i < 8; i++) begin
+        bytes_t plain;
+        data(abz_data::DataText, rng.range(500, 12000), plain);
+        jobs.push_back(i % 2 ? compress_job(i % 2, plain, FrameGzip) : decompress_job(i % 2, plain, FrameRaw, 6));
+      end
+      foreach (jobs[i]) env.host.submit(jobs[i]);
+      env.wait_cycles(rng.range(500, 3000));
+      env.quiesce();
+
+      // Records of dispatched jobs are all in memory by now
+      env.wait_cycles(20);
+      for (int q = 0; q < 2; q++) env.host.drain_cq(q);
+      dispatched = 0;
+      foreach (jobs[i]) dispatched += jobs[i].done;
+      abz_info($sformatf("reset_quiesce: %0d of %0d jobs completed before quiescence", dispatched, jobs.size()));
+      env.host.stop();
+      env.reset_dut(0, rng.range(1, 4));
+      env.host.drop_pending();
+      bring_up(8'h03);
+    end
+    begin
+      abz_job jobs[$];
+      bytes_t plain;
+      data(abz_data::DataBinary, 9000, plain);
+      jobs.push_back(compress_job(0, plain, FrameZlib));
+      jobs.push_back(decompress_job(1, plain, FrameGzip, 6));
+      run_jobs(jobs, "jobs after the engine reset");
+    end
+  endtask
+endclass
+
+// Disable a queue with a job in flight
+class abz_test_queue_disable extends abz_test;
+  function new();
+    super.new("queue_disable");
+  endfunction
+
+  virtual task run();
+    abz_job victims[$];
+    abz_job others[$];
+    bit [31:0] value;
+    int unsigned dispatched;
+    int unsigned discarded;
+    int unsigned waited;
+    bring_up(8'h03);
+    for (int i = 0; i < 4; i++) begin
+      bytes_t plain;
+      data(abz_data::DataText, i == 0 ? 65536 : 4096, plain);
+      victims.push_back(compress_job(0, plain, FrameRaw));
+      others.push_back(decompress_job(1, plain, FrameRaw, 6));
+    end
+    foreach (victims[i]) env.host.submit(victims[i]);
+    foreach (others[i]) env.host.submit(others[i]);
+
+    // Wait until the long job is dispatched, then disable
+    waited = 0;
+    do begin
+      env.axil.read(qreg(0, QSqHead), value);
+      waited++;
+    end while (value[15:0] == 0 && waited < 2000);
+    env.axil.write(qreg(0, QCtrl), 0);
+    env.axil.read(qreg(0, QSqHead), value);
+    dispatched = value[15:0];
+    abz_info($sformatf("queue_disable: queue 0 disabled with %0d jobs dispatched", dispatched));
+
+    // BUSY clears once the dispatched jobs finish
+    waited = 0;
+    do begin
+      env.wait_cycles(100);
+      env.axil.read(qreg(0, QStatus), value);
+      if (++waited > 3000) abz_fatal("Q_STATUS.BUSY of the disabled queue never cleared");
+    end while (value[QStatusBusy]);
+    env.host.drain_cq(0);
+    env.axil.read(qreg(0, QDiscard), value);
+    discarded = value[15:0];
+    abz_info($sformatf("queue_disable: %0d records written, %0d discarded", env.host.queues[0].records, discarded));
+    if (env.host.queues[0].records + discarded != dispatched) begin
+      abz_error($sformatf("queue 0: %0d records and %0d discarded for %0d dispatched jobs",
+                          env.host.queues[0].records, discarded, dispatched));
+    end
+    if (discarded == 0) abz_error("disabling queue 0 with a job in flight discarded no record");
+
+    // Jobs of the disabled queue never complete; queue 1 does
+    while (env.host.queues[1].pending.size() != 0) env.wait_cycles(100);
+    foreach (env.host.queues[0].pending[i]) begin
+      env.mem.revoke(env.host.queues[0].pending[i].uid);
+      env.sb.forget(env.host.queues[0].pending[i]);
+    end
+    env.host.queues[0].pending.delete();
+
+    // A fresh ring brings the queue back
+    begin
+      abz_job jobs[$];
+      bytes_t plain;
+      env.host.setup_queue(0, 3, 3);
+      data(abz_data::DataText, 2000, plain);
+      jobs.push_back(compress_job(0, plain, FrameZlib));
+      run_jobs(jobs, "job on the re-enabled queue");
+    end
+  endtask
+endclass
+
+// Injected ECC and parity errors while the other datapath is busy
+class abz_test_ecc extends abz_test;
+  function new();
+    super.new("ecc");
+  endfunction
+
+  virtual task run();
+    bring_up(8'h03);
+    inject_case(MemHistory, 1, OpDecompress);
+    inject_case(MemHistory, 0, OpDecompress);
+    inject_case(MemDecTab, 0, OpDecompress);
+    inject_case(MemWindow, 1, OpCompress);
+    inject_case(MemWindow, 0, OpCompress);
+    inject_case(MemHash, 1, OpCompress);
+    inject_case(MemRaw, 1, OpCompress);
+    inject_case(MemMatch, 1, OpCompress);
+    inject_case(MemHistory, 1, OpCompress, 1);
+  endtask
+
+  // One armed injection, one job that may use the word, background on queue 0
+  // A verify job's inflate pass is the only user of the history, so it runs alone
+  task inject_case(mem_id_e memory, bit dual, opcode_e opcode, bit verify = 0);
+    abz_job background[$];
+    abz_job target[$];
+    bytes_t plain;
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    for (int i = 0; i < 3 && !verify; i++) begin
+      data(abz_data::DataText, 6000, plain);
+      background.push_back(opcode == OpCompress ? decompress_job(0, plain, FrameZlib, 6) : compress_job(0, plain, FrameRaw));
+    end
+    data(abz_data::DataRuns, 8000, plain);
+    if (opcode == OpCompress) begin
+      target.push_back(compress_job(1, plain, FrameZlib));
+      target[0].verify = verify;
+    end
+    else target.push_back(decompress_job(1, plain, FrameGzip, 6));
+    target[0].label = $sformatf("%s %s injection%s", memory.name(), abz_pick(dual, "double-bit", "single-bit"),
+                                abz_pick(verify, " under a verify job", ""));
+
+    // Single-bit errors are corrected; a double-bit error fails the job when its word is used
+    if ((!dual && memory != MemDecTab) || memory == MemHash) begin
+      target[0].expect_kind = abz_job::ExpectOk;
+      target[0].skip_model = memory == MemHash;
+    end else begin
+      target[0].expect_kind = abz_job::ExpectOkOrErr;
+      target[0].expect_err = memory == MemDecTab ? ErrParity : ErrEccUncorr;
+    end
+
+    env.axil.read(RegEccCount + 4 * memory, count_before);
+    foreach (background[i]) env.host.submit(background[i]);
+    env.wait_cycles(50);
+    env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(memory)});
+    env.host.submit(target[0]);
+    env.host.wait_all(target[0].label);
+    env.axil.read(RegEccCount + 4 * memory, count_after);
+    corrected = count_after[15:0] - count_before[15:0];
+    uncorrectable = count_after[31:16] - count_before[31:16];
+    abz_info($sformatf("ecc: %s, job %s, %0d corrected, %0d uncorrectable", target[0].label,
+                       abz_err_name(target[0].cqe.err), corrected, uncorrectable));
+    if (target[0].cqe.err != ErrNone && uncorrectable == 0) begin
+      abz_error($sformatf("%s failed the job without counting an uncorrectable error", target[0].label));
+    end
+    if (target[0].cqe.err == ErrNone && dual && memory != MemHash && uncorrectable != 0) begin
+      abz_error($sformatf("%s counted %0d uncorrectable errors but the job succeeded", target[0].label, uncorrectable));
+    end
+    if (!dual && memory != MemDecTab && (uncorrectable != 0 || target[0].cqe.err != ErrNone)) begin
+      abz_error($sformatf("%s counted as uncorrectable", target[0].label));
+    end
+  endtask
+endclass

@@ -1,0 +1,198 @@
+// Performance tests
+
+// Compressor throughput on 64 KiB jobs of one data class
+class abz_test_perf_compress extends abz_test;
+  abz_data::kind_e kind;
+
+  function new(string name, abz_data::kind_e kind);
+    super.new(name);
+    this.kind = kind;
+  endfunction
+
+  virtual function void configure();
+    env.mem.latency = 150;
+    env.mem.set_backpressure(100);
+    env.axil.max_delay = 0;
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    abz_job single[$];
+    longint unsigned cycles;
+    real rate;
+    string conditions;
+    int unsigned count;
+    count = 32;
+    void'($value$plusargs("PERF_JOBS=%d", count));
+    bring_up('1);
+    conditions = $sformatf("%s data, 150-cycle memory, no backpressure, doorbell to last record", kind.name());
+
+    // Many jobs over every queue
+    for (int i = 0; i < count; i++) begin
+      bytes_t plain;
+      data(kind, 65536, plain);
+      jobs.push_back(compress_job(i % NumQueues, plain, FrameRaw));
+    end
+    foreach (jobs[i]) env.host.submit(jobs[i], 0);
+    env.host.first_doorbell = 0;
+    env.host.last_record = 0;
+    for (int q = 0; q < NumQueues; q++) env.host.ring_doorbell(q);
+    env.host.wait_all("throughput jobs");
+    cycles = env.host.last_record - env.host.first_doorbell;
+    rate = real'(count) * 65536.0 / real'(cycles);
+    figure($sformatf("compress %0d x 64 KiB over 8 queues", count), rate, "B/cycle", ">= 7",
+           rate >= 7.0, $sformatf("%0d cycles, %s", cycles, conditions));
+
+    // One job alone, reported beside
+    begin
+      bytes_t plain;
+      data(kind, 65536, plain);
+      single.push_back(compress_job(0, plain, FrameRaw));
+    end
+    env.wait_cycles(200);
+    env.host.submit(single[0]);
+    env.host.wait_all("single job");
+    cycles = single[0].done_cycle - single[0].submit_cycle;
+    rate = 65536.0 / real'(cycles);
+    figure("compress 1 x 64 KiB (reported)", rate, "B/cycle", "-", 1'b1,
+           $sformatf("%0d cycles, %s", cycles, conditions));
+  endtask
+endclass
+
+// Latency of a lone 4 KiB compress job
+class abz_test_perf_latency extends abz_test;
+  function new();
+    super.new("perf_latency");
+  endfunction
+
+  virtual function void configure();
+    env.mem.latency = 150;
+    env.mem.set_backpressure(100);
+    env.axil.max_delay = 0;
+  endfunction
+
+  virtual task run();
+    bytes_t text;
+    bytes_t alphabet;
+    bring_up(8'h01);
+    data(abz_data::DataText, 4096, text);
+    data(abz_data::DataAlphabet, 4096, alphabet);
+    measure("4 KiB text, plain buffers", text, 0, 0, 1);
+    measure("4 KiB full alphabet, plain buffers", alphabet, 0, 0, 1);
+    measure("4 KiB full alphabet, 8-entry SG source", alphabet, 1, 0, 1);
+    measure("4 KiB text, verify (reported)", text, 0, 1, 0);
+    measure("4 KiB full alphabet, SG source, verify (reported)", alphabet, 1, 1, 0);
+  endtask
+
+  task measure(string what, const ref bytes_t plain, input bit src_sg, input bit verify, input bit target);
+    abz_job jobs[$];
+    longint unsigned cycles;
+    jobs.push_back(compress_job(0, plain, FrameRaw, src_sg, 0, 8));
+    jobs[0].verify = verify;
+    env.wait_cycles(300);
+    run_jobs(jobs, what);
+    cycles = jobs[0].done_cycle - jobs[0].submit_cycle;
+    figure(what, real'(cycles), "cycles", abz_pick(target, "<= 3000", "-"), !target || cycles <= 3000,
+           "150-cycle memory, no backpressure, doorbell to record write");
+  endtask
+endclass
+
+// Decompressor throughput on level 6 corpus streams
+class abz_test_perf_decompress extends abz_test;
+  function new();
+    super.new("perf_decompress");
+  endfunction
+
+  virtual function void configure();
+    env.mem.latency = 150;
+    env.mem.set_backpressure(100);
+    env.axil.max_delay = 0;
+  endfunction
+
+  string names[$];
+  string cuts[$];
+
+  virtual task run();
+    if (load_manifest(names, cuts) == 0) abz_fatal({"no corpus manifest in ", env.corpus_dir});
+    bring_up('1);
+    measure("whole", 1);
+    measure("piece4k", 0);
+    measure("piece64k", 0);
+  endtask
+
+  // All streams of one corpus cut, submitted at once over the eight queues
+  task measure(string cut, bit target);
+    abz_job jobs[$];
+    bytes_t plain;
+    longint unsigned out_bytes;
+    longint unsigned cycles;
+    real rate;
+    out_bytes = 0;
+    foreach (names[i]) begin
+      if (cuts[i] != cut) continue;
+      load_corpus_file(names[i], plain);
+      jobs.push_back(decompress_job(jobs.size() % NumQueues, plain, FrameZlib, 6));
+      jobs[$].label = names[i];
+      out_bytes += plain.size();
+    end
+    env.wait_cycles(200);
+    foreach (jobs[i]) env.host.submit(jobs[i], 0);
+    env.host.first_doorbell = 0;
+    env.host.last_record = 0;
+    for (int q = 0; q < NumQueues; q++) env.host.ring_doorbell(q);
+    env.host.wait_all({cut, " corpus streams"});
+    cycles = env.host.last_record - env.host.first_doorbell;
+    rate = real'(out_bytes) / real'(cycles);
+    figure($sformatf("decompress corpus %s, level 6%s", cut, abz_pick(target, "", " (reported)")), rate,
+           "B/cycle", abz_pick(target, ">= 2.5", "-"), !target || rate >= 2.5,
+           $sformatf("%0d streams, %0d bytes out, %0d cycles, 150-cycle memory", jobs.size(), out_bytes, cycles));
+  endtask
+endclass
+
+// Test by name
+function automatic abz_test abz_make_test(string name);
+  abz_test_smoke smoke;
+  abz_test_sizes sizes;
+  abz_test_queues queues;
+  abz_test_ring_wrap ring_wrap;
+  abz_test_cq_full cq_full;
+  abz_test_sg sg;
+  abz_test_axi_errors axi_errors;
+  abz_test_bad_desc bad_desc;
+  abz_test_dst_exact dst_exact;
+  abz_test_long_short long_short;
+  abz_test_corpus corpus;
+  abz_test_fuzz fuzz;
+  abz_test_reset_traffic reset_traffic;
+  abz_test_reset_quiesce reset_quiesce;
+  abz_test_queue_disable queue_disable;
+  abz_test_ecc ecc;
+  abz_test_perf_compress perf_compress;
+  abz_test_perf_latency perf_latency;
+  abz_test_perf_decompress perf_decompress;
+  case (name)
+    "smoke": begin smoke = new(); return smoke; end
+    "sizes": begin sizes = new(); return sizes; end
+    "queues": begin queues = new(); return queues; end
+    "ring_wrap": begin ring_wrap = new(); return ring_wrap; end
+    "cq_full": begin cq_full = new(); return cq_full; end
+    "sg": begin sg = new(); return sg; end
+    "axi_errors": begin axi_errors = new(); return axi_errors; end
+    "bad_desc": begin bad_desc = new(); return bad_desc; end
+    "dst_exact": begin dst_exact = new(); return dst_exact; end
+    "long_short": begin long_short = new(); return long_short; end
+    "corpus": begin corpus = new(); return corpus; end
+    "fuzz": begin fuzz = new(); return fuzz; end
+    "reset_traffic": begin reset_traffic = new(); return reset_traffic; end
+    "reset_quiesce": begin reset_quiesce = new(); return reset_quiesce; end
+    "queue_disable": begin queue_disable = new(); return queue_disable; end
+    "ecc": begin ecc = new(); return ecc; end
+    "perf_compress_text": begin perf_compress = new(name, abz_data::DataText); return perf_compress; end
+    "perf_compress_binary": begin perf_compress = new(name, abz_data::DataBinary); return perf_compress; end
+    "perf_compress_literal": begin perf_compress = new(name, abz_data::DataLiteral); return perf_compress; end
+    "perf_compress_random": begin perf_compress = new(name, abz_data::DataRandom); return perf_compress; end
+    "perf_latency": begin perf_latency = new(); return perf_latency; end
+    "perf_decompress": begin perf_decompress = new(); return perf_decompress; end
+    default: return null;
+  endcase
+endfunction
