@@ -167,7 +167,7 @@ extension read is scheduled from the state after the selection of group ``g-2``.
 ``g`` reads for the continuation, and has no candidate of its own, if after the selection of
 group ``g-2`` either of the following holds:
 
-* a match is open (it reaches the end of group ``g-1``),
+* a match is open with ``next = g`` (it reaches the end of group ``g-1``),
 * a match is deferred at position ``8g - 9`` and is full.
 
 If the deferred match is then replaced by the lazy step, the continuation read of group ``g`` is
@@ -225,13 +225,45 @@ A match may cover bytes of later groups. The covered bytes are neither literals 
 group that holds the start of an open match is sent only when that match closes, so the output
 lags the input by up to about 45 groups during long matches.
 
+Memories and latency
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Memory
+     - Organisation
+     - Protection
+   * - Window
+     - 8 copies (one per lane), each 4 banks of 512 words of 8 bytes
+     - SECDED per word
+   * - Hash banks
+     - 16 banks of 1,024 rows of 49 bits (two ways and the valid flag of way 1)
+     - SECDED per row
+   * - Row-valid flags
+     - 16 x 1,024 flops
+     - none
+   * - Output queue
+     - 40 groups and 32 pending lengths, in flops
+     - none
+
+Group ``k`` of the window holds the bytes of one group, and its bank is ``k mod 4``, so the three
+words that hold 16 bytes from any offset always lie in three different banks. Each job starts at
+the window word after the last word of the previous job, and its candidate addresses are taken
+relative to that word.
+
+A group leaves about 10 cycles after its last source byte arrives, plus the time that an open
+match holds it in the output queue.
+
 Errors and ECC
 --------------
 
 The window copies and hash banks are protected by SECDED. A check result counts only when the
 word is used, because a speculative read can return a word that this job never wrote. A hash row
-is used when it is valid in the current job, and a window word is used when it holds a byte that
-a candidate or continuation compare covers.
+is used when it is valid in the current job and was not written by one of the two groups before
+(those inserts are forwarded from flops and bypass the RAM). A window word is used when it holds a
+byte that a candidate or continuation compare covers.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +318,9 @@ Ports
    * - ``win_ecc_evt_o``, ``hash_ecc_evt_o``
      - out
      - ECC events
+
+The parameter ``CutMatches`` (16,373) is the match count of the block cut. Only the unit
+testbench lowers it, to reach that cut with short jobs.
 
 The match finder takes one group a cycle when the source and the consumer keep up. The last group
 of a job needs no drain beyond the pipeline, and the first group of the next job follows it

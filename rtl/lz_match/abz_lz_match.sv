@@ -3,7 +3,10 @@
 module abz_lz_match
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
-(
+#(
+    // Lower only to test the match-count cut at a small size
+    parameter int unsigned CutMatches = BlockCutMatches
+) (
     input  logic      clk_i,
     // Flops take the reset asynchronously and the assertions through disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -136,7 +139,9 @@ module abz_lz_match
       .evt_o    (win_ecc_evt_o)
   );
 
-  abz_lz_select u_select (
+  abz_lz_select #(
+      .CutMatches(CutMatches)
+  ) u_select (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .adv_i     (adv),
@@ -197,6 +202,8 @@ module abz_lz_match
 `endif
 
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
+  `ABZ_ASSERT_HANDSHAKE(JobHold_A, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT_HANDSHAKE(SrcHold_A, src_valid_i, src_ready_o, src_i)
   `ABZ_ASSERT_KNOWN(GrpValidKnown_A, grp_valid_o)
   `ABZ_ASSERT(JobLastEndsBlock_A, grp_valid_o && grp_o.job_last |-> grp_o.block_last)
   `ABZ_ASSERT(GroupBytes_A, grp_valid_o && !grp_o.job_last |-> grp_o.nbytes == (LaneW + 1)'(Lanes))

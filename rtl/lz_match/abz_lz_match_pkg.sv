@@ -30,7 +30,7 @@ package abz_lz_match_pkg;
   // Blocks
   localparam int unsigned BlockGroups = BlockMaxBytes / Lanes;
   localparam int unsigned BlkGrpW = $clog2(BlockGroups);
-  localparam int unsigned CutMatches = BlockMaxTokens - 11;
+  localparam int unsigned BlockCutMatches = BlockMaxTokens - 11;
   localparam int unsigned MatchCntW = $clog2(BlockMaxTokens + 1);
 
   // Pipeline

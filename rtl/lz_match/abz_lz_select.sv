@@ -3,7 +3,9 @@
 module abz_lz_select
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
-(
+#(
+    parameter int unsigned CutMatches = BlockCutMatches
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      adv_i,
@@ -374,6 +376,8 @@ module abz_lz_select
   `ABZ_ASSERT(StartsFit_A, grp_push_o |-> $countones(out_q.start)
                            + 32'(defer_take) <= MaxMatchStarts)
   `ABZ_ASSERT(BlockMatches_A, match_cnt_q <= MatchCntW'(BlockMaxTokens))
+  `ABZ_ASSERT(NothingOpenAtCut_A, sel_live && sel_cut_q |-> !open_d.valid && !out_d.defer.valid)
+  `ABZ_ASSERT(NoContinuationAtCut_A, cont_d.valid |-> !next_cut)
   `ABZ_ASSERT(
       PushedLength_A,
       len_push_o && adv_i |-> len_o >= MatchLenW'(MinMatch) && len_o <= MatchLenW'(MaxMatch))

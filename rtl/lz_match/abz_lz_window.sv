@@ -152,7 +152,7 @@ module abz_lz_window
       logic [              LaneW-1:0] offset;
       logic [            CmpLenW-1:0] limit;
       logic [            CmpLenW-1:0] len;
-      logic                           run;
+      logic [           CmpBytes-1:0] same;
       logic [              CmpLenW:0] reach;
       first_bank = cmp_rd_q[lane].addr[LaneW+:WinBankSelW];
       offset     = cmp_rd_q[lane].addr[LaneW-1:0];
@@ -170,13 +170,14 @@ module abz_lz_window
         limit = '0;
       end
 
-      len = '0;
-      run = 1'b1;
+      // Count the equal bytes up to the first difference with a priority encoder
       for (int idx = 0; idx < CmpBytes; idx++) begin
-        if (run && (CmpLenW'(idx) < limit) && (cand[idx*8+:8] == cur[(lane+idx)*8+:8])) begin
-          len = len + 1'b1;
-        end else begin
-          run = 1'b0;
+        same[idx] = (CmpLenW'(idx) < limit) && (cand[idx*8+:8] == cur[(lane+idx)*8+:8]);
+      end
+      len = CmpLenW'(CmpBytes);
+      for (int idx = CmpBytes - 1; idx >= 0; idx--) begin
+        if (!same[idx]) begin
+          len = CmpLenW'(idx);
         end
       end
 

@@ -5,7 +5,7 @@ module tb_lz_match;
   import abz_pkg::*;
   import abz_model_pkg::*;
 
-  localparam int unsigned MaxCycles = 4_000_000;
+  localparam int unsigned MaxCycles = 400_000;
 
   // One job as driven and as expected
   class lz_job;
@@ -58,6 +58,45 @@ module tb_lz_match;
       .win_ecc_evt_o (win_evt),
       .hash_ecc_evt_o(hash_evt)
   );
+
+  // A second instance with a low match threshold, to test that block cut at a small size
+  localparam int unsigned SmallCut = 60;
+
+  logic      cut_job_valid;
+  logic      cut_job_ready;
+  cjob_t     cut_job;
+  logic      cut_src_valid;
+  logic      cut_src_ready;
+  beat_t     cut_src;
+  logic      cut_grp_valid;
+  lz_group_t cut_grp;
+  ecc_evt_t  cut_win_evt;
+  ecc_evt_t  cut_hash_evt;
+  lz_group_t cut_groups    [$];
+
+  abz_lz_match #(
+      .CutMatches(SmallCut)
+  ) dut_cut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .job_valid_i   (cut_job_valid),
+      .job_ready_o   (cut_job_ready),
+      .job_i         (cut_job),
+      .src_valid_i   (cut_src_valid),
+      .src_ready_o   (cut_src_ready),
+      .src_i         (cut_src),
+      .grp_valid_o   (cut_grp_valid),
+      .grp_ready_i   (1'b1),
+      .grp_o         (cut_grp),
+      .win_ecc_inj_i ('0),
+      .hash_ecc_inj_i('0),
+      .win_ecc_evt_o (cut_win_evt),
+      .hash_ecc_evt_o(cut_hash_evt)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && cut_grp_valid) cut_groups.push_back(cut_grp);
+  end
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -476,6 +515,100 @@ module tb_lz_match;
     cur = null;
   endfunction
 
+  // Run one job through the low-threshold instance and check where its blocks end
+  task automatic run_cut_test(int unsigned len);
+    byte unsigned data        [];
+    byte unsigned rebuilt     [$ ];
+    int unsigned  starts      [$ ];
+    int unsigned  block_first;
+    int unsigned  blocks;
+    int unsigned  covered;
+    data = new[len];
+    fill_text(data, 0, len);
+    cut_groups.delete();
+    cut_job         = '0;
+    cut_job.src_len = LenW'(len);
+    cut_job_valid <= 1'b1;
+    @(posedge clk);
+    while (!cut_job_ready) @(posedge clk);
+    cut_job_valid <= 1'b0;
+    for (int unsigned b = 0; b * BeatBytes < len; b++) begin
+      beat_t beat;
+      beat = '0;
+      for (int unsigned k = 0; k < BeatBytes && b * BeatBytes + k < len; k++) begin
+        beat.data[8*k+:8] = data[b*BeatBytes+k];
+        beat.nbytes++;
+      end
+      beat.last = ((b + 1) * BeatBytes >= len);
+      cut_src_valid <= 1'b1;
+      cut_src       <= beat;
+      @(posedge clk);
+      while (!cut_src_ready) @(posedge clk);
+    end
+    cut_src_valid <= 1'b0;
+    while (cut_groups.size() == 0 || !cut_groups[$].job_last) @(posedge clk);
+
+    block_first = 0;
+    blocks      = 0;
+    covered     = 0;
+    foreach (cut_groups[g]) begin
+      lz_group_t   grp;
+      int unsigned earlier;
+      bit          expect_cut;
+      grp     = cut_groups[g];
+      earlier = 0;
+      foreach (starts[k]) if (g >= 2 && starts[k] < 8 * (g - 2)) earlier++;
+      expect_cut = grp.job_last || (g - block_first == BlockMaxBytes / Lanes - 1)
+                 || (earlier >= SmallCut);
+      if (grp.block_last != expect_cut) begin
+        fail($sformatf(
+             "cut test: group %0d block_last %0b, rule gives %0b (%0d matches before)",
+             g,
+             grp.block_last,
+             expect_cut,
+             earlier
+             ));
+      end
+      for (int unsigned i = 0; i < grp.nbytes; i++) begin
+        int unsigned p;
+        p = 8 * g + i;
+        if (grp.lit_mask[i]) begin
+          rebuilt.push_back(data[p]);
+          covered = p + 1;
+        end
+        for (int s = 0; s < MaxMatchStarts; s++) begin
+          if (grp.starts[s].valid && grp.starts[s].lane == LaneW'(i)) begin
+            for (int unsigned k = 0; k < grp.starts[s].len; k++) begin
+              byte unsigned copied;
+              int unsigned  from;
+              from   = p + k - 32'(grp.starts[s].distance);
+              copied = rebuilt[from];
+              rebuilt.push_back(copied);
+            end
+            starts.push_back(p);
+            covered = p + grp.starts[s].len;
+          end
+        end
+      end
+      if (grp.block_last) begin
+        if (covered > 8 * g + grp.nbytes) fail("cut test: match runs past a block end");
+        blocks++;
+        block_first = g + 1;
+        starts.delete();
+      end
+    end
+    if (rebuilt.size() != len)
+      fail($sformatf("cut test: rebuilt %0d of %0d bytes", rebuilt.size(), len));
+    foreach (rebuilt[i]) begin
+      if (rebuilt[i] != data[i]) begin
+        fail($sformatf("cut test: byte %0d differs", i));
+        break;
+      end
+    end
+    $display("  %0d bytes in %0d blocks with a cut at %0d matches", len, blocks, SmallCut);
+    if (blocks < 3) fail("cut test: too few blocks");
+  endtask
+
   task automatic wait_idle();
     while (sent.size() != 0 || cur != null) @(posedge clk);
     repeat (5) @(posedge clk);
@@ -507,6 +640,10 @@ module tb_lz_match;
     job           = '0;
     src_valid     = 1'b0;
     src           = '0;
+    cut_job_valid = 1'b0;
+    cut_job       = '0;
+    cut_src_valid = 1'b0;
+    cut_src       = '0;
     win_inj       = '0;
     hash_inj      = '0;
     src_stall_pct = 0;
@@ -631,17 +768,26 @@ module tb_lz_match;
     j.src_err  = 1;
     j.err_beat = 40;
     pending.push_back(j);
+    j = new_job("src_err_first", 500);
+    fill_text(j.data, 0, 500);
+    j.src_err  = 1;
+    j.err_beat = 0;
+    pending.push_back(j);
     j = new_job("after_src_err", 2000);
     fill_text(j.data, 0, 2000);
     pending.push_back(j);
     drive_all();
     wait_idle();
 
+    // Match-count cut at a small threshold
+    $display("Match-count block cut");
+    run_cut_test(6000);
+
     // Reset in mid-job, then a job offered in the first cycle after reset
     $display("Reset in mid-traffic");
     src_stall_pct = 10;
     out_stall_pct = 10;
-    j = new_job("reset_victim", 20000);
+    j             = new_job("reset_victim", 20000);
     fill_text(j.data, 0, 20000);
     fork
       drive_job(j);
