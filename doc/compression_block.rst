@@ -154,13 +154,14 @@ encoder has issued the last item of that block, once its last table lookup has p
 used in the order 0, 1, 0, 1.
 
 The encoder writes a stored block at 32 bytes a cycle and a fixed or dynamic block at one group
-a cycle, skipping the groups that lie wholly inside a match. Each block costs about 5 cycles more,
+a cycle, skipping the groups that lie wholly inside a match. Each block costs about 6 cycles more,
 plus one cycle for every 128 bits of dynamic header. A block of literals without matches is
 therefore encoded at just under 8 bytes a cycle.
 
 An ECC injection request on the raw or match ring applies to the next row written to that ring.
-The raw ring reports an ECC event each time the encoder reads a row, which is once per row in both
-stored and Huffman blocks. The match ring reports one for each row of matches read.
+The raw ring reports an ECC event each time the encoder reads a row. That is once per row in both
+stored and Huffman blocks, except the row in which a stored block is split, which is read twice.
+The match ring reports one event for each row of matches read.
 
 Completion
 ----------
@@ -195,6 +196,9 @@ Errors
 A job fails on an error in its source stream, which the match finder passes on with its code, or
 on an uncorrectable ECC error in the window, the raw ring or the match ring (``ErrEccUncorr``).
 The first error of the job is the one reported. A corrected single-bit error does not fail the job.
+A ring error counts only when the encoder reads the row. The raw ring rows of groups that lie
+wholly inside a match are never read, and the match ring rows of a block written as stored are
+never read, so an error there leaves the job good.
 
 Once a job has failed, the encoder writes nothing more of its stream. The beats already delivered
 stay as they are, and the stream ends with a beat that has ``last`` set, carries 0 bytes and holds

@@ -25,6 +25,7 @@ rtl/lz_match/abz_lz_table.sv
 rtl/lz_match/abz_lz_unpack.sv
 rtl/lz_match/abz_lz_window.sv
 rtl/tok_buf/abz_tok_buf.sv
+rtl/tok_buf/abz_tok_hist.sv
 rtl/huff_tree/abz_huff_build.sv
 rtl/huff_tree/abz_huff_hdr.sv
 rtl/huff_tree/abz_huff_pass.sv
@@ -32,6 +33,7 @@ rtl/huff_tree/abz_huff_sorter.sv
 rtl/huff_tree/abz_huff_tree.sv
 rtl/enc/abz_enc.sv
 rtl/enc/abz_enc_ctrl.sv
+rtl/enc/abz_enc_fetch.sv
 rtl/enc/abz_enc_pack.sv
 rtl/enc/abz_enc_pipe.sv
 rtl/deflate/abz_deflate.sv
@@ -40,6 +42,7 @@ rtl/inflate/abz_inf_cl.sv
 rtl/inflate/abz_inf_copy.sv
 rtl/inflate/abz_inf_dec.sv
 rtl/inflate/abz_inf_dtab.sv
+rtl/inflate/abz_inf_frame.sv
 rtl/inflate/abz_inf_lens.sv
 rtl/inflate/abz_inf_src.sv
 rtl/inflate/abz_inf_tab.sv

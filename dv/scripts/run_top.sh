@@ -40,6 +40,10 @@ for entry in "$@"; do
       && ! grep -qE "TEST FAILED|%Error|%Fatal" "$log"; then
     echo "PASS" > "$build/results/top.$test"
     echo "== top $test: PASS"
+  elif [ $status -eq 124 ]; then
+    echo "FAIL timeout, see $log" > "$build/results/top.$test"
+    echo "== top $test: FAIL (wall-clock time-out, log $log)"
+    failed=1
   else
     tail -n 10 "$log"
     echo "FAIL exit $status, see $log" > "$build/results/top.$test"

@@ -28,6 +28,10 @@ if [ $status -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log" \
     && ! grep -qE "TEST FAILED|%Error|%Fatal" "$dir/run.log"; then
   echo "PASS" > "$result"
   echo "== unit $name: PASS"
+elif [ $status -eq 124 ]; then
+  echo "FAIL timeout, see $dir/run.log" > "$result"
+  echo "== unit $name: FAIL (wall-clock time-out, log $dir/run.log)"
+  exit 1
 else
   echo "FAIL exit $status, see $dir/run.log" > "$result"
   echo "== unit $name: FAIL (exit $status, log $dir/run.log)"

@@ -56,6 +56,8 @@ module abz_enc
   code_t    [       Banks-1:0][ NumDist-1:0] dist_q;
   code_t    [       Banks-1:0]               eob_code;
   logic                                      expect_bank_q;
+  logic     [       Banks-1:0]               draining_q;
+  logic     [       Banks-1:0]               ready_bank;
   logic                                      release_valid;
   logic                                      release_bank;
   logic     [ReleaseDelay-1:0]               rel_valid_q;
@@ -96,6 +98,7 @@ module abz_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q        <= '0;
+      draining_q    <= '0;
       rel_valid_q   <= '0;
       rel_bank_q    <= '0;
       expect_bank_q <= 1'b0;
@@ -108,6 +111,11 @@ module abz_enc
         end else if (rel_valid_q[ReleaseDelay-1] && (rel_bank_q[ReleaseDelay-1] == 1'(b))) begin
           full_q[b] <= 1'b0;
         end
+        if (release_valid && (release_bank == 1'(b))) begin
+          draining_q[b] <= 1'b1;
+        end else if (rel_valid_q[ReleaseDelay-1] && (rel_bank_q[ReleaseDelay-1] == 1'(b))) begin
+          draining_q[b] <= 1'b0;
+        end
       end
       if (cb_done_valid_i) begin
         expect_bank_q <= !cb_done_i.bank;
@@ -115,7 +123,9 @@ module abz_enc
     end
   end
 
-  assign cb_full_o = full_q;
+  // Hide a bank from the sequencer while it drains, or a short block could see it twice
+  assign cb_full_o  = full_q;
+  assign ready_bank = full_q & ~draining_q;
 
   // Literal tables, one copy per lane
   logic  [Lanes-1:0]                lane_rd_en;
@@ -194,7 +204,7 @@ module abz_enc
   abz_enc_ctrl u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cb_full_i        (full_q),
+      .cb_full_i        (ready_bank),
       .bank_info_i      (bank_info_q),
       .eob_code_i       (eob_code),
       .release_valid_o  (release_valid),
@@ -284,7 +294,9 @@ module abz_enc
   `ABZ_ASSERT(BankWriteFree_A, cb_wr_valid_i |-> !full_q[cb_wr_i.bank])
   `ABZ_ASSERT(BankDoneFree_A, cb_done_valid_i |-> !full_q[cb_done_i.bank])
   `ABZ_ASSERT(BankOrder_A, cb_done_valid_i |-> cb_done_i.bank == expect_bank_q)
-  `ABZ_ASSERT(BankReleaseFull_A, release_valid |-> full_q[release_bank])
+  `ABZ_ASSERT(BankReleaseFull_A,
+              release_valid |-> full_q[release_bank] && !draining_q[release_bank])
+  `ABZ_ASSERT(DrainingFull_A, (draining_q & ~full_q) == '0)
   `ABZ_ASSERT(HeaderAddr_A, hdr_wr |-> cb_wr_i.addr < 9'(1 << HdrWordsW))
   `ABZ_ASSERT(LitLenAddr_A,
               cb_wr_valid_i && cb_wr_i.kind == CbLitLen |-> cb_wr_i.addr < 9'(NumLitLen))

@@ -48,8 +48,6 @@ module abz_enc_ctrl
 );
 
   localparam int unsigned HdrWordBits = HdrReadBits;
-  localparam int unsigned TfDepth = 16;
-  localparam int unsigned TfCountW = $clog2(TfDepth + 1);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -73,12 +71,6 @@ module abz_enc_ctrl
     BtFixed  = 2'd1,
     BtDyn    = 2'd2
   } btype_e;
-
-  // Prefetched match with its end position
-  typedef struct packed {
-    tok_t               tok;
-    logic [BlkPosW-1:0] stop;
-  } tf_entry_t;
 
   state_e                   state_q;
   state_e                   state_d;
@@ -134,60 +126,40 @@ module abz_enc_ctrl
   end
 
   // Match prefetch
-  tf_entry_t [ TfDepth-1:0] tf_q;
-  logic      [TfCountW-1:0] tf_count_q;
-  logic      [MatchAddrW:0] mrow_q;
-  logic                     prefetch_q;
-  logic                     rd_pipe_q;
-  logic                     rd_data_valid_q;
-  tok_row_t                 rd_data_q;
-  logic      [         2:0] rd_data_n_q;
-  logic                     rd_uncorr_q;
-  logic                     tok_err_q;
-  logic      [         2:0] rd_n;
-  logic                     match_rd;
-  logic                     tokens_seen;
-
-  assign match_rd = prefetch_q && (mrow_q < match_rows) &&
-      (tf_count_q + TfCountW'(RowTokens) * (TfCountW'(rd_pipe_q) + TfCountW'(rd_data_valid_q) + 1'b1)
-       <= TfCountW'(TfDepth));
-  assign match_rd_en_o = match_rd;
-  assign match_rd_addr_o = MatchAddrW'(match_base_q + MatchPtrW'(mrow_q));
-  assign tokens_seen = prefetch_q && (mrow_q == match_rows) && !rd_pipe_q && !rd_data_valid_q;
-
-  // Tokens in the last row of a block may be fewer than four
-  always_comb begin
-    logic [TokCntW-1:0] fetched;
-    fetched = TokCntW'(mrow_q) << $clog2(RowTokens);
-    rd_n    = ((tokens - fetched) >= TokCntW'(RowTokens)) ? 3'(RowTokens) : 3'(tokens - fetched);
-  end
+  fetch_entry_t [MaxMatchStarts-1:0] head;
+  logic         [   FetchCountW-1:0] fetch_count;
+  logic                              fetch_active;
+  logic                              fetch_seen;
+  logic                              fetch_err;
+  logic                              fetch_busy;
+  logic         [      MatchAddrW:0] fetch_rows;
 
   // Group selection
-  logic [     GroupIdxW-1:0] grp_q;
-  logic [       BlkPosW-1:0] cover_q;
-  logic [MaxMatchStarts-1:0] in_grp;
-  logic [               1:0] npop;
-  logic [       BlkPosW-1:0] cover_next;
-  logic [     GroupIdxW-1:0] grp_next;
-  logic                      grp_last;
-  logic [         Lanes-1:0] lit_mask;
-  logic [               2:0] carry_lanes;
-  logic [           LaneW:0] valid_lanes;
-  logic                      grp_ready;
+  logic         [     GroupIdxW-1:0] grp_q;
+  logic         [       BlkPosW-1:0] cover_q;
+  logic         [MaxMatchStarts-1:0] in_grp;
+  logic         [               1:0] npop;
+  logic         [       BlkPosW-1:0] cover_next;
+  logic         [     GroupIdxW-1:0] grp_next;
+  logic                              grp_last;
+  logic         [         Lanes-1:0] lit_mask;
+  logic         [               2:0] carry_lanes;
+  logic         [           LaneW:0] valid_lanes;
+  logic                              grp_ready;
 
   always_comb begin
     logic [BlkPosW-1:0] left;
     in_grp = '0;
     for (int unsigned k = 0; k < MaxMatchStarts; k++) begin
-      in_grp[k] = (TfCountW'(k) < tf_count_q) &&
-          (tf_q[k].tok.start[TokStartW-1:LaneW] == grp_q[GroupIdxW-2:0]) &&
+      in_grp[k] = (FetchCountW'(k) < fetch_count) &&
+          (head[k].tok.start[TokStartW-1:LaneW] == grp_q[GroupIdxW-2:0]) &&
           ((k == 0) || in_grp[k-1]);
     end
     npop       = 2'(in_grp[0]) + 2'(in_grp[1]) + 2'(in_grp[2]);
 
     cover_next = cover_q;
     for (int unsigned k = 0; k < MaxMatchStarts; k++) begin
-      if (in_grp[k]) cover_next = tf_q[k].stop;
+      if (in_grp[k]) cover_next = head[k].stop;
     end
     grp_next = grp_q + 1'b1;
     if (cover_next[BlkPosW-1:LaneW] > grp_next) begin
@@ -202,13 +174,13 @@ module abz_enc_ctrl
       lit_mask[i] = (i >= carry_lanes) && (i < valid_lanes);
       for (int unsigned k = 0; k < MaxMatchStarts; k++) begin
         logic [LaneW-1:0] lane;
-        lane = tf_q[k].tok.start[LaneW-1:0];
-        if (in_grp[k] && (i >= lane) && (MatchLenW'(i - lane) < tf_q[k].tok.len)) begin
+        lane = head[k].tok.start[LaneW-1:0];
+        if (in_grp[k] && (i >= lane) && (MatchLenW'(i - lane) < head[k].tok.len)) begin
           lit_mask[i] = 1'b0;
         end
       end
     end
-    grp_ready = (tf_count_q >= TfCountW'(MaxMatchStarts)) || tokens_seen;
+    grp_ready = (fetch_count >= FetchCountW'(MaxMatchStarts)) || fetch_seen;
   end
 
   // Stored cursor
@@ -261,7 +233,7 @@ module abz_enc_ctrl
     item          = '0;
     item.bank     = bank_q;
     item.fixed    = (btype_q == BtFixed);
-    item.err_ecc  = tok_err_q;
+    item.err_ecc  = fetch_err;
     issue         = 1'b0;
     sum_pop       = 1'b0;
     release_blk   = 1'b0;
@@ -344,12 +316,13 @@ module abz_enc_ctrl
         item.lit_mask = lit_mask;
         for (int unsigned k = 0; k < MaxMatchStarts; k++) begin
           item.toks[k].valid    = in_grp[k];
-          item.toks[k].lane     = tf_q[k].tok.start[LaneW-1:0];
-          item.toks[k].len      = tf_q[k].tok.len;
-          item.toks[k].distance = tf_q[k].tok.distance;
+          item.toks[k].lane     = head[k].tok.start[LaneW-1:0];
+          item.toks[k].len      = head[k].tok.len;
+          item.toks[k].distance = head[k].tok.distance;
         end
         raw_rd_addr_o = RawAddrW'(raw_base_q + RawPtrW'(grp_q >> SlotW));
-        if (raw_len == '0) begin
+        // Abandon the block once its matches are corrupt, because the job has failed
+        if ((raw_len == '0) || fetch_err) begin
           state_d = StEob;
         end else if (issue_ok_i && grp_ready) begin
           issue       = 1'b1;
@@ -368,7 +341,7 @@ module abz_enc_ctrl
           item.data  = BitsItemW'(eob_code_i[bank_q].code);
           item.nbits = PackBitsW'(eob_code_i[bank_q].len);
         end
-        if (issue_ok_i && tokens_seen && (tf_count_q == '0)) begin
+        if (issue_ok_i && ((fetch_seen && (fetch_count == '0)) || (fetch_err && !fetch_busy))) begin
           issue   = 1'b1;
           state_d = StBlkEnd;
         end
@@ -556,84 +529,27 @@ module abz_enc_ctrl
     end
   end
 
-  // Prefetch state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefetch_q      <= 1'b0;
-      mrow_q          <= '0;
-      rd_pipe_q       <= 1'b0;
-      rd_data_valid_q <= 1'b0;
-      rd_uncorr_q     <= 1'b0;
-      tok_err_q       <= 1'b0;
-    end else begin
-      rd_pipe_q       <= match_rd;
-      rd_data_valid_q <= rd_pipe_q;
-      rd_uncorr_q     <= rd_pipe_q && match_rd_uncorr_i;
-      if (match_rd) begin
-        mrow_q <= mrow_q + 1'b1;
-      end
-      if (rd_uncorr_q) begin
-        tok_err_q <= 1'b1;
-      end
-      if (state_q == StChoose && choice != BtStored) begin
-        prefetch_q <= 1'b1;
-        mrow_q     <= '0;
-      end else if (state_q == StBlkEnd) begin
-        prefetch_q <= 1'b0;
-        mrow_q     <= '0;
-        tok_err_q  <= 1'b0;
-      end
-    end
-  end
-
-  // Keep the row count of each read beside its data
-  logic [2:0] rd_n_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_n_q <= '0;
-    end else begin
-      rd_n_q      <= rd_n;
-      rd_data_n_q <= rd_n_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rd_data_q <= match_rd_data_i;
-  end
-
-  // Shift out popped matches and append the returned row
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tf_count_q <= '0;
-    end else begin
-      tf_count_q <= tf_count_q - TfCountW'(issue && state_q == StGroups ? npop : 2'd0) +
-          (rd_data_valid_q ? TfCountW'(rd_data_n_q) : '0);
-    end
-  end
-
-  tf_entry_t [TfDepth+MaxMatchStarts-1:0] tf_ext;
-
-  assign tf_ext = {(MaxMatchStarts * $bits(tf_entry_t))'(0), tf_q};
-
-  always_ff @(posedge clk_i) begin
-    logic [TfCountW-1:0] keep;
-    logic [         1:0] shift;
-    shift = (issue && state_q == StGroups) ? npop : 2'd0;
-    keep  = tf_count_q - TfCountW'(shift);
-    for (int unsigned i = 0; i < TfDepth; i++) begin
-      if (TfCountW'(i) < keep) begin
-        tf_q[i] <= tf_ext[i+32'(shift)];
-      end else begin
-        for (int unsigned r = 0; r < RowTokens; r++) begin
-          if (TfCountW'(i) == keep + TfCountW'(r)) begin
-            tf_q[i].tok  <= rd_data_q[r];
-            tf_q[i].stop <= BlkPosW'(rd_data_q[r].start) + BlkPosW'(rd_data_q[r].len);
-          end
-        end
-      end
-    end
-  end
+  abz_enc_fetch u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          ((state_q == StChoose) && (choice != BtStored)),
+      .stop_i           (state_q == StBlkEnd),
+      .base_i           (match_base_q),
+      .tokens_i         (tokens),
+      .rows_i           (match_rows),
+      .match_rd_en_o    (match_rd_en_o),
+      .match_rd_addr_o  (match_rd_addr_o),
+      .match_rd_data_i  (match_rd_data_i),
+      .match_rd_uncorr_i(match_rd_uncorr_i),
+      .pop_i            ((issue && (state_q == StGroups)) ? npop : 2'd0),
+      .head_o           (head),
+      .count_o          (fetch_count),
+      .active_o         (fetch_active),
+      .all_seen_o       (fetch_seen),
+      .err_o            (fetch_err),
+      .busy_o           (fetch_busy),
+      .rows_read_o      (fetch_rows)
+  );
 
   // Release ring rows behind the reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -650,8 +566,8 @@ module abz_enc_ctrl
         end else if (state_q == StStoredData) begin
           raw_free_ptr_o <= raw_base_q + RawPtrW'(pos_q >> RowOffsetW);
         end
-        if (prefetch_q) begin
-          match_free_ptr_o <= match_base_q + MatchPtrW'(mrow_q);
+        if (fetch_active) begin
+          match_free_ptr_o <= match_base_q + MatchPtrW'(fetch_rows);
         end
       end
     end
@@ -674,14 +590,16 @@ module abz_enc_ctrl
 
   // Checks
   `ABZ_ASSERT(IssueOnlyWithRoom_A, issue |-> issue_ok_i)
-  `ABZ_ASSERT(PrefetchRoom_A, tf_count_q <= TfCountW'(TfDepth))
   `ABZ_ASSERT(
       MatchesInOrder_A,
-      state_q == StGroups && tf_count_q != '0 |-> tf_q[0].tok.start[TokStartW-1:LaneW] >= grp_q[GroupIdxW-2:0])
-  `ABZ_ASSERT(MatchAfterCover_A,
-              state_q == StGroups && tf_count_q != '0 |-> BlkPosW'(tf_q[0].tok.start) >= cover_q)
-  `ABZ_ASSERT(MatchInBlock_A, state_q == StGroups && tf_count_q != '0 |-> tf_q[0].stop <= raw_len)
-  `ABZ_ASSERT(AllMatchesUsed_A, state_q == StBlkEnd && prefetch_q |-> tf_count_q == '0)
+      state_q == StGroups && fetch_count != '0 && !fetch_err |-> head[0].tok.start[TokStartW-1:LaneW] >= grp_q[GroupIdxW-2:0])
+  `ABZ_ASSERT(
+      MatchAfterCover_A,
+      state_q == StGroups && fetch_count != '0 && !fetch_err |-> BlkPosW'(head[0].tok.start) >= cover_q)
+  `ABZ_ASSERT(MatchInBlock_A,
+              state_q == StGroups && fetch_count != '0 && !fetch_err |-> head[0].stop <= raw_len)
+  `ABZ_ASSERT(AllMatchesUsed_A,
+              state_q == StBlkEnd && fetch_active && !fetch_err |-> fetch_count == '0)
   `ABZ_ASSERT(
       BlockFromFullBank_A,
       state_q != StIdle && state_q != StFlush && state_q != StTrailer && state_q != StTrlAlign |-> cb_full_i[bank_q])

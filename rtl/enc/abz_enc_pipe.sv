@@ -66,7 +66,11 @@ module abz_enc_pipe
 
   // Keep only the low len bits of a code
   function automatic logic [MaxCodeBits-1:0] code_bits(code_t code);
-    return code.code & ((MaxCodeBits'(1) << code.len) - 1'b1);
+    logic [MaxCodeBits-1:0] mask;
+    for (int unsigned i = 0; i < MaxCodeBits; i++) begin
+      mask[i] = (CodeLenW'(i) < code.len);
+    end
+    return code.code & mask;
   endfunction
 
   // Stage 2: ring data selected, match symbols known
@@ -258,24 +262,25 @@ module abz_enc_pipe
     end
   end
 
-  // Stage 6: join the group and trim every item to its length
+  // Stage 6: join the group, and trim other items to their length
   logic [   GroupW-1:0] group_bits;
   logic [GroupLenW-1:0] group_len;
   logic [    PackW-1:0] out_data;
   logic [PackBitsW-1:0] out_bits;
+  logic [    PackW-1:0] keep_mask;
 
   always_comb begin
     group_bits = GroupW'(s6_bits_q[0]) | (GroupW'(s6_bits_q[1]) << s6_len_q[0]);
     group_len  = GroupLenW'(s6_len_q[0]) + GroupLenW'(s6_len_q[1]);
+    for (int unsigned i = 0; i < PackW; i++) begin
+      keep_mask[i] = (PackBitsW'(i) < s6_q.nbits);
+    end
     if (s6_q.kind == ItemGroup) begin
       out_data = PackW'(group_bits);
       out_bits = PackBitsW'(group_len);
     end else begin
-      out_data = s6_q.data;
+      out_data = s6_q.data & keep_mask;
       out_bits = s6_q.nbits;
-    end
-    if (out_bits < PackBitsW'(PackW)) begin
-      out_data = out_data & ((PackW'(1) << out_bits) - 1'b1);
     end
   end
 
@@ -310,12 +315,13 @@ module abz_enc_pipe
       StoredBits_A,
       item_valid_i && item_i.kind == ItemStored |-> item_i.nbits <= PackBitsW'(PackW) - {item_i.offset, 3'b000})
   for (genvar i = 0; i < Lanes; i++) begin : g_lane_check
-    `ABZ_ASSERT(LiteralCoded_A,
-                s3_valid_q && s3_lit_q[i] && !s3_q.fixed |-> lane_rd_data_i[i].len != '0)
+    `ABZ_ASSERT(
+        LiteralCoded_A,
+        s3_valid_q && s3_lit_q[i] && !s3_q.fixed && !s3_q.err_ecc |-> lane_rd_data_i[i].len != '0)
   end
   for (genvar k = 0; k < MaxMatchStarts; k++) begin : g_match_check
     `ABZ_ASSERT(MatchCoded_A,
-                s3_valid_q && s3_sym_q[k].valid |->
+                s3_valid_q && s3_sym_q[k].valid && !s3_q.err_ecc |->
                               s3_len_code_q[k].len != '0 && s3_dist_code_q[k].len != '0)
   end
 

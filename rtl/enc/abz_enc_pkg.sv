@@ -59,6 +59,15 @@ package abz_enc_pkg;
 
   typedef tok_t [RowTokens-1:0] tok_row_t;
 
+  // Match waiting in the encoder, with its end position
+  localparam int unsigned FetchDepth = 16;
+  localparam int unsigned FetchCountW = $clog2(FetchDepth + 1);
+
+  typedef struct packed {
+    tok_t               tok;
+    logic [BlkPosW-1:0] stop;
+  } fetch_entry_t;
+
   // Per-job source summary
   typedef struct packed {
     logic [31:0] crc32;

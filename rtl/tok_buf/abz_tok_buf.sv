@@ -54,8 +54,6 @@ module abz_tok_buf
 );
 
   localparam int unsigned HistBanks = 2;
-  localparam int unsigned LitSyms = 256;
-  localparam int unsigned LitAddrW = 8;
   localparam int unsigned BlkDelay = 3;
   localparam int unsigned StageToks = 2 * RowTokens;
 
@@ -67,9 +65,8 @@ module abz_tok_buf
   logic                 raw_ok;
   logic                 match_ok;
   logic                 bank_ok;
-  logic                 init_done_q;
-  logic [ LitAddrW-1:0] init_addr_q;
   logic                 pend_valid_q;
+  logic                 init_done;
 
   logic [  RawPtrW-1:0] raw_wr_ptr_q;
   logic [  RawPtrW-1:0] raw_used;
@@ -81,19 +78,19 @@ module abz_tok_buf
   logic                 rd_bank_q;
   logic [HistBanks-1:0] tree_owned_q;
 
-  assign job_end = grp_i.job_last || (grp_i.err != ErrNone);
-  assign blk_end = grp_i.block_last || job_end;
-  assign has_bytes = (grp_i.nbytes != '0);
-  assign raw_used = raw_wr_ptr_q - raw_free_ptr_i;
-  assign match_used = match_wr_ptr_q - match_free_ptr_i;
+  assign job_end     = grp_i.job_last || (grp_i.err != ErrNone);
+  assign blk_end     = grp_i.block_last || job_end;
+  assign has_bytes   = (grp_i.nbytes != '0);
+  assign raw_used    = raw_wr_ptr_q - raw_free_ptr_i;
+  assign match_used  = match_wr_ptr_q - match_free_ptr_i;
 
   // Take a new raw row only while the encoder has freed one
-  assign raw_ok = (raw_slot_q != '0) || !has_bytes || (raw_used < RawPtrW'(RawRows));
-  assign match_ok = (match_used <= MatchPtrW'(MatchRows - 2));
-  assign bank_ok = !tree_owned_q[cnt_bank_q];
+  assign raw_ok      = (raw_slot_q != '0) || !has_bytes || (raw_used < RawPtrW'(RawRows));
+  assign match_ok    = (match_used <= MatchPtrW'(MatchRows - 2));
+  assign bank_ok     = !tree_owned_q[cnt_bank_q];
 
-  assign grp_ready_o = init_done_q && job_valid_i && raw_ok && match_ok && bank_ok && !pend_valid_q;
-  assign accept = grp_valid_i && grp_ready_o;
+  assign grp_ready_o = init_done && job_valid_i && raw_ok && match_ok && bank_ok && !pend_valid_q;
+  assign accept      = grp_valid_i && grp_ready_o;
   assign job_ready_o = accept && job_end;
 
   // Block position counters
@@ -310,221 +307,33 @@ module abz_tok_buf
 
   assign match_rd_uncorr_o = match_ecc_evt_o.uncorrectable;
 
-  // Literal counting, read in the accept cycle and written one cycle later
-  logic [    Lanes-1:0]                            cnt_rd_en;
-  logic [    Lanes-1:0][LitAddrW-1:0]              cnt_addr;
-  logic [    Lanes-1:0]                            cnt_hit;
-  logic [    Lanes-1:0]                            c1_valid_q;
-  logic [    Lanes-1:0][LitAddrW-1:0]              c1_addr_q;
-  logic [    Lanes-1:0]                            c1_hit_q;
-  logic                                            c1_bank_q;
-  logic [    Lanes-1:0][ LitCntW-1:0]              c1_wr_data;
-  logic [    Lanes-1:0][ LitCntW-1:0]              c1_wr_data_q;
-  logic [HistBanks-1:0][   Lanes-1:0][LitCntW-1:0] lit_rd_data;
+  // Symbol counts
+  logic [Lanes-1:0] cnt_lit;
 
   always_comb begin
     for (int unsigned i = 0; i < Lanes; i++) begin
-      cnt_rd_en[i] = accept && grp_i.lit_mask[i] && (i < int'(grp_i.nbytes));
-      cnt_addr[i]  = grp_i.bytes[8*i+:8];
-      cnt_hit[i]   = c1_valid_q[i] && (c1_bank_q == cnt_bank_q) && (c1_addr_q[i] == cnt_addr[i]);
+      cnt_lit[i] = grp_i.lit_mask[i] && (i < int'(grp_i.nbytes));
     end
   end
 
-  // Take the value being written this cycle when the read missed it
-  always_comb begin
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      c1_wr_data[i] = (c1_hit_q[i] ? c1_wr_data_q[i] : lit_rd_data[c1_bank_q][i]) + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= '0;
-      c1_hit_q   <= '0;
-      c1_bank_q  <= 1'b0;
-    end else begin
-      c1_valid_q <= cnt_rd_en;
-      c1_hit_q   <= cnt_hit;
-      c1_bank_q  <= cnt_bank_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    c1_addr_q    <= cnt_addr;
-    c1_wr_data_q <= c1_wr_data;
-  end
-
-  // Clear the counters after reset before the first group
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      init_done_q <= (init_addr_q == LitAddrW'(LitSyms - 1));
-    end
-  end
-
-  // Histogram reads from the tree builder, cleared as they are read
-  logic hist_lit;
-  assign hist_lit = hist_rd_en_i && (hist_rd_ll_sym_i < LitLenSymW'(LitSyms));
-
-  for (genvar b = 0; b < HistBanks; b++) begin : g_bank
-    for (genvar i = 0; i < Lanes; i++) begin : g_lane
-      logic                rd_en;
-      logic [LitAddrW-1:0] rd_addr;
-      logic                wr_en;
-      logic [LitAddrW-1:0] wr_addr;
-      logic [ LitCntW-1:0] wr_data;
-
-      always_comb begin
-        rd_en   = 1'b0;
-        rd_addr = cnt_addr[i];
-        wr_en   = 1'b0;
-        wr_addr = c1_addr_q[i];
-        wr_data = c1_wr_data[i];
-        if (cnt_rd_en[i] && (cnt_bank_q == 1'(b))) begin
-          rd_en = 1'b1;
-        end else if (hist_lit && (rd_bank_q == 1'(b))) begin
-          rd_en   = 1'b1;
-          rd_addr = hist_rd_ll_sym_i[LitAddrW-1:0];
-        end
-        if (!init_done_q) begin
-          wr_en   = 1'b1;
-          wr_addr = init_addr_q;
-          wr_data = '0;
-        end else if (c1_valid_q[i] && (c1_bank_q == 1'(b))) begin
-          wr_en = 1'b1;
-        end else if (hist_lit && (rd_bank_q == 1'(b))) begin
-          wr_en   = 1'b1;
-          wr_addr = hist_rd_ll_sym_i[LitAddrW-1:0];
-          wr_data = '0;
-        end
-      end
-
-      abz_ram_1r1w #(
-          .Width(LitCntW),
-          .Depth(LitSyms)
-      ) u_lit_cnt (
-          .clk_i    (clk_i),
-          .wr_en_i  (wr_en),
-          .wr_addr_i(wr_addr),
-          .wr_data_i(wr_data),
-          .rd_en_i  (rd_en),
-          .rd_addr_i(rd_addr),
-          .rd_data_o(lit_rd_data[b][i])
-      );
-
-      `ABZ_ASSERT(CountAndReadApart_A,
-                  !((cnt_rd_en[i] || c1_valid_q[i]) && hist_lit && (rd_bank_q == 1'(b)) &&
-                    ((cnt_rd_en[i] && cnt_bank_q == 1'(b)) ||
-                     (c1_valid_q[i] && c1_bank_q == 1'(b)))))
-    end
-  end
-
-  // Length and distance counters
-  logic [     HistBanks-1:0][ LenSyms-1:0][FreqW-1:0] len_cnt_q;
-  logic [     HistBanks-1:0][ NumDist-1:0][FreqW-1:0] dist_cnt_q;
-  logic [MaxMatchStarts-1:0]                          c1_tok_valid_q;
-  logic [MaxMatchStarts-1:0][ LenSymW-1:0]            c1_len_sym_q;
-  logic [MaxMatchStarts-1:0][DistSymW-1:0]            c1_dist_sym_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_tok_valid_q <= '0;
-      c1_len_sym_q   <= '0;
-      c1_dist_sym_q  <= '0;
-    end else begin
-      for (int unsigned j = 0; j < MaxMatchStarts; j++) begin
-        c1_tok_valid_q[j] <= accept && new_valid[j];
-        c1_len_sym_q[j]   <= len_code(grp_i.starts[j].len).index;
-        c1_dist_sym_q[j]  <= dist_code(grp_i.starts[j].distance).sym;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      len_cnt_q  <= '0;
-      dist_cnt_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < HistBanks; b++) begin
-        if (hist_release_i && (rd_bank_q == 1'(b))) begin
-          len_cnt_q[b]  <= '0;
-          dist_cnt_q[b] <= '0;
-        end else if (c1_bank_q == 1'(b)) begin
-          for (int unsigned s = 0; s < LenSyms; s++) begin
-            logic [1:0] hits;
-            hits = '0;
-            for (int unsigned j = 0; j < MaxMatchStarts; j++) begin
-              hits = hits + 2'(c1_tok_valid_q[j] && (c1_len_sym_q[j] == LenSymW'(s)));
-            end
-            len_cnt_q[b][s] <= len_cnt_q[b][s] + FreqW'(hits);
-          end
-          for (int unsigned s = 0; s < NumDist; s++) begin
-            logic [1:0] hits;
-            hits = '0;
-            for (int unsigned j = 0; j < MaxMatchStarts; j++) begin
-              hits = hits + 2'(c1_tok_valid_q[j] && (c1_dist_sym_q[j] == DistSymW'(s)));
-            end
-            dist_cnt_q[b][s] <= dist_cnt_q[b][s] + FreqW'(hits);
-          end
-        end
-      end
-    end
-  end
-
-  // Histogram read pipeline, counts two cycles after the request
-  logic                  hr_valid_q;
-  logic                  hr_lit_q;
-  logic                  hr_bank_q;
-  logic [LitLenSymW-1:0] hr_ll_sym_q;
-  logic [  DistSymW-1:0] hr_dist_sym_q;
-  logic [     FreqW-1:0] hr_ll_cnt;
-  logic [     FreqW-1:0] hr_dist_cnt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hr_valid_q    <= 1'b0;
-      hr_lit_q      <= 1'b0;
-      hr_bank_q     <= 1'b0;
-      hr_ll_sym_q   <= '0;
-      hr_dist_sym_q <= '0;
-    end else begin
-      hr_valid_q    <= hist_rd_en_i;
-      hr_lit_q      <= hist_lit;
-      hr_bank_q     <= rd_bank_q;
-      hr_ll_sym_q   <= hist_rd_ll_sym_i;
-      hr_dist_sym_q <= hist_rd_dist_sym_i;
-    end
-  end
-
-  always_comb begin
-    hr_ll_cnt   = '0;
-    hr_dist_cnt = '0;
-    if (hr_lit_q) begin
-      for (int unsigned i = 0; i < Lanes; i++) begin
-        hr_ll_cnt = hr_ll_cnt + FreqW'(lit_rd_data[hr_bank_q][i]);
-      end
-    end else if (hr_ll_sym_q == LitLenSymW'(EobSym)) begin
-      hr_ll_cnt = FreqW'(1);
-    end else if (hr_ll_sym_q < LitLenSymW'(NumLitLen)) begin
-      hr_ll_cnt = len_cnt_q[hr_bank_q][LenSymW'(hr_ll_sym_q-LitLenSymW'(EobSym+1))];
-    end
-    if (hr_dist_sym_q < DistSymW'(NumDist)) begin
-      hr_dist_cnt = dist_cnt_q[hr_bank_q][hr_dist_sym_q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_rd_ll_cnt_o   <= '0;
-      hist_rd_dist_cnt_o <= '0;
-    end else if (hr_valid_q) begin
-      hist_rd_ll_cnt_o   <= hr_ll_cnt;
-      hist_rd_dist_cnt_o <= hr_dist_cnt;
-    end
-  end
+  abz_tok_hist u_hist (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .cnt_valid_i       (accept),
+      .cnt_bank_i        (cnt_bank_q),
+      .cnt_lit_i         (cnt_lit),
+      .cnt_bytes_i       (grp_i.bytes),
+      .cnt_match_i       (new_valid),
+      .cnt_starts_i      (grp_i.starts),
+      .rd_bank_i         (rd_bank_q),
+      .hist_rd_en_i      (hist_rd_en_i),
+      .hist_rd_ll_sym_i  (hist_rd_ll_sym_i),
+      .hist_rd_dist_sym_i(hist_rd_dist_sym_i),
+      .hist_rd_ll_cnt_o  (hist_rd_ll_cnt_o),
+      .hist_rd_dist_cnt_o(hist_rd_dist_cnt_o),
+      .hist_release_i    (hist_release_i)
+  );
 
   // Bank ownership
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,18 +397,6 @@ module abz_tok_buf
   );
 
   // Checks
-  logic [LitAddrW:0] lit_reads_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lit_reads_q <= '0;
-    end else if (hist_release_i) begin
-      lit_reads_q <= '0;
-    end else if (hist_lit) begin
-      lit_reads_q <= lit_reads_q + 1'b1;
-    end
-  end
-
   `ABZ_ASSERT_HANDSHAKE(BlkHandshake_A, blk_valid_o, blk_ready_i, blk_o)
   `ABZ_ASSERT_HANDSHAKE(GrpInHandshake_A, grp_valid_i, grp_ready_o, grp_i)
   `ABZ_ASSERT_HANDSHAKE(JobInHandshake_A, job_valid_i, job_ready_o, job_i)
@@ -614,7 +411,6 @@ module abz_tok_buf
   `ABZ_ASSERT(BlockTokens_A, accept |-> blk_toks_d <= TokCntW'(BlockMaxTokens))
   `ABZ_ASSERT(HistReadOwned_A, hist_rd_en_i |-> tree_owned_q[rd_bank_q])
   `ABZ_ASSERT(HistReleaseOwned_A, hist_release_i |-> tree_owned_q[rd_bank_q])
-  `ABZ_ASSERT(HistReadAll_A, hist_release_i |-> lit_reads_q == (LitAddrW + 1)'(LitSyms))
   `ABZ_ASSERT(BlkBankOwned_A, blk_valid_o |-> tree_owned_q[blk_o.hist_bank])
   `ABZ_ASSERT(NoPendingTwice_A, pend_valid_q |-> !accept)
   `ABZ_ASSERT_KNOWN(GrpReadyKnown_A, grp_ready_o)

@@ -409,9 +409,20 @@ module abz_top
       .uncorr_cnt_o(ecc_uncorr_cnt)
   );
 
-  // Hold every manager valid low while the engine is in reset
-  `ABZ_ASSERT_ALWAYS(NoRequestInReset_A,
-                     !rst_sync_n |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o))
-  `ABZ_ASSERT_ALWAYS(NoIrqInReset_A, !rst_sync_n |-> (irq_o == '0))
+`ifndef SYNTHESIS
+  logic manager_active;
+  logic register_active;
+
+  assign manager_active = m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o ||
+                          m_axi_rready_o || m_axi_bready_o;
+  assign register_active = s_axil_awready_o || s_axil_wready_o || s_axil_arready_o ||
+                           s_axil_bvalid_o || s_axil_rvalid_o;
+`endif
+
+  // Hold every valid, ready and interrupt low while the engine is in reset. The first edge is
+  // skipped because flops with a random start only see the reset at that edge in simulation.
+  `ABZ_ASSERT_ALWAYS(NoManagerInReset_A, !rst_sync_n ##1 !rst_sync_n |-> !manager_active)
+  `ABZ_ASSERT_ALWAYS(NoRegisterInReset_A, !rst_sync_n ##1 !rst_sync_n |-> !register_active)
+  `ABZ_ASSERT_ALWAYS(NoIrqInReset_A, !rst_sync_n ##1 !rst_sync_n |-> (irq_o == '0))
 
 endmodule

@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# Units, their RTL folders and the test that should catch a fault in them
+UNITS = {
+    "lz_match": ("rtl/lz_match", "unit:lz_match"),
+    "huff_tree": ("rtl/huff_tree", "unit:huff_tree"),
+    "tok_buf": ("rtl/tok_buf", "top:sizes"),
+    "enc": ("rtl/enc", "top:sizes"),
+    "deflate": ("rtl/deflate", "top:smoke"),
+    "inflate": ("rtl/inflate", "unit:inflate"),
+    "cksum": ("rtl/cksum", "unit:inflate"),
+    "dma": ("rtl/dma", "top:sg"),
+    "cmd": ("rtl/cmd", "top:queues"),
+}
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("!", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|_en\b|last|busy|full|empty|done|fire|err")
+RESET_VALUE = re.compile(r"^\s*[\w.\[\]]+\s*<=\s*('0|'1|1'b[01]|\d+'[bdh]0+);")
+SKIP = re.compile(r"^.*rst_ni.*$|^\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|end|assign\s+\w+\s*=\s*'0;)")
+
+
+def candidate_lines(folder):
+    """Yield (path, number, text) of lines that carry an operator."""
+    for path in sorted(Path(folder).glob("*.sv")):
+        if path.name.endswith("_pkg.sv"):
+            continue
+        depth = 0
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0].rstrip()
+            if depth > 0:
+                depth += code.count("(") - code.count(")")
+                continue
+            if "`ABZ_" in code:
+                depth = code.count("(") - code.count(")")
+                continue
+            if SKIP.match(code) or RESET_VALUE.match(code):
+                continue
+            if mutate(code) is not None:
+                yield str(path), number, code
+
+
+def mutate(code):
+    """Apply the first operator that changes the line."""
+    for old, new in OPERATORS:
+        if old == "<=" and re.search(r"^\s*[\w.\[\]]+\s*<=", code):
+            continue
+        if old in code:
+            return old, new
+    return None
+
+
+def shuffled(items, seed):
+    """Order items with shuf from a fixed random source."""
+    source = Path("build/mutants/random_source")
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 100000).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    args = parser.parse_args()
+
+    control, data = [], []
+    for unit, (folder, test) in UNITS.items():
+        for path, number, code in candidate_lines(folder):
+            entry = f"{unit}\t{path}\t{number}\t{test}"
+            (control if CONTROL.search(code) else data).append(entry)
+    print(f"draw: {len(control)} control and {len(data)} data lines", file=sys.stderr)
+
+    rows = []
+    half = args.count // 2
+    for pool, kind, want in ((control, "control", half), (data, "data", args.count - half)):
+        taken = 0
+        for entry in shuffled(pool, args.seed):
+            if taken == want:
+                break
+            unit, path, number, test = entry.split("\t")
+            code = Path(path).read_text().splitlines()[int(number) - 1].split("//")[0].rstrip()
+            old, new = mutate(code)
+            rows.append((unit, path, number, code.strip(), code.strip().replace(old, new, 1), test, kind))
+            taken += 1
+
+    table = Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    start = len([line for line in existing if line and not line.startswith("#")])
+    with table.open("a") as out:
+        if not existing:
+            out.write("# Deliberate test faults: each row is applied to a copy of the RTL, never to the\n")
+            out.write("# design, and its test must fail. Columns: id, unit, file, line, class, old text,\n")
+            out.write("# new text, test. Rows are only added; a row leaves only if it does not build or\n")
+            out.write("# its line is gone.\n")
+        for index, (unit, path, number, old, new, test, kind) in enumerate(rows, start=start + 1):
+            out.write(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{test}\n")
+    print(f"draw: {len(rows)} rows added to {table}", file=sys.stderr)
+
+
+if __name__ == "__main__":
+    main()
