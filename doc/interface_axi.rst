@@ -110,7 +110,8 @@ Each write client assembles a whole burst before it requests the AW channel,
 and the W beats of a burst are sent only after its AW handshake. W bursts
 follow the order of their AW handshakes and are never interleaved, and
 ``WLAST`` is set on the last beat of each burst. ``BREADY`` is high in every
-cycle outside reset.
+cycle outside reset, and B responses of one ID must come back in the order of
+their AW requests.
 
 ``WSTRB`` marks exactly the bytes of the output that fall in the beat. The
 first beat of an unaligned start and the last beat of an unaligned end are
@@ -175,9 +176,11 @@ lengths. The descriptor's length is therefore the one that counts, and the
 list must cover it.
 
 The walk reads the list in bursts and may read ahead of the entries it
-needs, but it never reads outside the ``16 * sg_count`` bytes of the list.
-The walk stops reading the list once it has the entry that reaches the
-length.
+needs, but it reads only beats that hold some of the ``16 * sg_count`` bytes
+of the list.
+Once it has the entry that reaches the length, it requests no further list
+bursts and drops the data of those already in flight. A buffer of length 0
+reads no list at all.
 
 A list whose non-zero entries add up to less than the buffer length fails
 the job with ``ErrSgShort``. For a source, the bytes of every entry in the
@@ -219,8 +222,9 @@ of the same client, are not affected.
      - What follows
    * - Any R beat of a source read
      - ``ErrSrcRead``
-     - The source stream ends with a last beat carrying the code. No more reads
-       are issued for the job, reads already in flight are drained and dropped
+     - The source stream ends with a last beat carrying the code. No more data
+       or list reads are issued for the job, and reads already in flight are
+       drained and dropped
    * - Any R beat of a descriptor read
      - ``ErrSrcRead``
      - As for a source read, and the command processor puts the queue in its
@@ -232,7 +236,8 @@ of the same client, are not affected.
    * - Any B response of an output write
      - ``ErrDstWrite``
      - No more bursts are issued for the job, and the rest of its output is
-       taken and discarded
+       taken and discarded. The walk of an SG destination still runs to the
+       buffer length
    * - Any B response of a record write
      - ``ErrDstWrite``
      - Reported to the command processor, which puts the queue in its error
@@ -276,7 +281,7 @@ The engine's quiescent status bit uses two idle signals from the DMA engines.
        B response, and no write client holds a job or a result not yet handed to
        the command processor
 
-Both signals are high after reset. Because a walker or a failed job can still
-drain reads after the job's result has been reported, you must wait for both
-signals, not only for the last completion record, before you reset the
-engine alone.
+Both signals are high after reset. A walker or a failed job can still drain
+reads after the job's completion record has been written, so the quiescent
+bit can rise some cycles after the last record. Wait for the bit, not only for
+the last record, before you reset the engine alone.

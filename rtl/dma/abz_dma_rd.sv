@@ -104,28 +104,32 @@ module abz_dma_rd
   assign sqe_ext.last = 1'b1;
   assign sqe_ext.err  = ErrNone;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // A descriptor is one extent, so it never has extents left to abandon
   abz_dma_rd_chan #(
       .DataDepth(SqeDepth),
       .InfoDepth(SqeDepth),
       .ReadErr  (ErrSrcRead)
   ) u_sqe (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ext_valid_i(sqe_req_valid_i),
-      .ext_ready_o(sqe_req_ready_o),
-      .ext_i      (sqe_ext),
-      .abort_i    (1'b0),
-      .ar_req_o   (ar_req[CliSqe]),
-      .ar_gnt_i   (ar_gnt[CliSqe]),
-      .ar_o       (ar_burst[CliSqe]),
-      .r_valid_i  (r_valid[CliSqe]),
-      .r_err_i    (r_err),
-      .r_data_i   (m_axi_rdata_i),
-      .out_valid_o(sqe_valid_o),
-      .out_ready_i(sqe_ready_i),
-      .out_o      (sqe_o),
-      .idle_o     (client_idle[CliSqe])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ext_valid_i  (sqe_req_valid_i),
+      .ext_ready_o  (sqe_req_ready_o),
+      .ext_i        (sqe_ext),
+      .abort_i      (1'b0),
+      .ext_abandon_o(),
+      .ar_req_o     (ar_req[CliSqe]),
+      .ar_gnt_i     (ar_gnt[CliSqe]),
+      .ar_o         (ar_burst[CliSqe]),
+      .r_valid_i    (r_valid[CliSqe]),
+      .r_err_i      (r_err),
+      .r_data_i     (m_axi_rdata_i),
+      .out_valid_o  (sqe_valid_o),
+      .out_ready_i  (sqe_ready_i),
+      .out_o        (sqe_o),
+      .idle_o       (client_idle[CliSqe])
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   abz_dma_rd_src #(
       .DataDepth(SrcDepth),
@@ -192,6 +196,7 @@ module abz_dma_rd
       .ext_valid_o(cdst_ext_valid_o),
       .ext_ready_i(cdst_ext_ready_i),
       .ext_o      (cdst_ext_o),
+      .stop_i     (1'b0),
       .ar_req_o   (ar_req[CliCompDstSg]),
       .ar_gnt_i   (ar_gnt[CliCompDstSg]),
       .ar_o       (ar_burst[CliCompDstSg]),
@@ -212,6 +217,7 @@ module abz_dma_rd
       .ext_valid_o(ddst_ext_valid_o),
       .ext_ready_i(ddst_ext_ready_i),
       .ext_o      (ddst_ext_o),
+      .stop_i     (1'b0),
       .ar_req_o   (ar_req[CliDecDstSg]),
       .ar_gnt_i   (ar_gnt[CliDecDstSg]),
       .ar_o       (ar_burst[CliDecDstSg]),

@@ -15,6 +15,7 @@ module abz_dma_rd_chan
     output logic                      ext_ready_o,
     input  extent_t                   ext_i,
     input  logic                      abort_i,
+    output logic                      ext_abandon_o,
     // burst requests
     output logic                      ar_req_o,
     input  logic                      ar_gnt_i,
@@ -99,6 +100,9 @@ module abz_dma_rd_chan
   assign ext_take      = ext_valid_i && ext_ready_o;
   assign ext_empty_end = (ext_i.err != ErrNone) || ((ext_i.len == '0) && ext_i.last);
   assign abort_push    = gen_abort_q && info_in_ready;
+
+  // Tell the extent source when the rest of a job's extents will be skipped
+  assign ext_abandon_o = abort_push && !(gen_active_q && gen_last_q);
 
   always_comb begin
     info_in_valid = 1'b0;
@@ -188,37 +192,38 @@ module abz_dma_rd_chan
 
   // Data buffer
 
-  logic     [   PtrW-1:0] wr_ptr_q;
-  logic     [   PtrW-1:0] rd_ptr_q;
-  logic     [  UsedW-1:0] stored_q;
-  logic                   ram_rd_en;
-  logic                   ram_rd_pend_q;
-  rd_beat_t               ram_wr_data;
-  rd_beat_t               ram_rd_data;
-  logic     [OutCntW-1:0] beat_count;
-  logic                   beat_valid;
-  logic                   beat_ready;
-  logic                   beat_in_ready;
-  rd_beat_t               beat;
+  logic     [     PtrW-1:0] wr_ptr_q;
+  logic     [     PtrW-1:0] rd_ptr_q;
+  logic     [    UsedW-1:0] stored_q;
+  logic                     ram_rd_en;
+  logic                     ram_rd_pend_q;
+  logic     [DataDepth-1:0] err_flags_q;
+  logic                     ram_rd_err_q;
+  rd_beat_t                 ram_rd_data;
+  logic     [  OutCntW-1:0] beat_count;
+  logic                     beat_valid;
+  logic                     beat_ready;
+  logic                     beat_in_ready;
+  rd_beat_t                 beat;
 
-  assign ram_wr_data.err = r_err_i;
-  assign ram_wr_data.data = r_data_i;
+  // Keep response flags in flops so the RAM stays one beat wide
+  assign ram_rd_data.err = ram_rd_err_q;
 
   // Keep one read in flight per free slot of the output FIFO
   assign ram_rd_en = (stored_q != '0)
                   && ((OutCntW'(beat_count) + OutCntW'(ram_rd_pend_q)) < OutCntW'(OutDepth));
 
   abz_ram_1r1w #(
-      .Width($bits(rd_beat_t)),
+      .Width(AxiDataW),
       .Depth(DataDepth)
   ) u_buf_ram (
       .clk_i    (clk_i),
       .wr_en_i  (r_valid_i),
       .wr_addr_i(wr_ptr_q),
-      .wr_data_i(ram_wr_data),
+      .wr_data_i(r_data_i),
       .rd_en_i  (ram_rd_en),
       .rd_addr_i(rd_ptr_q),
-      .rd_data_o(ram_rd_data)
+      .rd_data_o(ram_rd_data.data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,13 +232,17 @@ module abz_dma_rd_chan
       rd_ptr_q      <= '0;
       stored_q      <= '0;
       ram_rd_pend_q <= 1'b0;
+      err_flags_q   <= '0;
+      ram_rd_err_q  <= 1'b0;
     end else begin
       ram_rd_pend_q <= ram_rd_en;
       if (r_valid_i) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q              <= wr_ptr_q + 1'b1;
+        err_flags_q[wr_ptr_q] <= r_err_i;
       end
       if (ram_rd_en) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q     <= rd_ptr_q + 1'b1;
+        ram_rd_err_q <= err_flags_q[rd_ptr_q];
       end
       stored_q <= stored_q + UsedW'(r_valid_i) - UsedW'(ram_rd_en);
     end
@@ -410,5 +419,10 @@ module abz_dma_rd_chan
   `ABZ_ASSERT(BeatHasInfo_A, beat_valid |-> have_info)
   `ABZ_ASSERT(AbortOnlyWithoutTake_A, abort_i |-> !(out_valid_o && out_ready_i))
   `ABZ_STATIC_ASSERT(DepthPow2_A, (DataDepth & (DataDepth - 1)) == 0)
+
+  `ABZ_COVER(ReadFailed_C, pack_err_abort)
+  `ABZ_COVER(ConsumerAbort_C, cons_abort && pack_flush)
+  `ABZ_COVER(GeneratorAbort_C, abort_push && gen_active_q)
+  `ABZ_COVER(ExtentsSkipped_C, ext_take && gen_skip_q)
 
 endmodule

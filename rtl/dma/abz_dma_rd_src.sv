@@ -37,6 +37,7 @@ module abz_dma_rd_src
   logic    ext_valid;
   logic    ext_ready;
   extent_t ext;
+  logic    ext_abandon;
 
   abz_dma_sg_walk #(
       .ListDepth(ListDepth)
@@ -49,6 +50,7 @@ module abz_dma_rd_src
       .ext_valid_o(ext_valid),
       .ext_ready_i(ext_ready),
       .ext_o      (ext),
+      .stop_i     (ext_abandon),
       .ar_req_o   (list_ar_req_o),
       .ar_gnt_i   (list_ar_gnt_i),
       .ar_o       (list_ar_o),
@@ -63,22 +65,23 @@ module abz_dma_rd_src
       .InfoDepth(InfoDepth),
       .ReadErr  (ErrSrcRead)
   ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ext_valid_i(ext_valid),
-      .ext_ready_o(ext_ready),
-      .ext_i      (ext),
-      .abort_i    (1'b0),
-      .ar_req_o   (data_ar_req_o),
-      .ar_gnt_i   (data_ar_gnt_i),
-      .ar_o       (data_ar_o),
-      .r_valid_i  (data_r_valid_i),
-      .r_err_i    (r_err_i),
-      .r_data_i   (r_data_i),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_o      (out_o),
-      .idle_o     (data_idle_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ext_valid_i  (ext_valid),
+      .ext_ready_o  (ext_ready),
+      .ext_i        (ext),
+      .abort_i      (1'b0),
+      .ext_abandon_o(ext_abandon),
+      .ar_req_o     (data_ar_req_o),
+      .ar_gnt_i     (data_ar_gnt_i),
+      .ar_o         (data_ar_o),
+      .r_valid_i    (data_r_valid_i),
+      .r_err_i      (r_err_i),
+      .r_data_i     (r_data_i),
+      .out_valid_o  (out_valid_o),
+      .out_ready_i  (out_ready_i),
+      .out_o        (out_o),
+      .idle_o       (data_idle_o)
   );
 
   `ABZ_ASSERT_HANDSHAKE(OutHold_A, out_valid_o, out_ready_i, out_o)

@@ -16,6 +16,8 @@ module abz_dma_sg_walk
     output logic                      ext_valid_o,
     input  logic                      ext_ready_i,
     output extent_t                   ext_o,
+    // consumer abandons the rest of the current job's extents
+    input  logic                      stop_i,
     // list reads
     output logic                      ar_req_o,
     input  logic                      ar_gnt_i,
@@ -54,6 +56,7 @@ module abz_dma_sg_walk
   logic        [EntryIdxW-1:0] idx_d;
   logic                        list_end_q;
   logic                        list_end_d;
+  logic                        stop_q;
 
   logic                        list_ext_valid;
   logic                        list_ext_ready;
@@ -84,7 +87,7 @@ module abz_dma_sg_walk
   assign beat_used_up = beat_valid_q && !entry_here;
 
   // Start the list read for a scatter-gather request
-  assign list_ext_valid = (state_q == WalkIdle) && req_valid_i && req_i.sg
+  assign list_ext_valid = (state_q == WalkIdle) && req_valid_i && out_free && req_i.sg
                        && (req_i.len != '0) && (req_i.sg_count != '0);
   assign list_ext.addr = req_i.addr;
   assign list_ext.len = LenW'(req_i.sg_count) << EntryShift;
@@ -92,7 +95,8 @@ module abz_dma_sg_walk
   assign list_ext.err = ErrNone;
 
   // Take the next list beat once the current one is used up
-  assign list_ready = (state_q == WalkList) && (!beat_valid_q || (beat_used_up && !beat_q.last));
+  assign list_ready = (state_q == WalkList) && !stop_q
+                   && (!beat_valid_q || (beat_used_up && !beat_q.last));
 
   always_comb begin
     state_d      = state_q;
@@ -128,7 +132,19 @@ module abz_dma_sg_walk
       end
 
       WalkList: begin
-        if (list_valid && list_ready) begin
+        if (stop_q) begin
+          // End a walk whose consumer gave up, leaving the rest of the list unread
+          if (out_free) begin
+            ext_valid_d  = 1'b1;
+            ext_d.addr   = '0;
+            ext_d.len    = '0;
+            ext_d.last   = 1'b1;
+            ext_d.err    = ErrNone;
+            list_abort   = !list_end_q;
+            beat_valid_d = 1'b0;
+            state_d      = WalkDone;
+          end
+        end else if (list_valid && list_ready) begin
           beat_valid_d = 1'b1;
           idx_d        = '0;
           list_end_d   = list_beat.last;
@@ -180,6 +196,7 @@ module abz_dma_sg_walk
       beat_valid_q <= 1'b0;
       idx_q        <= '0;
       list_end_q   <= 1'b0;
+      stop_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       rem_q        <= rem_d;
@@ -187,6 +204,7 @@ module abz_dma_sg_walk
       beat_valid_q <= beat_valid_d;
       idx_q        <= idx_d;
       list_end_q   <= list_end_d;
+      stop_q       <= (stop_q || stop_i) && (state_d == WalkList);
     end
   end
 
@@ -197,28 +215,32 @@ module abz_dma_sg_walk
     end
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // A list is read as one extent, so it never has extents left to abandon
   abz_dma_rd_chan #(
       .DataDepth(ListDepth),
       .InfoDepth(ListDepth),
       .ReadErr  (ErrSgRead)
   ) u_list (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ext_valid_i(list_ext_valid),
-      .ext_ready_o(list_ext_ready),
-      .ext_i      (list_ext),
-      .abort_i    (list_abort),
-      .ar_req_o   (ar_req_o),
-      .ar_gnt_i   (ar_gnt_i),
-      .ar_o       (ar_o),
-      .r_valid_i  (r_valid_i),
-      .r_err_i    (r_err_i),
-      .r_data_i   (r_data_i),
-      .out_valid_o(list_valid),
-      .out_ready_i(list_ready),
-      .out_o      (list_beat),
-      .idle_o     (chan_idle)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ext_valid_i  (list_ext_valid),
+      .ext_ready_o  (list_ext_ready),
+      .ext_i        (list_ext),
+      .abort_i      (list_abort),
+      .ext_abandon_o(),
+      .ar_req_o     (ar_req_o),
+      .ar_gnt_i     (ar_gnt_i),
+      .ar_o         (ar_o),
+      .r_valid_i    (r_valid_i),
+      .r_err_i      (r_err_i),
+      .r_data_i     (r_data_i),
+      .out_valid_o  (list_valid),
+      .out_ready_i  (list_ready),
+      .out_o        (list_beat),
+      .idle_o       (chan_idle)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ext_valid_o = ext_valid_q;
   assign ext_o       = ext_q;
@@ -230,7 +252,13 @@ module abz_dma_sg_walk
               list_valid && !list_beat.last |-> list_beat.nbytes == BeatCntW'(BeatBytes))
   `ABZ_ASSERT(OneExtentInFlight_A, (state_q == WalkIdle) |-> !ext_valid_q || ext_o.last)
   `ABZ_ASSERT(ExtentNotEmptyUnlessLast_A, ext_valid_o && !ext_o.last |-> ext_o.len != '0)
+  `ABZ_ASSERT(StopWhileWalking_A, stop_i |-> (state_q != WalkIdle))
+  `ABZ_COVER(WalkStopped_C, stop_q && out_free)
   `ABZ_ASSERT(AbortOnlyWalking_A, list_abort |-> (state_q == WalkList))
   `ABZ_STATIC_ASSERT(TwoEntriesPerBeat_A, EntriesPerBeat == 2)
+
+  `ABZ_COVER(EmptyEntrySkipped_C, (state_q == WalkList) && entry_here && (entry.len == '0))
+  `ABZ_COVER(ListShort_C, ext_valid_d && (ext_d.err == ErrSgShort) && !ext_valid_q)
+  `ABZ_COVER(ListAbandoned_C, list_abort)
 
 endmodule

@@ -295,9 +295,20 @@ module abz_dma_wr_chan
             bf_in.err   = ErrNone;
           end
         end else if (produce && (take == '0)) begin
-          // The last output beat was empty
-          a_valid_d = 1'b0;
-          str_end_d = 1'b1;
+          // End on an empty last beat, closing the burst it leaves open
+          if (bopen_q) begin
+            bf_in_valid = 1'b1;
+            bf_in.addr  = bstart_q;
+            bf_in.len   = bcnt_q;
+            bf_in.bytes = bbytes_q;
+            bf_in.tag   = tag_q;
+            bf_in.err   = ErrNone;
+          end
+          if (!bopen_q || bf_in_ready) begin
+            bopen_d   = 1'b0;
+            a_valid_d = 1'b0;
+            str_end_d = 1'b1;
+          end
         end
       end
 
@@ -571,6 +582,7 @@ module abz_dma_wr_chan
   `ABZ_ASSERT(
       BurstBytesFit_A,
       aw_req_o |-> (bf_out.bytes != '0) && (int'(bf_out.bytes) <= BeatBytes * (int'(bf_out.len) + 1)))
+  `ABZ_ASSERT(NoOpenBurstAtJobEnd_A, (state_q == FrEnd) || (state_q == FrIdle) |-> !bopen_q)
   `ABZ_ASSERT(StrobeNotEmpty_A, wf_in_valid |-> wf_in.strb != '0)
   `ABZ_ASSERT(HeadInBeat_A, a_valid_q |-> head_q <= a_q.nbytes)
   `ABZ_ASSERT(EmitInExtent_A, emit |-> LenW'(take) <= ext_rem_q)
@@ -578,5 +590,12 @@ module abz_dma_wr_chan
   `ABZ_ASSERT(InFullUnlessLast_A, in_valid_i && !in_i.last |-> in_i.nbytes == BeatCntW'(BeatBytes))
   `ABZ_ASSERT(InBytesInBeat_A, in_valid_i |-> in_i.nbytes <= BeatCntW'(BeatBytes))
   `ABZ_ASSERT(InHold_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i))
+
+  `ABZ_COVER(OverflowSeen_C,
+             (state_q == FrRun) && (state_d == FrDrain) && (err_d == ErrDstOverflow))
+  `ABZ_COVER(BurstDropped_C, aw_gnt_i && aw_drop_o)
+  `ABZ_COVER(EmptyLastClosesBurst_C, produce && (take == '0) && bopen_q && bf_in_ready)
+  `ABZ_COVER(TwoBeatsJoined_C, emit && use_b)
+  `ABZ_COVER(WriteFailed_C, resp_fail)
 
 endmodule

@@ -61,7 +61,10 @@ module abz_fifo #(
     end
   end
 
-  `ABZ_ASSERT(CountInRange_A, count_q <= CountW'(Depth))
+  // Check the count only where its width can exceed the depth
+  if ((2 ** CountW) - 1 > Depth) begin : g_count_check
+    `ABZ_ASSERT(CountInRange_A, count_q <= CountW'(Depth))
+  end
   `ABZ_ASSERT(PointersAgree_A,
               (count_q == '0 || count_q == CountW'(Depth)) |-> wr_ptr_q == rd_ptr_q)
   `ABZ_ASSERT_HANDSHAKE(OutHold_A, out_valid_o, out_ready_i, out_data_o)
