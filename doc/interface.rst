@@ -278,9 +278,9 @@ To bring up queue *q*:
 Submitting jobs
 ~~~~~~~~~~~~~~~
 
-Write descriptors into consecutive SQ slots, starting at the slot after the last
-tail you wrote, then write the index of the slot after the last new descriptor to
-``Q_SQ_TAIL``. The SQ is empty when the tail equals the engine's SQ head, so a ring
+Write descriptors into consecutive SQ slots, starting at the slot that the last
+tail you wrote points to (slot 0 after enable), then write the index of the slot
+after the last new descriptor to ``Q_SQ_TAIL``. The SQ is empty when the tail equals the engine's SQ head, so a ring
 of *N* slots holds at most *N* − 1 descriptors. You must not overwrite a slot until
 the engine has consumed it. ``Q_SQ_HEAD`` and the ``sq_head`` field of each record
 tell you which slots are free again.
@@ -294,8 +294,9 @@ Scheduling
 ~~~~~~~~~~
 
 A prefetched job is dispatched when its datapath can take it, its queue has a free
-CQ slot and one of the engine's 16 job tags is free. Dispatching a job consumes its
-SQ slot (the SQ head advances by one) and reserves the next CQ slot for its record.
+CQ slot and fewer than 8 jobs in flight, and one of the engine's 16 job tags is
+free. Dispatching a job consumes its SQ slot (the SQ head advances by one) and
+reserves the next CQ slot for its record.
 
 Two weighted round-robin schedulers run independently, one for compress jobs and
 one for decompress jobs. A queue whose head job is waiting for one datapath never
@@ -312,15 +313,20 @@ its turn:
   the count starts at 1.
 
 A turn ends as soon as its queue has no dispatchable job at a dispatch decision,
-even if its weight is not used up. A ``Q_WEIGHT`` of 0 acts as 1. Jobs that need no
+even if its weight is not used up. Because each queue holds one prefetched
+descriptor, a turn longer than one job needs the queue's next descriptor to arrive
+before the scheduler's next dispatch. Weights therefore shape the order while the
+datapath limits dispatch, and have little effect while descriptor fetch does. A ``Q_WEIGHT`` of 0 acts as 1. Jobs that need no
 datapath (no-operation and invalid descriptors) are dispatched by a plain
 round-robin among queues and do not take part in either weighted schedule. At most
 one job of any kind is dispatched per clock cycle.
 
 The compressor takes its next job while it is still finishing the previous one, so
 several compress jobs can be in flight. At most 16 jobs are in flight across the
-engine. A job holds its tag from dispatch until its record has been written or
-discarded.
+engine and at most 8 of one queue. A job holds its tag from dispatch until its
+record has been written or discarded, so a queue in its error state keeps the tags
+of its parked records. The limit of 8 per queue leaves tags for the other queues
+in that case.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
@@ -352,9 +358,9 @@ holds:
   response of the first of them.
 
 Setting ``Q_INT_STATUS.CQ`` covers every record counted so far and restarts both
-counts. The time limit is met within two cycles of ``Q_COAL_TIME``. The status bit is set no earlier than the cycle after the write response of
-the last record it covers, so a record is always visible in memory when its
-interrupt is seen. With the reset values (count 1, time 0) every record raises the
+counts. The time limit is met within two cycles of ``Q_COAL_TIME``. The status bit
+is set no earlier than the cycle after the write response of the last record it
+covers, so a record is always visible in memory when its interrupt is seen. With the reset values (count 1, time 0) every record raises the
 interrupt. ``Q_INT_STATUS.ERR`` is set when the queue enters its error state. You
 clear status bits by writing 1 to them.
 
@@ -407,7 +413,7 @@ keeps its old value.
 To leave the error state without resetting the engine, write 1 to
 ``Q_ERR_CLEAR``. The cause reads 0 again, the parked records are written in order
 starting with the oldest (after a ``CQE_WRITE`` error, that is the failed record,
-which goes to the same slot with the same contents), and the queue then resumes
+which goes to the same slot with the same contents), and the queue resumes
 fetching at its SQ head. After an ``SQE_READ`` error the failed descriptor is read
 again. A ``RING_CONFIG`` error cannot be cleared this way, because ring registers
 cannot change while the queue is enabled. You leave it by disabling the queue.
@@ -434,7 +440,7 @@ Registers
 ---------
 
 Every register is 32 bits wide at a 4-byte aligned offset. Address bits 1:0 are
-ignored. A write must have all four byte strobes set; a write with any strobe
+ignored. A write must have all four byte strobes set. A write with any strobe
 clear is ignored and answered with SLVERR. Reads of reserved offsets and reserved
 bits return 0, and writes to them are ignored with an OKAY response. Read
 responses are always OKAY.

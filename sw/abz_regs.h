@@ -8,6 +8,7 @@
 /* Geometry */
 #define ABZ_NUM_QUEUES        8u
 #define ABZ_NUM_TAGS          16u
+#define ABZ_QUEUE_JOB_LIMIT   8u
 #define ABZ_RING_LOG2_MIN     1u
 #define ABZ_RING_LOG2_MAX     16u
 #define ABZ_NUM_MEMS          6u

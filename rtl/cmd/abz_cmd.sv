@@ -292,6 +292,14 @@ module abz_cmd
 
   `ABZ_ASSERT(QuiescentMeansIdle_A, quiescent_q |-> !sqe_req_valid_o && !rec_req_valid_o)
   `ABZ_ASSERT(NoJobWhileQuiescent_A, quiescent_q && !engine_enable |-> !alloc_valid)
+  `ABZ_ASSERT(RecordInSlotOrder_A,
+              u_cpl.load |-> u_cpl.slot_q[u_cpl.load_tag] == q_stat[u_cpl.write_idx].cq_tail)
   `ABZ_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `ABZ_ASSERT_KNOWN(ValidsKnown_A, {sqe_req_valid_o, cjob_valid_o, csrc_req_valid_o,
+                                    cdst_req_valid_o, djob_valid_o, dsrc_req_valid_o,
+                                    ddst_req_valid_o, rec_req_valid_o, rec_valid_o})
+  `ABZ_ASSERT_KNOWN(ReadiesKnown_A, {sqe_ready_o, cdone_ready_o, cwr_done_ready_o, ddone_ready_o,
+                                     dwr_done_ready_o, rec_done_ready_o, s_axil_awready_o,
+                                     s_axil_wready_o, s_axil_arready_o})
 
 endmodule

@@ -95,6 +95,10 @@ module abz_cmd_cpl
   tag_t                            load_tag;
   cqe_t                            cqe;
 
+  logic                            addr_pend_q;
+  qid_t                            addr_qid_q;
+  ring_idx_t                       addr_slot_q;
+  tag_t                            addr_tag_q;
   logic                            rec_req_valid_q;
   logic                            rec_valid_q;
   buf_req_t                        rec_req_q;
@@ -168,11 +172,11 @@ module abz_cmd_cpl
       .gnt_idx_o(write_idx)
   );
 
-  assign stage_free = !rec_req_valid_q && !rec_valid_q;
+  assign stage_free = !addr_pend_q && !rec_req_valid_q && !rec_valid_q;
   assign load       = stage_free && (write_want != '0);
   assign load_tag   = order_head[write_idx];
 
-  // Build the record; a failed datapath outranks a failed write
+  // Build the record, a datapath error ahead of a write error
   always_comb begin
     cqe                = '0;
     cqe.job_id         = job_id_q[load_tag];
@@ -187,8 +191,13 @@ module abz_cmd_cpl
     cqe.adler32        = adler_q[load_tag];
   end
 
+  // Form the address a cycle after the choice, so the add does not follow the arbiter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      addr_pend_q     <= 1'b0;
+      addr_qid_q      <= '0;
+      addr_slot_q     <= '0;
+      addr_tag_q      <= '0;
       rec_req_valid_q <= 1'b0;
       rec_valid_q     <= 1'b0;
       rec_req_q       <= '0;
@@ -200,17 +209,26 @@ module abz_cmd_cpl
       if (rec_ready_i) begin
         rec_valid_q <= 1'b0;
       end
+
       if (load) begin
+        addr_pend_q  <= 1'b1;
+        addr_qid_q   <= write_idx;
+        addr_slot_q  <= slot_q[load_tag];
+        addr_tag_q   <= load_tag;
+        rec_valid_q  <= 1'b1;
+        rec_q.data   <= AxiDataW'(cqe);
+        rec_q.nbytes <= BeatCntW'(CqeBytes);
+        rec_q.last   <= 1'b1;
+        rec_q.err    <= ErrNone;
+      end
+
+      if (addr_pend_q) begin
+        addr_pend_q     <= 1'b0;
         rec_req_valid_q <= 1'b1;
-        rec_valid_q     <= 1'b1;
         rec_req_q       <= '0;
-        rec_req_q.tag   <= load_tag;
-        rec_req_q.addr  <= cfg_i[write_idx].cq_base + (addr_t'(slot_q[load_tag]) << CqeShift);
+        rec_req_q.tag   <= addr_tag_q;
+        rec_req_q.addr  <= cfg_i[addr_qid_q].cq_base + (addr_t'(addr_slot_q) << CqeShift);
         rec_req_q.len   <= len_t'(CqeBytes);
-        rec_q.data      <= AxiDataW'(cqe);
-        rec_q.nbytes    <= BeatCntW'(CqeBytes);
-        rec_q.last      <= 1'b1;
-        rec_q.err       <= ErrNone;
       end
     end
   end

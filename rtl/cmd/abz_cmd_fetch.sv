@@ -32,6 +32,9 @@ module abz_cmd_fetch
   localparam int unsigned OutstandingW = $clog2(NumQueues + 1);
 
   logic                        live_q;
+  logic                        sel_valid_q;
+  qid_t                        sel_qid_q;
+  logic                        load;
   logic                        req_valid_q;
   buf_req_t                    req_q;
   qid_t                        req_qid_q;
@@ -77,8 +80,24 @@ module abz_cmd_fetch
       .gnt_idx_o(gnt_idx)
   );
 
-  assign pick    = !req_valid_q && (want_i != '0);
+  // Register the choice first, so the address add does not follow the arbiter
+  assign pick    = !sel_valid_q && (want_i != '0);
   assign issue_o = pick ? gnt : '0;
+  assign load    = sel_valid_q && (!req_valid_q || sqe_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+      sel_qid_q   <= '0;
+    end else begin
+      if (pick) begin
+        sel_valid_q <= 1'b1;
+        sel_qid_q   <= gnt_idx;
+      end else if (load) begin
+        sel_valid_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,12 +105,12 @@ module abz_cmd_fetch
       req_q       <= '0;
       req_qid_q   <= '0;
     end else begin
-      if (pick) begin
+      if (load) begin
         req_valid_q <= 1'b1;
-        req_qid_q   <= gnt_idx;
+        req_qid_q   <= sel_qid_q;
         req_q       <= '0;
-        req_q.tag   <= tag_t'(gnt_idx);
-        req_q.addr  <= cfg_i[gnt_idx].sq_base + (addr_t'(idx_i[gnt_idx]) << SqeShift);
+        req_q.tag   <= tag_t'(sel_qid_q);
+        req_q.addr  <= cfg_i[sel_qid_q].sq_base + (addr_t'(idx_i[sel_qid_q]) << SqeShift);
         req_q.len   <= len_t'(SqeBytes);
       end else if (sqe_req_ready_i) begin
         req_valid_q <= 1'b0;
@@ -182,11 +201,9 @@ module abz_cmd_fetch
     end
   end
 
-  // Hold each queue's head descriptor
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-    end else if (beat_fire && sqe_i.last && !fetch_err) begin
+  // Hold each queue's head descriptor, qualified by the queue's own valid flag
+  always_ff @(posedge clk_i) begin
+    if (beat_fire && sqe_i.last && !fetch_err) begin
       head_q[pend_qid] <= decoded;
     end
   end
@@ -200,7 +217,7 @@ module abz_cmd_fetch
 
   assign err_o  = fetch_err;
   assign head_o = head_q;
-  assign idle_o = !req_valid_q && (pend_count == '0);
+  assign idle_o = !sel_valid_q && !req_valid_q && (pend_count == '0);
 
   // Handshakes and tracking
   `ABZ_ASSERT_HANDSHAKE(SqeReqHold_A, sqe_req_valid_o, sqe_req_ready_i, sqe_req_o)

@@ -14,6 +14,9 @@ package abz_cmd_pkg;
   localparam int unsigned DiscardW = 16;
   localparam int unsigned IntBits = 2;
 
+  // Jobs one queue may hold, so a stopped queue leaves tags for the others
+  localparam int unsigned QueueJobLimit = NumTags / 2;
+
   // Engine identity and capabilities
   localparam logic [31:0] EngineId = 32'h4142_5A01;
   localparam logic [31:0] EngineCap = {

@@ -63,6 +63,8 @@ module abz_cmd_queue
   logic      [ PendingW-1:0] pending_q;
   logic      [CoalTimeW-1:0] timer_q;
   logic                      irq_q;
+  logic                      cq_space_q;
+  logic                      cq_space;
 
   ring_idx_t                 sq_mask;
   ring_idx_t                 cq_mask;
@@ -172,8 +174,13 @@ module abz_cmd_queue
       pending_q       <= '0;
       timer_q         <= '0;
       irq_q           <= 1'b0;
+      cq_space_q      <= 1'b0;
     end else begin
       int_status_q <= int_status_d;
+
+      // CQ space is registered off the dispatch path. It lags the ring by one cycle, which is
+      // safe because a dispatch clears the head and only a doorbell frees space.
+      cq_space_q   <= cq_space;
       irq_q        <= |(int_status_d & ~cfg_i.int_mask);
 
       // Fetch tracking
@@ -269,9 +276,9 @@ module abz_cmd_queue
   assign fetch_want_o  = enable_q && engine_enable_i && !in_error && !head_valid_q
       && !fetch_pending_q && (sq_head_q != sq_tail_q);
   assign fetch_idx_o = sq_head_q;
-  assign dispatch_ok_o = enable_q && engine_enable_i && !in_error && head_valid_q && (ring_next(
-      cq_resv_q, cfg_i.cq_log2
-  ) != cq_head_q);
+  assign cq_space = (ring_next(cq_resv_q, cfg_i.cq_log2) != cq_head_q);
+  assign dispatch_ok_o = enable_q && engine_enable_i && !in_error && head_valid_q && cq_space_q
+      && (jobs_i < (TagW + 1)'(QueueJobLimit));
   assign resv_slot_o = cq_resv_q;
   assign resv_phase_o = cq_resv_phase_q;
   assign sq_next_o = ring_next(sq_head_q, cfg_i.sq_log2);
@@ -310,6 +317,7 @@ module abz_cmd_queue
   `ABZ_ASSERT(FetchOnlyWhenWanted_A, fetch_issue_i |-> fetch_want_o)
   `ABZ_ASSERT(DoneOnlyWhenPending_A, fetch_done_i |-> fetch_pending_q)
   `ABZ_ASSERT(DispatchOnlyWhenOk_A, dispatch_i |-> dispatch_ok_o)
+  `ABZ_ASSERT(DispatchHasCqSlot_A, dispatch_i |-> cq_space)
   `ABZ_ASSERT(SqHeadInRing_A, enable_q |-> (sq_head_q & ~sq_mask) == '0)
   `ABZ_ASSERT(SqTailInRing_A, enable_q |-> (sq_tail_q & ~sq_mask) == '0)
   `ABZ_ASSERT(CqResvInRing_A, enable_q && !in_error |-> (cq_resv_q & ~cq_mask) == '0)
