@@ -52,7 +52,7 @@ $(BUILD)/corpus/manifest.txt: dv/tests/cases/make_corpus.py $(wildcard dv/tests/
 test:
 	@rm -rf $(BUILD)/results
 	@mkdir -p $(BUILD)/results
-	@$(MAKE) --no-print-directory -k test-unit test-top || true
+	@$(MAKE) --no-print-directory -k -j 3 test-unit test-top || true
 	@dv/scripts/summarize.sh $(BUILD)/results README.md
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))

@@ -47,7 +47,9 @@ asynchronous and active low.
    * - ``done_valid_o``, ``done_ready_i``, ``done_o``
      - out
      - ``job_done_t``
-     - One result per job, in job order, after the job's last output beat
+     - One result per job, in job order. It is issued in the cycle the job's
+       last output beat enters the output queue, so it can be presented
+       before that beat has been taken
    * - ``hist_ecc_inj_i``
      - in
      - ``ecc_inj_t``
@@ -55,13 +57,15 @@ asynchronous and active low.
    * - ``hist_ecc_evt_o``
      - out
      - ``ecc_evt_t``
-     - One-cycle pulse for each used history word that was corrected or is
-       uncorrectable
+     - One-cycle pulse for each match access whose history words were
+       corrected or are uncorrectable (words read but not used are not
+       counted)
    * - ``tab_par_inj_i``
      - in
      - ``logic``
      - Arms a parity fault: every entry of the next table build is written
-       with the wrong parity
+       with the wrong parity. A fixed block reuses the fixed table while it
+       is still loaded, so the fault can wait for a later block
    * - ``tab_par_evt_o``
      - out
      - ``logic``
@@ -139,15 +143,21 @@ Blocks
 Each block starts with BFINAL and BTYPE. A stored block skips to the next byte
 boundary and reads LEN and NLEN, and its LEN bytes are then copied at up to 8
 bytes a cycle. A stored block may be empty (LEN 0). Fixed blocks use the code
-of the DEFLATE format specification. A dynamic block carries its own codes.
+of the DEFLATE format specification. Their table is built by the first fixed
+block and stays loaded for later fixed blocks until a dynamic header replaces
+it. A dynamic block carries its own codes.
 
 The decoder reads the code-length code of a dynamic block in one cycle and then
-two code-length symbols a cycle. The literal/length decode table has a 10-bit
+up to four code-length symbols a cycle. The literal/length decode table has a 10-bit
 primary part and secondary tables for longer codes. It is built several
 entries a cycle, and its build starts as soon as the last literal/length code
 length is known, while the distance code lengths are still being read. A
 primary entry holds two literals when both of their codes fit in its 10 bits.
-Header parsing and table build take at most 300 cycles for a dynamic block.
+The design target for header parsing and table build is 300 cycles per
+dynamic block. The table build takes about 180 cycles once the last
+literal/length code length is known: the code-space limits of every length
+(5 cycles), a sort of the symbols into canonical order, 8 a cycle, the 1,024
+primary entries, 8 a cycle, and the secondary tables.
 
 In the decode loop the decoder resolves, in one cycle, a literal/length
 symbol with its extra bits and, for a length, the distance symbol with its
@@ -389,3 +399,81 @@ CRC is split into a feed-forward part for the bytes and a fixed advance of the
 running value by 0 to 8 zero bytes. Adler-32 sums are kept below 2\ :sup:`17`
 by folding 2\ :sup:`16` into 15, and are reduced below 65,521 only at the
 output, so no divider is needed.
+
+Unit testbench
+--------------
+
+The decompressor has its own testbench (``dv/unit/inflate``), run at the
+``abz_inflate`` level. zlib, called through DPI-C, produces the input streams
+and is the reference for every verdict and every output byte. For each job the
+testbench checks:
+
+* on a stream zlib accepts, the output bytes, bytes consumed and produced, and
+  both checksums against zlib;
+* on a stream zlib rejects, that the job fails, with the expected error code
+  where the stream was written to fail one check, that bytes produced equals
+  the bytes sent, and for ``ErrDstOverflow`` that exactly ``dst_len`` bytes of
+  zlib's output were sent;
+* that every completion carries its own tag, in job order.
+
+The stimulus covers directed streams for every check in the table above,
+fixed, stored and dynamic blocks in one stream, codes of every length from 1
+to 15 for literals, lengths and distances, code-length repeats, stored blocks
+of 0 and 65,535 bytes, distance-1 runs and distances of exactly 32,768, gzip
+headers with every optional field, destinations that are exactly right, one
+byte short and empty, truncated streams, trailing bytes and a second gzip
+member. zlib streams of levels 0 to 9 in all three framings run with random
+backpressure on every port, and bit-flipped streams are compared with zlib's
+verdict. Injected history ECC errors (single and double), a table parity
+fault, source read errors and a reset in the middle of a job with a new job
+in the first cycle after reset are checked too. The testbench fails if no
+two-literal entry, no secondary table read, no copy from the history RAM or
+no copy from the recent-byte register was seen.
+
+With ``+corpus=<dir>`` it also measures output bytes per cycle on the corpus
+(made by the corpus script in ``dv/tests/cases``), compressed by zlib at
+level 6 with zlib framing, from job acceptance to completion with no
+backpressure.
+
+Measured results
+----------------
+
+From the unit testbench (Verilator, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Verdicts matching zlib (directed, zlib-made and bit-flipped streams)
+     - 269 of 269
+     - every stream
+   * - Corpus whole files, level 6, bytes per cycle over all bytes
+     - 3.65 (26 files)
+     - at least 2.5
+   * - Corpus whole files, mean of per-file bytes per cycle
+     - 4.28
+     -
+   * - Corpus 64 KiB pieces, bytes per cycle over all bytes
+     - 2.73 (5 pieces)
+     -
+   * - Corpus 4 KiB pieces, bytes per cycle over all bytes
+     - 2.37 (24 pieces)
+     -
+   * - Header parsing and table build per dynamic or fixed block
+     - 188 cycles on average, 292 at most (250 blocks)
+     - at most 300
+
+Binary files are the slowest whole files (2.4 to 2.7 bytes per cycle),
+because their literal codes are mostly too long to pair. The 4 KiB pieces
+fall below 2.5 because header parsing and table build take a larger share of
+a short stream.
+
+Timing of the whole decode loop at 3 ns has not been checked. The distance
+decoders alone, synthesized with Yosys and ABC onto the ASAP7 RVT cells at
+the slow corner with no buffering or sizing, take 2.74 ns from the window to
+the distance bit count through 22 cells, 1.25 ns of it in two small gates
+that drive a large fanout. Buffering will shorten that, but closure of the
+loop, which adds a select, an add and a shift after the decoders, has still
+to be shown by the synthesis flow.

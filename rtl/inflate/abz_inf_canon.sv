@@ -17,22 +17,35 @@ module abz_inf_canon #(
     output logic [   SymW-1:0]           sym_o
 );
 
-  logic [MaxLen:0] code;
-  logic [MaxLen:0] index;
+  logic [MaxLen:1]           hit;
+  logic [MaxLen:1]           first;
+  logic [MaxLen:1][MaxLen:0] index_at;
+  logic [MaxLen:0]           index;
 
-  // Take the shortest length whose code value is under its limit
+  // Compare every length at once, then pick the shortest hit with an AND-OR select so that
+  // the result does not pass through a fifteen-deep priority chain
   always_comb begin
-    code    = '0;
-    index   = '0;
-    valid_o = 1'b0;
-    len_o   = '0;
+    logic [MaxLen:0] code;
+    logic            seen;
+    code = '0;
     for (int unsigned l = 1; l <= MaxLen; l++) begin
-      code = {code[MaxLen-1:0], bits_i[l-1]};
-      if (!valid_o && code < limit_i[l]) begin
-        valid_o = 1'b1;
-        len_o   = 4'(l);
-        index   = code + index_base_i[l];
-      end
+      code        = {code[MaxLen-1:0], bits_i[l-1]};
+      hit[l]      = code < limit_i[l];
+      index_at[l] = code + index_base_i[l];
+    end
+
+    seen = 1'b0;
+    for (int unsigned l = 1; l <= MaxLen; l++) begin
+      first[l] = hit[l] && !seen;
+      seen     = seen || hit[l];
+    end
+
+    valid_o = seen;
+    len_o   = '0;
+    index   = '0;
+    for (int unsigned l = 1; l <= MaxLen; l++) begin
+      len_o = len_o | ({4{first[l]}} & 4'(l));
+      index = index | ({(MaxLen + 1) {first[l]}} & index_at[l]);
     end
     sym_o = (index < (MaxLen + 1)'(NumSyms)) ? sorted_i[IdxW'(index)] : '0;
   end

@@ -1,4 +1,4 @@
-// Code-length code table and two-symbol decoder
+// Code-length code table and multi-symbol decoder
 
 `include "abz_assert.svh"
 
@@ -11,10 +11,10 @@ module abz_inf_cl
     input  logic                       build_i,
     input  logic [NumCodeLen-1:0][2:0] lens_i,
     output err_e                       err_o,
-    input  logic [ 2*ClBitsW-1:0]      bits_i,
-    output logic [           1:0][4:0] sym_o,
-    output logic [           1:0][4:0] nbits_o,
-    output logic [           1:0][7:0] count_o
+    input  logic [    ClWinW-1:0]      bits_i,
+    output logic [ClPerCycle-1:0][4:0] sym_o,
+    output logic [ClPerCycle-1:0][4:0] nbits_o,
+    output logic [ClPerCycle-1:0][7:0] count_o
 );
 
   localparam int unsigned SymW = 5;
@@ -88,12 +88,13 @@ module abz_inf_cl
 
   assign err_o = err_q;
 
-  // Decode at every offset the second symbol can start at
-  logic [ClBitsW:0][SymW-1:0] dec_sym;
-  logic [ClBitsW:0][     4:0] dec_nbits;
-  logic [ClBitsW:0][     7:0] dec_count;
+  // Decode at every offset a symbol of this cycle can start at
+  localparam int unsigned LastOffset = (ClPerCycle - 1) * ClBitsW;
 
-  for (genvar o = 0; o <= ClBitsW; o++) begin : gen_offset
+  logic [LastOffset:0][SymW-1:0] dec_sym;
+  logic [LastOffset:0][     4:0] dec_nbits;
+  logic [LastOffset:0][     7:0] dec_count;
+  for (genvar o = 0; o <= LastOffset; o++) begin : gen_offset
     logic             valid;
     logic [      3:0] code_len;
     logic [ SymW-1:0] sym;
@@ -142,20 +143,22 @@ module abz_inf_cl
     end
   end
 
-  // Second symbol starts where the first one ends
+  // Each symbol starts where the one before it ends
   always_comb begin
-    sym_o[0]   = dec_sym[0];
-    nbits_o[0] = dec_nbits[0];
-    count_o[0] = dec_count[0];
-    sym_o[1]   = '0;
-    nbits_o[1] = '0;
-    count_o[1] = '0;
-    for (int unsigned o = 1; o <= ClBitsW; o++) begin
-      if (dec_nbits[0] == 5'(o)) begin
-        sym_o[1]   = dec_sym[o];
-        nbits_o[1] = dec_nbits[o];
-        count_o[1] = dec_count[o];
+    logic [5:0] offset;
+    offset = '0;
+    for (int unsigned k = 0; k < ClPerCycle; k++) begin
+      sym_o[k]   = '0;
+      nbits_o[k] = '0;
+      count_o[k] = '0;
+      for (int unsigned o = 0; o <= k * ClBitsW; o++) begin
+        if (offset == 6'(o)) begin
+          sym_o[k]   = dec_sym[o];
+          nbits_o[k] = dec_nbits[o];
+          count_o[k] = dec_count[o];
+        end
       end
+      offset = offset + 6'(nbits_o[k]);
     end
   end
 

@@ -58,6 +58,7 @@ module abz_inf_copy
   logic     [       PosW-1:0]           b_err_pos_q;
   logic     [RecentBytes-1:0][     7:0] recent_q;
   logic     [           63:0]           asm_q;
+  logic     [          127:0]           asm_merged;
 
   // History banks, even and odd words
   logic     [            1:0]           hist_wr;
@@ -269,9 +270,8 @@ module abz_inf_copy
             b_err_pos_q <= b_q.pos_bits;
           end
           if (emit_n != '0) begin
-            logic [127:0] merged;
-            merged = {64'd0, asm_q} | ({64'd0, emit_data} << {b_q.dst_addr[2:0], 3'd0});
-            asm_q <= ((4'(b_q.dst_addr[2:0]) + emit_n) >= 4'd8) ? merged[127:64] : merged[63:0];
+            asm_q <= ((4'(b_q.dst_addr[2:0]) + emit_n) >= 4'd8) ? asm_merged[127:64]
+                                                               : asm_merged[63:0];
             for (int unsigned k = 0; k < RecentBytes; k++) begin
               if (k < 8) begin
                 recent_q[k] <= (4'(k) < emit_n) ? emit_data[8*(emit_n-4'(k)-4'd1)+:8]
@@ -287,8 +287,10 @@ module abz_inf_copy
   end
 
   // History write of each completed word
+  assign asm_merged = {64'd0, asm_q} | ({64'd0, emit_data} << {b_q.dst_addr[2:0], 3'd0});
+
   always_comb begin
-    wr_data = asm_q | (emit_data << {b_q.dst_addr[2:0], 3'd0});
+    wr_data = asm_merged[63:0];
     wr_word = b_q.dst_addr[HistAddrW-1:3];
     hist_wr = '0;
     if (b_fire && !b_q.job_end && emit_n != '0 && (4'(b_q.dst_addr[2:0]) + emit_n) >= 4'd8) begin
@@ -298,12 +300,11 @@ module abz_inf_copy
 
   // Read the two words under the source of the item entering the writer
   always_comb begin
-    logic [WordAddrW-1:0] next_word;
     rd_word   = (advance && item_valid && tok_valid_i) ? item.src_addr[HistAddrW-1:3]
                                                        : b_q.src_addr[HistAddrW-1:3];
-    next_word = rd_word + 1'b1;
-    rd_row[rd_word[0]] = rd_word[WordAddrW-1:1];
-    rd_row[next_word[0]] = next_word[WordAddrW-1:1];
+    // The word after an odd word sits one row further down the even bank
+    rd_row[0] = rd_word[WordAddrW-1:1] + RowW'(rd_word[0]);
+    rd_row[1] = rd_word[WordAddrW-1:1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,5 +363,8 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyAsmClean,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite, !(hist_wr[0] && hist_wr[1]))
+  `ABZ_ASSERT(
+      CopyHistBehind,
+      b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)
 
 endmodule

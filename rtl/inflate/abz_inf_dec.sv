@@ -22,20 +22,10 @@ module abz_inf_dec
 );
 
   localparam int unsigned ConsumeW = 7;
-  localparam int unsigned GzFixedBytes = 10;
 
   typedef enum logic [4:0] {
     DecIdle,
-    DecZlibHdr,
-    DecZlibDict,
-    DecGzMagic,
-    DecGzFixed,
-    DecGzXlen,
-    DecGzExtra,
-    DecGzName,
-    DecGzComment,
-    DecGzHcrcWait,
-    DecGzHcrc,
+    DecFrame,
     DecBlkHdr,
     DecStoredLen,
     DecStored,
@@ -118,17 +108,15 @@ module abz_inf_dec
   logic       [$clog2(TokDepth+1)-1:0]               fifo_count;
   logic                                              can_emit;
 
-  // Header state
-  logic       [                  15:0]               gz_count_q;
-  logic       [                  15:0]               gz_count_d;
-  logic       [                   4:1]               gz_flags_q;
-  logic       [                   4:1]               gz_flags_d;
-  logic       [                   1:0]               hcrc_wait_q;
-  logic                                              hcrc_valid;
-  logic       [                   3:0]               hcrc_nbytes;
-  logic       [                  31:0]               hcrc_value;
-  logic       [                  31:0]               hcrc_adler;
-  logic                                              unused_hcrc;
+  // Framing header
+  logic                                              frame_busy;
+  logic                                              frame_abort;
+  logic                                              frame_wait;
+  logic       [                   6:0]               frame_consume;
+  logic                                              frame_done;
+  err_e                                              frame_err;
+
+  // Stored block
   logic       [                  15:0]               stored_rem_q;
   logic       [                  15:0]               stored_rem_d;
 
@@ -143,9 +131,12 @@ module abz_inf_dec
   logic       [        NumCodeLen-1:0][         2:0] cl_len_q;
   logic                                              cl_build;
   err_e                                              cl_err;
-  logic       [                   1:0][         4:0] cl_sym;
-  logic       [                   1:0][         4:0] cl_nbits;
-  logic       [                   1:0][         7:0] cl_count;
+  logic       [        ClPerCycle-1:0][         4:0] cl_sym;
+  logic       [        ClPerCycle-1:0][         4:0] cl_nbits;
+  logic       [        ClPerCycle-1:0][         7:0] cl_count;
+
+  logic                                              cl_go;
+  logic       [          ConsumeW-1:0]               cl_used;
 
   // Code lengths and counts
   logic       [    NumLitLenFixed-1:0][         3:0] ll_len_q;
@@ -154,10 +145,10 @@ module abz_inf_dec
   logic       [         MaxCodeBits:1][DistCntW-1:0] d_cnt_q;
   logic                                              lens_clear;
   logic                                              lens_fixed;
-  logic       [                   1:0]               lw_valid;
-  logic       [                   1:0][         9:0] lw_start;
-  logic       [                   1:0][         7:0] lw_count;
-  logic       [                   1:0][         3:0] lw_value;
+  logic       [        ClPerCycle-1:0]               lw_valid;
+  logic       [        ClPerCycle-1:0][         9:0] lw_start;
+  logic       [        ClPerCycle-1:0][         7:0] lw_count;
+  logic       [        ClPerCycle-1:0][         3:0] lw_value;
 
   // Tables
   logic                                              tab_start;
@@ -197,19 +188,20 @@ module abz_inf_dec
       .total_o    (src_total)
   );
 
-  abz_cksum u_hcrc (
+  abz_inf_frame u_frame (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (src_start),
-      .valid_i  (hcrc_valid),
-      .data_i   (win_q[63:0]),
-      .nbytes_i (hcrc_nbytes),
-      .crc32_o  (hcrc_value),
-      .adler32_o(hcrc_adler)
+      .start_i  (src_start),
+      .abort_i  (frame_abort),
+      .framing_i(job_i.framing),
+      .bits_i   (win_q[63:0]),
+      .nbits_i  (nbits_q),
+      .busy_o   (frame_busy),
+      .wait_o   (frame_wait),
+      .consume_o(frame_consume),
+      .done_o   (frame_done),
+      .err_o    (frame_err)
   );
-
-  // The header check keeps only the low half of the CRC
-  assign unused_hcrc = ^{hcrc_value[31:16], hcrc_adler};
 
   abz_inf_cl u_cl (
       .clk_i  (clk_i),
@@ -217,7 +209,7 @@ module abz_inf_dec
       .build_i(cl_build),
       .lens_i (cl_len_q),
       .err_o  (cl_err),
-      .bits_i (win_q[2*ClBitsW-1:0]),
+      .bits_i (win_q[ClWinW-1:0]),
       .sym_o  (cl_sym),
       .nbits_o(cl_nbits),
       .count_o(cl_count)
@@ -279,30 +271,6 @@ module abz_inf_dec
     return PrimaryBits'(msb_first(MaxCodeBits'(bits), 4'(PrimaryBits)));
   endfunction
 
-  // Multiple of 31 test on a 16-bit value, by folding 32 into 1
-  function automatic logic mod31_zero(input logic [15:0] value);
-    logic [10:0] fold1;
-    logic [ 6:0] fold2;
-    logic [ 5:0] fold3;
-    fold1 = 11'(value[4:0]) + 11'(value[9:5]) + 11'(value[14:10]) + 11'(value[15]);
-    fold2 = 7'(fold1[4:0]) + 7'(fold1[9:5]) + 7'(fold1[10]);
-    fold3 = 6'(fold2[4:0]) + 6'(fold2[6:5]);
-    return (fold3 == 6'd0) || (fold3 == 6'd31) || (fold3 == 6'd62);
-  endfunction
-
-  // Next gzip field after the one just finished
-  function automatic dec_state_e gz_next(input dec_state_e done_field, input logic [4:1] flags);
-    dec_state_e next;
-    next = DecBlkHdr;
-    if (flags[1]) next = DecGzHcrcWait;
-    if (flags[4] && done_field inside {DecGzFixed, DecGzXlen, DecGzExtra, DecGzName}) begin
-      next = DecGzComment;
-    end
-    if (flags[3] && done_field inside {DecGzFixed, DecGzXlen, DecGzExtra}) next = DecGzName;
-    if (flags[2] && done_field == DecGzFixed) next = DecGzXlen;
-    return next;
-  endfunction
-
   // Main sequencer
   logic [        31:0] peek;
   logic [         2:0] pad;
@@ -327,10 +295,6 @@ module abz_inf_dec
     emit_tok      = '0;
     src_start     = 1'b0;
     job_ready_o   = 1'b0;
-    gz_count_d    = gz_count_q;
-    gz_flags_d    = gz_flags_q;
-    hcrc_valid    = 1'b0;
-    hcrc_nbytes   = '0;
     stored_rem_d  = stored_rem_q;
     have_d        = have_q;
     prev_len_d    = prev_len_q;
@@ -338,6 +302,8 @@ module abz_inf_dec
     lens_clear    = 1'b0;
     lens_fixed    = 1'b0;
     lw_valid      = '0;
+    cl_go         = 1'b0;
+    cl_used       = '0;
     lw_start      = '0;
     lw_count      = '0;
     lw_value      = '0;
@@ -372,9 +338,8 @@ module abz_inf_dec
           check_d       = '0;
           isize_d       = '0;
           unique case (job_i.framing)
-            FrameRaw:  state_d = DecBlkHdr;
-            FrameZlib: state_d = DecZlibHdr;
-            FrameGzip: state_d = DecGzMagic;
+            FrameRaw: state_d = DecBlkHdr;
+            FrameZlib, FrameGzip: state_d = DecFrame;
             default: begin
               err_d   = ErrDescField;
               state_d = DecDrain;
@@ -383,100 +348,11 @@ module abz_inf_dec
         end
       end
 
-      DecZlibHdr: begin
-        if (nbits_q >= WinCntW'(16)) begin
-          consume = 7'd16;
-          if (!mod31_zero({peek[7:0], peek[15:8]}) || peek[3:0] != 4'd8 || peek[7:4] > 4'd7) begin
-            err_d   = ErrZlibHeader;
-            state_d = DecDrain;
-          end else begin
-            state_d = peek[13] ? DecZlibDict : DecBlkHdr;
-          end
-        end
-      end
-
-      DecZlibDict: begin
-        if (nbits_q >= WinCntW'(32)) begin
-          consume = 7'd32;
-          err_d   = ErrZlibDict;
-          state_d = DecDrain;
-        end
-      end
-
-      DecGzMagic: begin
-        if (nbits_q >= WinCntW'(16)) begin
-          consume     = 7'd16;
-          hcrc_valid  = 1'b1;
-          hcrc_nbytes = 4'd2;
-          gz_count_d  = 16'd2;
-          if (peek[15:0] != 16'h8b1f) begin
-            err_d   = ErrGzipHeader;
-            state_d = DecDrain;
-          end else begin
-            state_d = DecGzFixed;
-          end
-        end
-      end
-
-      DecGzFixed: begin
-        if (nbits_q >= WinCntW'(8)) begin
-          consume     = 7'd8;
-          hcrc_valid  = 1'b1;
-          hcrc_nbytes = 4'd1;
-          gz_count_d  = gz_count_q + 16'd1;
-          if (gz_count_q == 16'd2 && peek[7:0] != 8'd8) begin
-            err_d   = ErrGzipHeader;
-            state_d = DecDrain;
-          end else if (gz_count_q == 16'd3 && peek[7:5] != 3'd0) begin
-            err_d   = ErrGzipHeader;
-            state_d = DecDrain;
-          end else if (gz_count_q == 16'(GzFixedBytes - 1)) begin
-            state_d = gz_next(DecGzFixed, gz_flags_q[4:1]);
-          end
-          if (gz_count_q == 16'd3) gz_flags_d = peek[4:1];
-        end
-      end
-
-      DecGzXlen: begin
-        if (nbits_q >= WinCntW'(16)) begin
-          consume     = 7'd16;
-          hcrc_valid  = 1'b1;
-          hcrc_nbytes = 4'd2;
-          gz_count_d  = peek[15:0];
-          state_d     = (peek[15:0] == '0) ? gz_next(DecGzExtra, gz_flags_q[4:1]) : DecGzExtra;
-        end
-      end
-
-      DecGzExtra: begin
-        take_bytes = (nbits_q >= WinCntW'(64)) ? 4'd8 : 4'(nbits_q >> 3);
-        if (16'(take_bytes) > gz_count_q) take_bytes = 4'(gz_count_q);
-        if (take_bytes != '0) begin
-          consume     = ConsumeW'({take_bytes, 3'd0});
-          hcrc_valid  = 1'b1;
-          hcrc_nbytes = take_bytes;
-          gz_count_d  = gz_count_q - 16'(take_bytes);
-          if (gz_count_q == 16'(take_bytes)) state_d = gz_next(DecGzExtra, gz_flags_q[4:1]);
-        end
-      end
-
-      DecGzName, DecGzComment: begin
-        if (nbits_q >= WinCntW'(8)) begin
-          consume     = 7'd8;
-          hcrc_valid  = 1'b1;
-          hcrc_nbytes = 4'd1;
-          if (peek[7:0] == 8'd0) state_d = gz_next(state_q, gz_flags_q[4:1]);
-        end
-      end
-
-      DecGzHcrcWait: begin
-        if (hcrc_wait_q == 2'd2) state_d = DecGzHcrc;
-      end
-
-      DecGzHcrc: begin
-        if (nbits_q >= WinCntW'(16)) begin
-          consume = 7'd16;
-          if (peek[15:0] != hcrc_value[15:0]) begin
-            err_d   = ErrGzipHcrc;
+      DecFrame: begin
+        consume = frame_consume;
+        if (frame_done) begin
+          if (frame_err != ErrNone) begin
+            err_d   = frame_err;
             state_d = DecDrain;
           end else begin
             state_d = DecBlkHdr;
@@ -541,10 +417,12 @@ module abz_inf_dec
 
       DecDynCounts: begin
         if (nbits_q >= WinCntW'(14)) begin
-          consume    = 7'd14;
-          lens_clear = 1'b1;
-          have_d     = '0;
-          prev_len_d = '0;
+          consume     = 7'd14;
+          lens_clear  = 1'b1;
+          // The cached fixed table no longer matches the lengths once they are cleared
+          fixed_tab_d = 1'b0;
+          have_d      = '0;
+          prev_len_d  = '0;
           if (peek[4:0] > 5'd29 || peek[9:5] > 5'd29) begin
             err_d   = ErrTooManySyms;
             state_d = DecDrain;
@@ -570,42 +448,33 @@ module abz_inf_dec
         if (cl_err != ErrNone) begin
           err_d   = cl_err;
           state_d = DecDrain;
-        end else if (nbits_q >= WinCntW'(2 * ClBitsW) || src_exhausted) begin
-          // First symbol
-          if (WinCntW'(cl_nbits[0]) <= nbits_q) begin
-            consume = ConsumeW'(cl_nbits[0]);
-            if ((cl_sym[0] == 5'd16 && have_q == '0) ||
-                (10'(have_q) + 10'(cl_count[0]) > lens_total)) begin
-              err_d   = ErrBadRepeat;
-              state_d = DecDrain;
-            end else begin
-              lw_valid[0] = 1'b1;
-              lw_start[0] = have_q;
-              lw_count[0] = cl_count[0];
-              lw_value[0] = (cl_sym[0] < 5'd16) ? 4'(cl_sym[0]) :
-                            ((cl_sym[0] == 5'd16) ? prev_len_q : 4'd0);
-              have_d = have_q + 10'(cl_count[0]);
-              prev_len_d = lw_value[0];
-
-              // Second symbol, when the lengths are not complete yet
-              if (have_d < lens_total &&
-                  WinCntW'(cl_nbits[0]) + WinCntW'(cl_nbits[1]) <= nbits_q) begin
-                consume = ConsumeW'(cl_nbits[0]) + ConsumeW'(cl_nbits[1]);
-                if (have_d + 10'(cl_count[1]) > lens_total) begin
-                  err_d   = ErrBadRepeat;
-                  state_d = DecDrain;
-                end else begin
-                  lw_valid[1] = 1'b1;
-                  lw_start[1] = have_d;
-                  lw_count[1] = cl_count[1];
-                  lw_value[1] = (cl_sym[1] < 5'd16) ? 4'(cl_sym[1]) :
-                                ((cl_sym[1] == 5'd16) ? prev_len_d : 4'd0);
-                  have_d = have_d + 10'(cl_count[1]);
-                  prev_len_d = lw_value[1];
-                end
+        end else if (nbits_q >= WinCntW'(ClWinW) || src_exhausted) begin
+          // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
+          cl_go   = 1'b1;
+          cl_used = '0;
+          for (int unsigned k = 0; k < ClPerCycle; k++) begin
+            if (cl_go && have_d < lens_total &&
+                WinCntW'(cl_used) + WinCntW'(cl_nbits[k]) <= nbits_q) begin
+              cl_used = cl_used + ConsumeW'(cl_nbits[k]);
+              if ((cl_sym[k] == 5'd16 && have_d == '0) ||
+                  (have_d + 10'(cl_count[k]) > lens_total)) begin
+                err_d   = ErrBadRepeat;
+                state_d = DecDrain;
+                cl_go   = 1'b0;
+              end else begin
+                lw_valid[k] = 1'b1;
+                lw_start[k] = have_d;
+                lw_count[k] = cl_count[k];
+                lw_value[k] = (cl_sym[k] < 5'd16) ? 4'(cl_sym[k]) :
+                              ((cl_sym[k] == 5'd16) ? prev_len_d : 4'd0);
+                have_d = have_d + 10'(cl_count[k]);
+                prev_len_d = lw_value[k];
               end
+            end else begin
+              cl_go = 1'b0;
             end
           end
+          consume = cl_used;
           if (state_d == DecDynLens && have_d == lens_total) begin
             dtab_start = 1'b1;
             state_d    = DecDynWait;
@@ -732,17 +601,15 @@ module abz_inf_dec
     endcase
 
     // Stop at the end of the source
-    if (src_exhausted && state_q inside {DecZlibHdr, DecZlibDict, DecGzMagic, DecGzFixed,
-                                         DecGzXlen, DecGzName, DecGzComment, DecGzHcrc,
-                                         DecBlkHdr, DecStoredLen, DecDynCounts, DecDynCl,
+    if (src_exhausted && state_q inside {DecBlkHdr, DecStoredLen, DecDynCounts, DecDynCl,
                                          DecTrailer} &&
         consume == '0 && state_d == state_q) begin
       err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
       trunc_d = 1'b1;
       state_d = DecDrain;
     end
-    if (src_exhausted && state_q inside {DecGzExtra, DecStored} && nbits_q < WinCntW'(8) &&
-        state_d == state_q) begin
+    if (src_exhausted && ((state_q == DecStored && nbits_q < WinCntW'(8)) ||
+                          (state_q == DecFrame && frame_wait)) && state_d == state_q) begin
       err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
       trunc_d = 1'b1;
       state_d = DecDrain;
@@ -754,7 +621,7 @@ module abz_inf_dec
       state_d = DecDrain;
     end
 
-    // Any other stall leaves the window alone
+    // Consume from the refilled window
     win_d       = win_plus >> consume;
     nbits_d     = nbits_plus - WinCntW'(consume);
 
@@ -807,9 +674,6 @@ module abz_inf_dec
       consume_q         <= '0;
       tok_stage_valid_q <= 1'b0;
       tok_stage_q       <= '0;
-      gz_count_q        <= '0;
-      gz_flags_q        <= '0;
-      hcrc_wait_q       <= '0;
       stored_rem_q      <= '0;
       nlen_q            <= '0;
       ndist_q           <= '0;
@@ -834,9 +698,6 @@ module abz_inf_dec
       phase_q           <= phase_q + consume[2:0];
       bitpos_q          <= bitpos_q + PosW'(consume_q);
       consume_q         <= consume;
-      gz_count_q        <= gz_count_d;
-      gz_flags_q        <= gz_flags_d;
-      hcrc_wait_q       <= (state_q == DecGzHcrcWait) ? hcrc_wait_q + 2'd1 : 2'd0;
       stored_rem_q      <= stored_rem_d;
       have_q            <= have_d;
       prev_len_q        <= prev_len_d;
@@ -899,6 +760,9 @@ module abz_inf_dec
       .count_o    (fifo_count)
   );
 
+  // Leave the header parser when the source ends inside a header
+  assign frame_abort = (state_q == DecFrame) && (state_d != DecFrame) && !frame_done;
+
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
   `ABZ_ASSERT_HANDSHAKE(DecTokHold, tok_valid_o, tok_ready_i, tok_o)
@@ -907,6 +771,7 @@ module abz_inf_dec
   `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
   `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
   `ABZ_ASSERT(DecHaveBound, have_q <= 10'(nlen_q) + 10'(ndist_q) || state_q != DecDynLens)
+  `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
   `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
 
 endmodule

@@ -206,8 +206,8 @@ module abz_inf_tab
       s1_primary_q <= 1'b0;
       s1_valid_q   <= '0;
     end else begin
-      s1_primary_q <= s0_primary;
-      s1_valid_q   <= (state_q == TabPrimary || state_q == TabSub) ? s0_valid : '0;
+      s1_primary_q <= s0_primary && !start_i;
+      s1_valid_q   <= ((state_q == TabPrimary || state_q == TabSub) && !start_i) ? s0_valid : '0;
     end
   end
 
@@ -275,7 +275,7 @@ module abz_inf_tab
     if (!rst_ni) begin
       s2_valid_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= start_i ? '0 : s1_valid_q;
     end
   end
 
@@ -309,7 +309,7 @@ module abz_inf_tab
     if (!rst_ni) begin
       s3_valid_q <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q;
+      s3_valid_q <= start_i ? '0 : s2_valid_q;
     end
   end
 
@@ -391,7 +391,7 @@ module abz_inf_tab
     if (!rst_ni) begin
       s4_valid_q <= '0;
     end else begin
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= start_i ? '0 : s3_valid_q;
     end
   end
 
@@ -486,7 +486,7 @@ module abz_inf_tab
         end
       end
       TabDrain: begin
-        if (drain_q == 4'(Stages)) state_d = TabDone;
+        if (drain_q == 4'(Stages - 1)) state_d = TabDone;
       end
       TabDone: ;
       default: state_d = TabIdle;
@@ -517,7 +517,9 @@ module abz_inf_tab
     end else begin
       state_q <= state_d;
       if (par_inj_i) inj_armed_q <= 1'b1;
+      // A restart drops the fill in flight, so allocation starts over with the primary sweep
       if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
+      if (state_q == TabSort && state_d == TabPrimary) sub_alloc_q <= '0;
 
       unique case (state_q)
         TabLimits: begin

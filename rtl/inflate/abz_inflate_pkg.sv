@@ -35,8 +35,9 @@ package abz_inflate_pkg;
   localparam int unsigned DistW = 16;
 
   // Code-length code
-  localparam int unsigned ClDecoders = 15;
   localparam int unsigned ClBitsW = 14;
+  localparam int unsigned ClPerCycle = 4;
+  localparam int unsigned ClWinW = ClPerCycle * ClBitsW;
 
   // Token FIFO
   localparam int unsigned TokDepth = 8;

@@ -12,6 +12,7 @@ rtl/inflate/abz_inflate_pkg.sv
 rtl/inflate/abz_inf_canon.sv
 rtl/inflate/abz_inf_src.sv
 rtl/inflate/abz_inf_cl.sv
+rtl/inflate/abz_inf_frame.sv
 rtl/inflate/abz_inf_lens.sv
 rtl/inflate/abz_inf_tab.sv
 rtl/inflate/abz_inf_dtab.sv

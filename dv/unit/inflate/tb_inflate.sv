@@ -60,16 +60,10 @@ module tb_inflate;
   function automatic void canonical(input int lens[], output int codes[]);
     int count    [16];
     int next_code[16];
-    int code;
     codes = new[lens.size()];
     foreach (count[i]) count[i] = 0;
     foreach (lens[i]) if (lens[i] != 0) count[lens[i]]++;
-    code         = 0;
     next_code[0] = 0;
-    for (int l = 1; l < 16; l++) begin
-      code         = (code + ((l == 1) ? 0 : count[l-1])) << 1;
-      next_code[l] = code;
-    end
     next_code[1] = 0;
     for (int l = 2; l < 16; l++) next_code[l] = (next_code[l-1] + count[l-1]) << 1;
     foreach (lens[i]) begin
@@ -604,6 +598,83 @@ module tb_inflate;
     seq.delete();
     ext.delete();
 
+    // Dynamic, fixed, stored, dynamic and fixed blocks in one stream
+    begin
+      block_coder dyn_a;
+      block_coder dyn_b;
+      int         produced;
+      ll = new[266];
+      foreach (ll[i]) ll[i] = 0;
+      for (int i = 0; i < 6; i++) ll[8'h30+i] = 3;
+      ll[256] = 3;
+      ll[265] = 3;
+      dl      = new[2];
+      dl      = '{1, 1};
+      flat_cl(cl);
+      dyn_a = new(ll, dl);
+      w     = new();
+      dyn_header(w, 0, ll, dl, cl, seq, ext);
+      for (int i = 0; i < 30; i++) dyn_a.lit(w, 8'h30 + (i % 6));
+      dyn_a.match(w, 12, 2);
+      dyn_a.eob(w);
+      produced = 42;
+      w.put(0, 1);
+      w.put(1, 2);
+      for (int i = 0; i < 20; i++) fc.lit(w, 8'h61 + i);
+      fc.match(w, 50, 41);
+      fc.eob(w);
+      produced += 70;
+      w.put(0, 1);
+      w.put(0, 2);
+      w.align();
+      w.put(5, 16);
+      w.put(16'hfffa, 16);
+      for (int i = 0; i < 5; i++) w.put_byte(8'h7a);
+      produced += 5;
+      ll = new[257];
+      foreach (ll[i]) ll[i] = 0;
+      ll[8'h41] = 1;
+      ll[8'h42] = 2;
+      ll[256]   = 2;
+      dl        = new[1];
+      dl[0]     = 0;
+      dyn_b     = new(ll, dl);
+      dyn_header(w, 0, ll, dl, cl, seq, ext);
+      for (int i = 0; i < 9; i++) dyn_b.lit(w, (i % 3 == 0) ? 8'h42 : 8'h41);
+      dyn_b.eob(w);
+      produced += 9;
+      w.put(1, 1);
+      w.put(1, 2);
+      fc.match(w, 258, 100);
+      fc.lit(w, 8'h21);
+      fc.eob(w);
+      produced += 259;
+      w.get(s);
+      add("mixed_blocks", 0, s, produced, ErrNone);
+    end
+
+    // A repeat that runs from the literal/length lengths into the distance lengths
+    ll = new[257];
+    foreach (ll[i]) ll[i] = 0;
+    ll[8'h61] = 2;
+    ll[8'h62] = 2;
+    ll[255]   = 2;
+    ll[256]   = 2;
+    dl        = new[4];
+    dl        = '{2, 2, 2, 2};
+    rle_cl(cl);
+    seq = '{18, 18, 2, 2, 18, 18, 2, 16};
+    ext = '{75, 0, 0, 0, 127, 7, 0, 2};
+    bc  = new(ll, dl);
+    w   = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    for (int i = 0; i < 30; i++) bc.lit(w, (i % 3 == 0) ? 8'h61 : ((i % 3 == 1) ? 8'h62 : 8'hff));
+    bc.eob(w);
+    w.get(s);
+    add("repeat_across_sets", 0, s, 30, ErrNone);
+    seq.delete();
+    ext.delete();
+
     // Single literal/length code of length 1 (only end-of-block)
     ll = new[257];
     dl = new[1];
@@ -881,6 +952,72 @@ module tb_inflate;
       add($sformatf("truncated_%0d", cut), 2, t, d.size(), ErrTruncated);
     end
     add("empty_raw", 0, '{}, 10, ErrTruncated);
+
+    // A table build abandoned by a failing header, then a new build at several delays
+    for (int k = 0; k < 4; k++) begin
+      ll = new[257];
+      foreach (ll[i]) ll[i] = 0;
+      for (int i = 0; i < 255; i++) ll[i] = 8;
+      ll[255] = 9;
+      ll[256] = 9;
+      dl      = new[1];
+      dl[0]   = 1;
+      rle_cl(cl);
+      seq.delete();
+      ext.delete();
+      foreach (ll[i]) seq.push_back(ll[i]);
+      foreach (ll[i]) ext.push_back(0);
+      seq.push_back(16);
+      ext.push_back(3);
+      w = new();
+      dyn_header(w, 1, ll, dl, cl, seq, ext);
+      w.put(0, 32);
+      w.get(s);
+      add($sformatf("abandoned_build_%0d", k), 0, s, 10, ErrBadRepeat);
+      w = new();
+      seq.delete();
+      ext.delete();
+      for (int i = 0; i < 40 * k; i++) begin
+        w.put(0, 1);
+        w.put(0, 2);
+        w.align();
+        w.put(0, 16);
+        w.put(16'hffff, 16);
+      end
+      ll = new[257];
+      foreach (ll[i]) ll[i] = 0;
+      for (int i = 0; i < 8; i++) ll[8'h61+i] = 4;
+      for (int i = 0; i < 7; i++) ll[8'h30+i] = 4;
+      ll[256] = 4;
+      dl      = new[1];
+      dl[0]   = 0;
+      bc      = new(ll, dl);
+      flat_cl(cl);
+      dyn_header(w, 1, ll, dl, cl, seq, ext);
+      for (int i = 0; i < 100; i++) bc.lit(w, (i % 3 == 0) ? 8'h30 + (i % 7) : 8'h61 + (i % 8));
+      bc.eob(w);
+      w.get(s);
+      add($sformatf("build_after_abandon_%0d", k), 0, s, 100, ErrNone);
+    end
+
+    // A fixed block after a dynamic header that failed once its lengths were cleared
+    w = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    fc.lit(w, 8'h51);
+    fc.eob(w);
+    w.get(raw);
+    add("fixed_before", 0, raw, 10, ErrNone);
+    w = new();
+    w.put(1, 1);
+    w.put(2, 2);
+    w.put(0, 5);
+    w.put(31, 5);
+    w.put(0, 4);
+    w.put(0, 32);
+    w.get(s);
+    add("dynamic_failed", 0, s, 10, ErrTooManySyms);
+    add("fixed_after", 0, raw, 10, ErrNone);
     add("reserved_framing", 3, s, d.size(), ErrDescField);
   endfunction
 
@@ -943,19 +1080,33 @@ module tb_inflate;
     end
   endfunction
 
-  // Bit flips against zlib's verdict
+  // Bit flips and cuts against zlib's verdict
   function automatic void build_flips(int count);
     byte unsigned d[];
     byte unsigned s[];
     for (int k = 0; k < count; k++) begin
       int framing;
+      int n;
       framing = $urandom_range(0, 2);
-      text_data($urandom_range(200, 6000), d);
+      n       = ($urandom_range(0, 1) == 0) ? $urandom_range(1, 300) : $urandom_range(300, 6000);
+      case ($urandom_range(
+          0, 2
+      ))
+        0: text_data(n, d);
+        1: skewed_data(n, d);
+        default: binary_data(n, d);
+      endcase
       zdeflate(framing, $urandom_range(1, 9), d, s);
       for (int f = 0; f < $urandom_range(1, 3); f++) begin
         int bit_pos;
         bit_pos      = $urandom_range(0, s.size() * 8 - 1);
         s[bit_pos/8] = s[bit_pos/8] ^ byte'(1 << (bit_pos % 8));
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        byte unsigned t[];
+        t = new[$urandom_range(0, s.size())];
+        foreach (t[i]) t[i] = s[i];
+        s = t;
       end
       add($sformatf("flip_%0d", k), framing, s, d.size() + 100, AnyError);
     end
@@ -1121,6 +1272,24 @@ module tb_inflate;
     if (rst_ni && tab_par_evt) par_events++;
   end
 
+  // Decode paths that must be exercised
+  int pair_tokens;
+  int sub_reads;
+  int bypass_copies;
+  int history_copies;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == u_dut.u_dec.DecDecode &&
+        u_dut.u_dec.entry.kind == abz_inflate_pkg::EntLit2) begin
+      pair_tokens++;
+    end
+    if (rst_ni && u_dut.u_dec.sub_read) sub_reads++;
+    if (rst_ni && u_dut.u_copy.b_fire && u_dut.u_copy.b_q.copy) begin
+      if (u_dut.u_copy.b_q.from_hist) history_copies++;
+      else bypass_copies++;
+    end
+  end
+
   // Header and table cycles of dynamic blocks
   int     dyn_blocks;
   longint dyn_cycles;
@@ -1181,6 +1350,10 @@ module tb_inflate;
       rc = ZlibDataError;
     end else begin
       rc = inflate_bytes(c.framing, c.src, c.dst_len, z_out, consumed);
+    end
+    if (c.out.size() > c.dst_len) begin
+      ok  = 0;
+      why = $sformatf(" %0d bytes sent past a %0d-byte destination", c.out.size(), c.dst_len);
     end
     if (d.tag != tag_t'(k)) begin
       ok  = 0;
@@ -1306,9 +1479,14 @@ module tb_inflate;
       $display("[%0t] ok   %-28s err %-16s in %6d out %6d cycles %7d", $time, c.name, d.err.name(),
                d.bytes_consumed, d.bytes_produced, c.cycles);
     end else begin
+      string hex;
       fails++;
       $display("[%0t] FAIL %-28s err %-16s in %6d out %6d:%s", $time, c.name, d.err.name(),
                d.bytes_consumed, d.bytes_produced, why);
+      hex = "";
+      for (int i = 0; i < c.src.size() && i < 512; i++) hex = {hex, $sformatf("%02x", c.src[i])};
+      $display("  framing %0d, %0d source bytes: %s%s", c.framing, c.src.size(), hex,
+               (c.src.size() > 512) ? "..." : "");
     end
   endfunction
 
@@ -1319,9 +1497,88 @@ module tb_inflate;
     while (done_job < last) @(posedge clk_i);
   endtask
 
+  // Output bytes per cycle on the corpus, compressed with zlib level 6, when +corpus=<dir> names
+  // a folder made by the corpus script
+  task automatic run_corpus();
+    string dir;
+    string line;
+    int    fd;
+    int    first;
+    string cuts  [$];
+    if (!$value$plusargs("corpus=%s", dir)) begin
+      $display("corpus: no +corpus=<dir> given, corpus figures not measured");
+      return;
+    end
+    fd = $fopen({dir, "/manifest.txt"}, "r");
+    if (fd == 0) begin
+      fails++;
+      $display("FAIL corpus: cannot open %s/manifest.txt", dir);
+      return;
+    end
+    first = cases.size();
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      string        name;
+      string        cut;
+      string        kind;
+      int           size;
+      int           bin;
+      byte unsigned d    [];
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %s %s", name, size, cut, kind) != 4) begin
+        fails++;
+        $display("FAIL corpus: cannot parse '%s'", line);
+        continue;
+      end
+      if (size == 0) continue;
+      bin = $fopen({dir, "/", name}, "rb");
+      if (bin == 0) begin
+        fails++;
+        $display("FAIL corpus: cannot open %s", name);
+        continue;
+      end
+      d = new[size];
+      foreach (d[i]) d[i] = byte'($fgetc(bin));
+      $fclose(bin);
+      add_data({"corpus_", name}, 1, 6, d);
+      cases[cases.size()-1].perf = 1'b1;
+      cuts.push_back(cut);
+    end
+    $fclose(fd);
+    for (int k = first; k < cases.size(); k++) run_batch(k, k + 1, 0);
+    foreach (cuts[i]) begin
+      $display("corpus %-52s %7d bytes %7d cycles %5.2f bytes/cycle", cases[first+i].name,
+               cases[first+i].out.size(), cases[first+i].cycles,
+               real'(cases[first+i].out.size()) / real'(cases[first+i].cycles));
+    end
+    foreach (cuts[j]) begin
+      longint bytes;
+      longint cycles;
+      real    rate_sum;
+      int     count;
+      if (j > 0 && cuts[j] inside {cuts[0:j-1]}) continue;
+      bytes    = 0;
+      cycles   = 0;
+      rate_sum = 0.0;
+      count    = 0;
+      foreach (cuts[i]) begin
+        if (cuts[i] == cuts[j]) begin
+          bytes += cases[first+i].out.size();
+          cycles += cases[first+i].cycles;
+          rate_sum += real'(cases[first+i].out.size()) / real'(cases[first+i].cycles);
+          count++;
+        end
+      end
+      $display("corpus %-8s %3d files: %5.2f bytes/cycle over all bytes, %5.2f mean of files%s",
+               cuts[j], count, real'(bytes) / real'(cycles), rate_sum / count,
+               (cuts[j] == "whole") ? " (target 2.5)" : "");
+    end
+  endtask
+
   // Reset in the middle of a long job, then a job in the first cycle after reset
   task automatic run_reset();
-    byte unsigned d[];
+    byte unsigned d       [];
     int           aborted;
     int           next;
     text_data(60000, d);
@@ -1393,6 +1650,8 @@ module tb_inflate;
   initial begin
     longint watchdog;
     int     first;
+    int     n_random;
+    int     n_flips;
     fails             = 0;
     verdict_total     = 0;
     verdict_match     = 0;
@@ -1438,16 +1697,19 @@ module tb_inflate;
         end
         first = cases.size();
         $display("zlib streams, random backpressure");
-        build_random(60);
+        if (!$value$plusargs("random=%d", n_random)) n_random = 60;
+        build_random(n_random);
         run_batch(first, cases.size(), 30);
         first = cases.size();
         $display("bit flips");
-        build_flips(60);
+        if (!$value$plusargs("flips=%d", n_flips)) n_flips = 60;
+        build_flips(n_flips);
         run_batch(first, cases.size(), 10);
         $display("reset in mid-traffic");
         run_reset();
         $display("throughput");
         run_perf();
+        run_corpus();
       end
       begin
         watchdog = 0;
@@ -1463,6 +1725,13 @@ module tb_inflate;
     disable fork;
 
     $display("verdicts matching zlib: %0d of %0d", verdict_match, verdict_total);
+    $display(
+        "two-literal entries %0d, secondary reads %0d, copies from history %0d, from bypass %0d",
+        pair_tokens, sub_reads, history_copies, bypass_copies);
+    if (pair_tokens == 0 || sub_reads == 0 || history_copies == 0 || bypass_copies == 0) begin
+      fails++;
+      $display("FAIL a decode path was never exercised");
+    end
     $display("dynamic headers: %0d blocks, %0d cycles average, %0d most (target 300)", dyn_blocks,
              (dyn_blocks == 0) ? 0 : dyn_cycles / dyn_blocks, dyn_max);
     if (fails == 0) $display("TEST PASSED");
