@@ -26,8 +26,8 @@ histogram bank that the token buffer handed over with the block (the builder
 has no bank select of its own), one literal/length symbol and one distance
 symbol per cycle, every symbol exactly once and in ascending order
 (literal/length 0 to 285, distance 0 to 29). The count arrives two cycles after
-``hist_rd_en_o``. After the last count has arrived, ``hist_release_o`` pulses
-once, and the token buffer may reuse that bank.
+``hist_rd_en_o``. ``hist_release_o`` pulses once, in the cycle in which the last
+count arrives, and from the next cycle the token buffer may reuse that bank.
 
 The counts are taken as they are delivered. The token buffer counts literals,
 the length symbols 257 to 285 of matches and one end-of-block symbol (256), so
@@ -51,6 +51,32 @@ The builder runs these steps for each block:
 Blocks are handled one at a time and in order. A block with ``blk_i.err`` set
 goes through the same steps, so the encoder receives it in order and can end the
 job. Its tables follow from whatever counts were read.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``abz_huff_tree``
+     - Block sequencing, histogram read, fixed size, distance code writes,
+       code bank port
+   * - ``abz_huff_build``
+     - One alphabet: sort, merge, replay, limit and the rank-to-length lookup
+       (three instances, for 286, 30 and 19 symbols)
+   * - ``abz_huff_sorter``
+     - Insertion sorter that takes one leaf per cycle and gives up two per cycle
+   * - ``abz_huff_pass``
+     - Symbol-order pass: literal/length codes, run-length symbols,
+       code-length counts, dynamic size
+   * - ``abz_huff_hdr``
+     - Code-length codes and header words, four run-length symbols per cycle
+
+The literal/length counts and codes are held in RAMs behind the two-port
+wrapper. The sorter cells, ranks, merge records and run-length symbols are
+flops, because they are read or written at several places per cycle.
 
 Ports
 -----
@@ -369,11 +395,13 @@ histogram. Stored sizes and the choice between block types are the encoder's.
 Timing
 ------
 
-The histogram read always takes 286 cycles, and the code-table writes take 316
-cycles because the bank port takes one entry per cycle, so even a block that
-holds only the end-of-block symbol takes about 620 cycles. The merge, the replay
-and the limit grow with the number of used symbols. Header words are written as
-soon as they are ready, and code entries fill the other cycles.
+The histogram read always takes 286 cycles. The bank port takes one entry per
+cycle, and the 286 literal/length entries can only be written once that tree is
+done, so even a block that holds only the end-of-block symbol takes about 620
+cycles. The distance entries are written while the literal/length tree is still
+being built. The merge, the replay and the limit grow with the number of used
+symbols. Header words are written as soon as they are ready, and code entries
+fill the other cycles.
 
 The requirement for a full alphabet (286 literal/length, 30 distance and up to
 19 code-length symbols) is at most 1,500 cycles from ``blk_valid_i`` to
@@ -386,10 +414,10 @@ these figures with a free code bank:
    * - Block
      - Cycles
    * - End-of-block symbol only
-     - 620
+     - 617
    * - 286 + 30 symbols, Fibonacci-like counts (both trees limited)
-     - 1,093
-   * - 286 + 30 symbols, random counts
      - 1,063
+   * - 286 + 30 symbols, random counts
+     - 1,035
 
 Waiting for a full code bank adds to these figures.

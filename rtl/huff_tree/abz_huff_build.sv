@@ -60,6 +60,7 @@ module abz_huff_build
   // Merge
   logic   [    WeightW-1:0]                  node_weight_q [NodeSlots];
   logic   [      SlotW-1:0]                  node_head_q;
+  logic   [      SlotW-1:0]                  node_second_q;
   logic   [      SlotW-1:0]                  node_tail_q;
   logic   [        SlotW:0]                  node_count_q;
   logic   [        SlotW:0]                  node_count_d;
@@ -71,8 +72,7 @@ module abz_huff_build
   logic   [    WeightW-1:0]                  node1_weight;
   logic                                      first_leaf;
   logic                                      second_leaf;
-  logic   [    WeightW-1:0]                  first_weight;
-  logic   [    WeightW-1:0]                  second_weight;
+  logic   [    WeightW-1:0]                  merged_weight;
   logic   [            1:0]                  leaves_taken;
   logic   [            1:0]                  nodes_taken;
   logic                                      merge_step;
@@ -140,22 +140,28 @@ module abz_huff_build
   // Pick the two lightest heads
   // A leaf has merge depth 0 and a merged node at least 1, so on equal weight the leaf wins.
   assign node0_weight     = node_weight_q[node_head_q];
-  assign node1_weight     = node_weight_q[next_slot(node_head_q)];
+  assign node1_weight     = node_weight_q[node_second_q];
 
   always_comb begin
-    first_leaf    = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight);
-    second_leaf   = 1'b0;
-    first_weight  = first_leaf ? head[0].weight : node0_weight;
-    second_weight = node0_weight;
+    first_leaf  = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight);
+    second_leaf = 1'b0;
     if (first_leaf) begin
-      second_leaf   = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight);
-      second_weight = second_leaf ? head[1].weight : node0_weight;
+      second_leaf = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight);
     end else begin
-      second_leaf   = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight);
-      second_weight = second_leaf ? head[0].weight : node1_weight;
+      second_leaf = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight);
     end
     leaves_taken = 2'(first_leaf) + 2'(second_leaf);
     nodes_taken  = 2'd2 - leaves_taken;
+  end
+
+  // Form all three possible sums beside the compares
+  // With one leaf taken, it is always the leaf head and the node head in either order.
+  always_comb begin
+    unique case (leaves_taken)
+      2'd2:    merged_weight = head[0].weight + head[1].weight;
+      2'd1:    merged_weight = head[0].weight + node0_weight;
+      default: merged_weight = node0_weight + node1_weight;
+    endcase
   end
 
   assign merge_step   = (state_q == StMerge) && (used_q > 1) && (step_q != RankW'(used_q - 1));
@@ -303,36 +309,38 @@ module abz_huff_build
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StLoad;
-      used_q       <= '0;
-      step_q       <= '0;
-      next_rank_q  <= '0;
-      node_head_q  <= '0;
-      node_tail_q  <= '0;
-      node_count_q <= '0;
-      depth_q      <= '0;
-      at_depth_q   <= '0;
-      below_q      <= '0;
-      bl_count_q   <= '0;
-      kraft_lo_q   <= '0;
-      kraft_hi_q   <= '0;
-      excess_q     <= '0;
-      setup_len_q  <= '0;
-      placed_q     <= '0;
-      code_q       <= '0;
+      state_q       <= StLoad;
+      used_q        <= '0;
+      step_q        <= '0;
+      next_rank_q   <= '0;
+      node_head_q   <= '0;
+      node_second_q <= SlotW'(1);
+      node_tail_q   <= '0;
+      node_count_q  <= '0;
+      depth_q       <= '0;
+      at_depth_q    <= '0;
+      below_q       <= '0;
+      bl_count_q    <= '0;
+      kraft_lo_q    <= '0;
+      kraft_hi_q    <= '0;
+      excess_q      <= '0;
+      setup_len_q   <= '0;
+      placed_q      <= '0;
+      code_q        <= '0;
     end else begin
       state_q <= state_d;
       if (start_i) begin
-        used_q       <= '0;
-        step_q       <= '0;
-        next_rank_q  <= '0;
-        node_head_q  <= '0;
-        node_tail_q  <= '0;
-        node_count_q <= '0;
-        bl_count_q   <= '0;
-        setup_len_q  <= LenCntW'(1);
-        placed_q     <= '0;
-        code_q       <= '0;
+        used_q        <= '0;
+        step_q        <= '0;
+        next_rank_q   <= '0;
+        node_head_q   <= '0;
+        node_second_q <= SlotW'(1);
+        node_tail_q   <= '0;
+        node_count_q  <= '0;
+        bl_count_q    <= '0;
+        setup_len_q   <= LenCntW'(1);
+        placed_q      <= '0;
+        code_q        <= '0;
       end else begin
         if (sort_insert) begin
           used_q <= used_q + 1'b1;
@@ -359,9 +367,11 @@ module abz_huff_build
         if (merge_step) begin
           node_tail_q <= next_slot(node_tail_q);
           if (nodes_taken == 2'd1) begin
-            node_head_q <= next_slot(node_head_q);
+            node_head_q   <= node_second_q;
+            node_second_q <= next_slot(node_second_q);
           end else if (nodes_taken == 2'd2) begin
-            node_head_q <= next_slot(next_slot(node_head_q));
+            node_head_q   <= next_slot(node_second_q);
+            node_second_q <= next_slot(next_slot(node_second_q));
           end
         end
 
@@ -419,7 +429,7 @@ module abz_huff_build
   // Node queue and step record
   always_ff @(posedge clk_i) begin
     if (merge_step) begin
-      node_weight_q[node_tail_q] <= first_weight + second_weight;
+      node_weight_q[node_tail_q] <= merged_weight;
       kinds_q[step_q]            <= leaves_taken;
     end
   end
@@ -467,6 +477,7 @@ module abz_huff_build
 
   // Invariants
   `ABZ_ASSERT(LoadInOrder_A, state_q == StLoad || !load_valid_i)
+  `ABZ_ASSERT(SecondSlot_A, node_second_q == next_slot(node_head_q))
   `ABZ_ASSERT(NodeQueueBound_A, node_count_q <= (SlotW + 1)'(NodeSlots))
   `ABZ_ASSERT(
       MergeHasTwo_A,
@@ -491,5 +502,7 @@ module abz_huff_build
 
   `ABZ_ASSERT(KraftExact_A, done_o && used_q > 1 |-> kraft_done == (KraftW'(1) << Limit))
   `ABZ_ASSERT(LengthLimit_A, done_o |-> !deep_done)
+  `ABZ_COVER(LimitSplit_C, state_q == StLimit && excess_q != '0 && bl_count_q[Limit-1] == '0)
+  `ABZ_COVER(LimitMove_C, state_q == StLimit && excess_q != '0 && bl_count_q[Limit-1] != '0)
 
 endmodule

@@ -15,7 +15,7 @@ module abz_huff_hdr
     input  logic     [                 4:0]                  hlit_i,
     input  logic     [                 4:0]                  hdist_i,
     input  logic     [      SymBufPtrW-1:0]                  item_count_i,
-    output logic     [HdrItemsPerCycle-1:0][ SymBufPtrW-1:0] item_rd_idx_o,
+    output logic     [      SymBufRowW-1:0]                  item_rd_row_o,
     input  cl_item_t [HdrItemsPerCycle-1:0]                  item_rd_i,
     // header words
     output logic                                             word_valid_o,
@@ -244,11 +244,13 @@ module abz_huff_hdr
         end
 
         // Trim the code-length lengths after the last one in use
-        if (state_q == StPrefix && !prefix_half_q) begin
-          prefix_half_q <= 1'b1;
-        end
         if (state_q == StCodes && state_d == StPrefix) begin
           hclen_q <= hclen_d;
+        end
+
+        // Send the header fields in two chunks, then the symbols
+        if (state_q == StPrefix && !prefix_half_q) begin
+          prefix_half_q <= 1'b1;
         end
         if (state_q == StItems) begin
           item_idx_q <= item_idx_q + SymBufPtrW'(HdrItemsPerCycle);
@@ -297,16 +299,14 @@ module abz_huff_hdr
     end
   end
 
-  assign item_rd_idx_o[0] = item_idx_q;
-  for (genvar j = 1; j < HdrItemsPerCycle; j++) begin : g_rd_idx
-    assign item_rd_idx_o[j] = item_idx_q + SymBufPtrW'(j);
-  end
+  // Read one row of four symbols a cycle
+  assign item_rd_row_o = item_idx_q[SymBufPtrW-1:2];
 
-  assign word_valid_o = word_valid_q;
-  assign word_addr_o  = word_addr_q;
-  assign word_o       = word_q;
-  assign done_o       = (state_q == StDone) && !word_valid_q;
-  assign hdr_bits_o   = total_q;
+  assign word_valid_o  = word_valid_q;
+  assign word_addr_o   = word_addr_q;
+  assign word_o        = word_q;
+  assign done_o        = (state_q == StDone) && !word_valid_q;
+  assign hdr_bits_o    = total_q;
 
   `ABZ_ASSERT(WordsInRange_A, word_valid_q |-> word_addr_q < 6'(HdrWordsMax))
   `ABZ_ASSERT(ClLimit_A, state_q == StCodes |-> cl_rd_len_i <= CodeLenW'(MaxClCodeBits))

@@ -29,7 +29,7 @@ module abz_huff_pass
     output code_t    [                 1:0]                  code_rd_data_o,
     // run-length symbols and their counts
     output logic     [      SymBufPtrW-1:0]                  item_count_o,
-    input  logic     [HdrItemsPerCycle-1:0][ SymBufPtrW-1:0] item_rd_idx_i,
+    input  logic     [      SymBufRowW-1:0]                  item_rd_row_i,
     output cl_item_t [HdrItemsPerCycle-1:0]                  item_rd_o,
     output logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_o,
     // coded size of every symbol with its extra bits
@@ -75,6 +75,8 @@ module abz_huff_pass
   stage_t                                        s1_q;
   stage_t                                        s1_d;
   logic                                          s2_valid_q;
+  logic                                          s3_valid_q;
+  logic     [   BlockBitsW-1:0]                  pair_bits_q;
   logic     [              1:0][       MulW-1:0] product_q;
   logic                                          flush_q;
   logic                                          finish_q;
@@ -95,7 +97,7 @@ module abz_huff_pass
   cl_item_t [ItemsPerCycle-1:0]                  slot_q;
   logic     [              2:0]                  slot_count_q;
   logic     [   SymBufPtrW-1:0]                  item_wr_q;
-  cl_item_t                                      item_q          [SymBufDepth];
+  cl_item_t                                      item_q          [HdrItemsPerCycle][SymBufRows];
   logic     [   NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
   logic     [   NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
 
@@ -272,6 +274,8 @@ module abz_huff_pass
       s1_valid_q      <= 1'b0;
       s1_q            <= '0;
       s2_valid_q      <= 1'b0;
+      s3_valid_q      <= 1'b0;
+      pair_bits_q     <= '0;
       flush_q         <= 1'b0;
       finish_q        <= 1'b0;
       drain_q         <= 1'b0;
@@ -287,6 +291,7 @@ module abz_huff_pass
       pair_q          <= '0;
       s1_valid_q      <= 1'b0;
       s2_valid_q      <= 1'b0;
+      s3_valid_q      <= 1'b0;
       flush_q         <= 1'b0;
       finish_q        <= 1'b0;
       drain_q         <= 1'b0;
@@ -317,8 +322,12 @@ module abz_huff_pass
         pairs_written_q <= pairs_written_q + 1'b1;
         ll_next_q       <= next_upd;
       end
+      s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
-        body_bits_q <= body_bits_q + BlockBitsW'(product_q[0]) + BlockBitsW'(product_q[1]);
+        pair_bits_q <= BlockBitsW'(product_q[0]) + BlockBitsW'(product_q[1]);
+      end
+      if (s3_valid_q) begin
+        body_bits_q <= body_bits_q + pair_bits_q;
       end
 
       run_q        <= run_d;
@@ -343,18 +352,24 @@ module abz_huff_pass
   end
 
   // Store the run-length symbols a cycle after they are formed
+  // The buffer has one bank per symbol read in a header cycle, so consecutive symbols sit in
+  // different banks and every bank takes at most one write and one read per cycle.
   always_ff @(posedge clk_i) begin
     slot_q <= slot;
-    for (int j = 0; j < ItemsPerCycle; j++) begin
-      if (!start_i && j < int'(slot_count_q)) begin
-        item_q[item_wr_q+SymBufPtrW'(j)] <= slot_q[j];
+    for (int b = 0; b < HdrItemsPerCycle; b++) begin
+      logic [           1:0] lane;
+      logic [SymBufRowW-1:0] row;
+      lane = 2'(b) - item_wr_q[1:0];
+      row  = SymBufRowW'((item_wr_q + SymBufPtrW'(lane)) >> 2);
+      if (!start_i && 3'(lane) < slot_count_q) begin
+        item_q[b][row] <= slot_q[lane];
       end
     end
   end
 
   always_comb begin
-    for (int j = 0; j < HdrItemsPerCycle; j++) begin
-      item_rd_o[j] = item_q[item_rd_idx_i[j]];
+    for (int b = 0; b < HdrItemsPerCycle; b++) begin
+      item_rd_o[b] = item_q[b][item_rd_row_i];
     end
   end
 
@@ -366,6 +381,9 @@ module abz_huff_pass
 
   `ABZ_ASSERT(ItemsPerCycle_A, slot_count <= 3'(ItemsPerCycle))
   `ABZ_ASSERT(ItemsFit_A, item_wr_q <= SymBufPtrW'(SymBufDepth))
+  `ABZ_STATIC_ASSERT(
+      BanksPerRead_S,
+      HdrItemsPerCycle == 4 && ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
   `ABZ_ASSERT(FlushOnce_A, flush_q |=> !flush_q)
   `ABZ_ASSERT(StartIdle_A, start_i |-> !running_q)
 

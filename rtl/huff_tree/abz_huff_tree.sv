@@ -24,8 +24,7 @@ module abz_huff_tree
 
   `include "abz_assert.svh"
 
-  localparam int unsigned Entries = NumLitLen + NumDist;
-  localparam int unsigned EntryW = $clog2(Entries + 1);
+  localparam int unsigned EntryW = $clog2(NumLitLen + 1);
   localparam int unsigned DrainDepth = 4;
   localparam logic [DistSymW-1:0] NoDistSym = DistSymW'(31);
 
@@ -64,6 +63,8 @@ module abz_huff_tree
   logic        [          LitLenSymW-1:0]                  ll_high_q;
   logic        [            DistSymW-1:0]                  dist_high_q;
   logic                                                    fixed_valid_q;
+  logic                                                    fixed_sum_valid_q;
+  logic        [          BlockBitsW-1:0]                  fixed_sum_q;
   logic        [                     1:0][      FreqW+4:0] fixed_product_q;
   logic        [          BlockBitsW-1:0]                  fixed_bits_q;
 
@@ -98,7 +99,7 @@ module abz_huff_tree
   logic        [              DistSymW:0]                  dist_count;
   logic        [               PairW-1:0]                  pairs_written;
   logic        [          SymBufPtrW-1:0]                  item_count;
-  logic        [    HdrItemsPerCycle-1:0][ SymBufPtrW-1:0] item_rd_idx;
+  logic        [          SymBufRowW-1:0]                  item_rd_row;
   cl_item_t    [    HdrItemsPerCycle-1:0]                  item_rd;
   logic        [          NumCodeLen-1:0][     CountW-1:0] cl_freq;
   logic        [          BlockBitsW-1:0]                  body_bits;
@@ -108,6 +109,18 @@ module abz_huff_tree
   logic        [                     5:0]                  word_addr;
   logic        [            HdrWordW-1:0]                  word;
   logic        [            HdrBitsW-1:0]                  hdr_bits;
+
+  // Distance code walk
+  logic                                                    dist_walk_on_q;
+  logic        [              DistSymW:0]                  dist_walk_sym_q;
+  logic        [           MaxCodeBits:1][MaxCodeBits-1:0] dist_walk_next_q;
+  logic                                                    dist_walk_valid_q;
+  logic        [            DistSymW-1:0]                  dist_walk_addr_q;
+  code_t                                                   dist_walk_code_q;
+  logic        [            CodeLenW-1:0]                  dist_walk_len;
+  logic                                                    dist_walk_wr;
+  logic                                                    dist_walk_load;
+  logic                                                    dist_walk_done;
 
   // Code table drain
   logic        [               PairW-1:0]                  drain_ptr_q;
@@ -178,7 +191,7 @@ module abz_huff_tree
         end
       end
       StHeader: begin
-        if (hdr_done && drained_q == EntryW'(Entries)) begin
+        if (hdr_done && drained_q == EntryW'(NumLitLen) && dist_walk_done) begin
           state_d = StFinish;
         end
       end
@@ -198,18 +211,20 @@ module abz_huff_tree
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      blk_q         <= '0;
-      bank_q        <= 1'b0;
-      bank_free_q   <= 1'b0;
-      rd_sym_q      <= '0;
-      ret_valid_q   <= '0;
-      ret_sym_q     <= '0;
-      ll_high_q     <= '0;
-      dist_high_q   <= '0;
-      fixed_valid_q <= 1'b0;
-      fixed_bits_q  <= '0;
-      cl_load_sym_q <= '0;
+      state_q           <= StIdle;
+      blk_q             <= '0;
+      bank_q            <= 1'b0;
+      bank_free_q       <= 1'b0;
+      rd_sym_q          <= '0;
+      ret_valid_q       <= '0;
+      ret_sym_q         <= '0;
+      ll_high_q         <= '0;
+      dist_high_q       <= '0;
+      fixed_valid_q     <= 1'b0;
+      fixed_sum_valid_q <= 1'b0;
+      fixed_sum_q       <= '0;
+      fixed_bits_q      <= '0;
+      cl_load_sym_q     <= '0;
     end else begin
       state_q <= state_d;
       if (build_start) begin
@@ -234,10 +249,13 @@ module abz_huff_tree
       end
 
       // Add up the fixed-code size
-      fixed_valid_q <= ret_valid;
+      fixed_valid_q     <= ret_valid;
+      fixed_sum_valid_q <= fixed_valid_q;
       if (fixed_valid_q) begin
-        fixed_bits_q <= fixed_bits_q + BlockBitsW'(fixed_product_q[0]) +
-                        BlockBitsW'(fixed_product_q[1]);
+        fixed_sum_q <= BlockBitsW'(fixed_product_q[0]) + BlockBitsW'(fixed_product_q[1]);
+      end
+      if (fixed_sum_valid_q) begin
+        fixed_bits_q <= fixed_bits_q + fixed_sum_q;
       end
 
       if (cl_start) begin
@@ -307,7 +325,7 @@ module abz_huff_tree
   abz_huff_build #(
       .Symbols(NumDist),
       .Limit  (MaxCodeBits),
-      .NumRd  (2)
+      .NumRd  (3)
   ) u_dist_build (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -319,8 +337,8 @@ module abz_huff_tree
       .done_o       (dist_done),
       .used_o       (dist_used),
       .first_code_o (dist_first_code),
-      .rd_sym_i     (dist_rd_sym),
-      .rd_len_o     (dist_rd_len)
+      .rd_sym_i     ({DistSymW'(dist_walk_sym_q), dist_rd_sym}),
+      .rd_len_o     ({dist_walk_len, dist_rd_len})
   );
 
   assign ll_count   = (ll_high_q < LitLenSymW'(EobSym)) ? (LitLenSymW + 1)'(EobSym + 1)
@@ -328,31 +346,30 @@ module abz_huff_tree
   assign dist_count = (DistSymW + 1)'(dist_high_q) + 1'b1;
 
   abz_huff_pass u_pass (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .freq_wr_i        (ret_valid),
-      .freq_sym_i       (ret_sym),
-      .freq_ll_i        (ll_cnt_q),
-      .freq_dist_i      (dist_cnt_q),
-      .start_i          (pass_start),
-      .ll_count_i       (ll_count),
-      .dist_count_i     (dist_count),
-      .done_o           (pass_done),
-      .ll_rd_sym_o      (ll_rd_sym),
-      .ll_rd_len_i      (ll_rd_len),
-      .dist_rd_sym_o    (dist_rd_sym),
-      .dist_rd_len_i    (dist_rd_len),
-      .ll_first_code_i  (ll_first_code),
-      .dist_first_code_i(dist_first_code),
-      .pairs_written_o  (pairs_written),
-      .code_rd_en_i     (drain_rd),
-      .code_rd_pair_i   (drain_ptr_q),
-      .code_rd_data_o   (code_rd_data),
-      .item_count_o     (item_count),
-      .item_rd_idx_i    (item_rd_idx),
-      .item_rd_o        (item_rd),
-      .cl_freq_o        (cl_freq),
-      .body_bits_o      (body_bits)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .freq_wr_i      (ret_valid),
+      .freq_sym_i     (ret_sym),
+      .freq_ll_i      (ll_cnt_q),
+      .freq_dist_i    (dist_cnt_q),
+      .start_i        (pass_start),
+      .ll_count_i     (ll_count),
+      .dist_count_i   (dist_count),
+      .done_o         (pass_done),
+      .ll_rd_sym_o    (ll_rd_sym),
+      .ll_rd_len_i    (ll_rd_len),
+      .dist_rd_sym_o  (dist_rd_sym),
+      .dist_rd_len_i  (dist_rd_len),
+      .ll_first_code_i(ll_first_code),
+      .pairs_written_o(pairs_written),
+      .code_rd_en_i   (drain_rd),
+      .code_rd_pair_i (drain_ptr_q),
+      .code_rd_data_o (code_rd_data),
+      .item_count_o   (item_count),
+      .item_rd_row_i  (item_rd_row),
+      .item_rd_o      (item_rd),
+      .cl_freq_o      (cl_freq),
+      .body_bits_o    (body_bits)
   );
 
   abz_huff_build #(
@@ -384,7 +401,7 @@ module abz_huff_tree
       .hlit_i         (5'(ll_count - (LitLenSymW + 1)'(EobSym + 1))),
       .hdist_i        (5'(dist_count - 1'b1)),
       .item_count_i   (item_count),
-      .item_rd_idx_o  (item_rd_idx),
+      .item_rd_row_o  (item_rd_row),
       .item_rd_i      (item_rd),
       .word_valid_o   (word_valid),
       .word_addr_o    (word_addr),
@@ -392,6 +409,48 @@ module abz_huff_tree
       .done_o         (hdr_done),
       .hdr_bits_o     (hdr_bits)
   );
+
+  // Write the distance codes as soon as their tree is done
+  // The distance tree is done long before the literal/length tree, so its 30 entries take bank
+  // cycles that the literal/length codes cannot use yet.
+  assign dist_walk_wr = dist_walk_valid_q && bank_free_q && !word_valid;
+  assign dist_walk_load = dist_walk_on_q && (dist_walk_sym_q != (DistSymW + 1)'(NumDist)) &&
+                          (!dist_walk_valid_q || dist_walk_wr);
+  assign dist_walk_done = dist_walk_on_q && (dist_walk_sym_q == (DistSymW + 1)'(NumDist)) &&
+                          !dist_walk_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_walk_on_q    <= 1'b0;
+      dist_walk_sym_q   <= '0;
+      dist_walk_next_q  <= '0;
+      dist_walk_valid_q <= 1'b0;
+      dist_walk_addr_q  <= '0;
+      dist_walk_code_q  <= '0;
+    end else if (build_start) begin
+      dist_walk_on_q    <= 1'b0;
+      dist_walk_sym_q   <= '0;
+      dist_walk_valid_q <= 1'b0;
+    end else begin
+      if (!dist_walk_on_q && dist_done && state_q != StIdle) begin
+        dist_walk_on_q   <= 1'b1;
+        dist_walk_next_q <= dist_first_code;
+      end
+      if (dist_walk_load) begin
+        dist_walk_valid_q <= 1'b1;
+        dist_walk_addr_q  <= DistSymW'(dist_walk_sym_q);
+        dist_walk_sym_q   <= dist_walk_sym_q + 1'b1;
+        dist_walk_code_q  <= '0;
+        if (dist_walk_len != '0) begin
+          dist_walk_code_q.len <= dist_walk_len;
+          dist_walk_code_q.code <= reverse_code(dist_walk_next_q[dist_walk_len], dist_walk_len);
+          dist_walk_next_q[dist_walk_len] <= dist_walk_next_q[dist_walk_len] + 1'b1;
+        end
+      end else if (dist_walk_wr) begin
+        dist_walk_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // Read code pairs as the pass writes them
   assign drain_space = (DrainDepth + 1)'(DrainDepth) - (DrainDepth + 1)'(drain_count) -
@@ -446,24 +505,24 @@ module abz_huff_tree
   );
 
   // Write header words first, code entries in the free cycles
-  assign entry_wr      = drain_out_valid && bank_free_q && !word_valid;
+  assign entry_wr      = drain_out_valid && bank_free_q && !word_valid && !dist_walk_valid_q;
   assign drain_out_pop = entry_wr && drain_half_q;
 
   always_comb begin
-    cb_wr_valid_o = word_valid || entry_wr;
+    cb_wr_valid_o = word_valid || dist_walk_wr || entry_wr;
     cb_wr_o       = '0;
     cb_wr_o.bank  = bank_q;
     if (word_valid) begin
       cb_wr_o.kind = CbHeader;
       cb_wr_o.addr = 9'(word_addr);
       cb_wr_o.data = word;
-    end else if (drain_out.pair < PairW'(LlPairs)) begin
+    end else if (dist_walk_valid_q) begin
+      cb_wr_o.kind = CbDist;
+      cb_wr_o.addr = 9'(dist_walk_addr_q);
+      cb_wr_o.data = HdrWordW'(dist_walk_code_q);
+    end else begin
       cb_wr_o.kind = CbLitLen;
       cb_wr_o.addr = {drain_out.pair[7:0], drain_half_q};
-      cb_wr_o.data = HdrWordW'(drain_out.codes[drain_half_q]);
-    end else begin
-      cb_wr_o.kind = CbDist;
-      cb_wr_o.addr = 9'({drain_out.pair - PairW'(LlPairs), drain_half_q});
       cb_wr_o.data = HdrWordW'(drain_out.codes[drain_half_q]);
     end
   end
@@ -489,5 +548,16 @@ module abz_huff_tree
               dist_done && state_q == StBuild |-> dist_used <= (RankW + 1)'(NumDist))
   `ABZ_ASSERT_HANDSHAKE(BlkHold_A, blk_valid_i, blk_ready_o, blk_i)
   `ABZ_ASSERT_KNOWN(WriteKnown_A, cb_wr_valid_o)
+  `ABZ_ASSERT(SymbolsInOrder_A, hist_rd_en_o && rd_sym_q != '0 |-> $past(hist_rd_en_o) && $past
+                                (rd_sym_q) == rd_sym_q - 1'b1)
+  `ABZ_ASSERT(WritesInBlock_A, cb_wr_valid_o |-> state_q != StIdle && state_q != StRead)
+  `ABZ_ASSERT(DistEntriesOnce_A, dist_walk_load |-> dist_walk_sym_q < (DistSymW + 1)'(NumDist))
+  `ABZ_ASSERT(EntriesOnce_A, entry_wr |-> drained_q < EntryW'(NumLitLen))
+
+  // Scenarios worth seeing
+  `ABZ_COVER(BankWait_C, state_q == StClBuild && cl_done && !bank_free_q)
+  `ABZ_COVER(HeaderBeatsEntry_C, word_valid && drain_out_valid && bank_free_q)
+  `ABZ_COVER(LoneLitLen_C, ll_done && state_q == StBuild && ll_used == 1)
+  `ABZ_COVER(NoDistance_C, dist_done && state_q == StBuild && dist_used == 0)
 
 endmodule

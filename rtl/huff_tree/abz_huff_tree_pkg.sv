@@ -23,6 +23,8 @@ package abz_huff_tree_pkg;
   localparam int unsigned SymBufPtrW = $clog2(SymBufDepth + 1);
   localparam int unsigned ItemsPerCycle = 3;
   localparam int unsigned HdrItemsPerCycle = 4;
+  localparam int unsigned SymBufRows = SymBufDepth / HdrItemsPerCycle;
+  localparam int unsigned SymBufRowW = $clog2(SymBufRows);
   localparam int unsigned ClRepeatSym = 16;
   localparam int unsigned ClZeros3Sym = 17;
   localparam int unsigned ClZeros11Sym = 18;
@@ -41,7 +43,7 @@ package abz_huff_tree_pkg;
     logic [SymW-1:0]    sym;
   } leaf_t;
 
-  // Run-length symbol; a length symbol 0..15 keeps its repeat count minus one in val[0]
+  // Run-length symbol, where a length symbol 0..15 keeps its repeat count minus one in val[0]
   typedef struct packed {
     logic [ClSymW-1:0] sym;
     logic [ClValW-1:0] val;

@@ -1,12 +1,11 @@
 // Huffman tree builder unit testbench
 
-
 module tb_huff_tree;
 
   import abz_pkg::*;
   import abz_model_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned WatchdogCycles = 300_000;
   localparam int unsigned FullAlphabetLimit = 1500;
   localparam int unsigned FullAlphabetBudget = 1100;
   localparam int unsigned NumRandomCases = 60;
@@ -25,6 +24,7 @@ module tb_huff_tree;
     int unsigned dists[NumDist];
     int unsigned hold;
     bit          full_alphabet;
+    blk_info_t   info;
   } tree_case_t;
 
   logic                  clk_i;
@@ -63,8 +63,10 @@ module tb_huff_tree;
       .cb_done_o         (cb_done)
   );
 
+  // Start the clock after reset is asserted, so the design never sees a clock edge before it
   initial begin
     clk_i = 1'b0;
+    #2;
     forever #1 clk_i = !clk_i;
   end
 
@@ -169,25 +171,20 @@ module tb_huff_tree;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (int'(u_dut.u_ll_build.state_q) == BuildExcess &&
-          u_dut.u_ll_build.excess_d != 0) begin
+      if (int'(u_dut.u_ll_build.state_q) == BuildExcess && u_dut.u_ll_build.excess_d != 0) begin
         ll_limited++;
       end
-      if (int'(u_dut.u_dist_build.state_q) == BuildExcess &&
-          u_dut.u_dist_build.excess_d != 0) begin
+      if (int'(u_dut.u_dist_build.state_q) == BuildExcess && u_dut.u_dist_build.excess_d != 0) begin
         dist_limited++;
       end
-      if (int'(u_dut.u_cl_build.state_q) == BuildExcess &&
-          u_dut.u_cl_build.excess_d != 0) begin
+      if (int'(u_dut.u_cl_build.state_q) == BuildExcess && u_dut.u_cl_build.excess_d != 0) begin
         cl_limited++;
       end
-      if (int'(u_dut.u_ll_build.state_q) == BuildLimit && u_dut.u_ll_build.excess_q != 0)
-      begin
+      if (int'(u_dut.u_ll_build.state_q) == BuildLimit && u_dut.u_ll_build.excess_q != 0) begin
         if (u_dut.u_ll_build.bl_count_q[14] != 0) bulk_moves++;
         else split_moves++;
       end
-      if (int'(u_dut.u_cl_build.state_q) == BuildLimit && u_dut.u_cl_build.excess_q != 0)
-      begin
+      if (int'(u_dut.u_cl_build.state_q) == BuildLimit && u_dut.u_cl_build.excess_q != 0) begin
         if (u_dut.u_cl_build.bl_count_q[6] != 0) bulk_moves++;
         else split_moves++;
       end
@@ -202,12 +199,16 @@ module tb_huff_tree;
     if (!at_once) begin
       repeat ($urandom_range(0, 3)) @(posedge clk_i);
     end
-    blk_valid       <= 1'b1;
-    blk             <= '0;
-    blk.tag         <= tag_t'(blocks_done);
-    blk.final_block <= cases.size() == 0;
-    blk.raw_len     <= 17'($urandom_range(1, 65536));
-    blk.tokens      <= 15'($urandom_range(1, 16384));
+    blk_valid <= 1'b1;
+    c.info             = '0;
+    c.info.tag         = tag_t'(blocks_done);
+    c.info.hist_bank   = 1'($urandom_range(0, 1));
+    c.info.final_block = cases.size() == 0;
+    c.info.err         = ($urandom_range(0, 9) == 0) ? ErrEccUncorr : ErrNone;
+    c.info.framing     = framing_e'($urandom_range(0, 2));
+    c.info.raw_len     = 17'($urandom_range(1, 65536));
+    c.info.tokens      = 15'($urandom_range(1, 16384));
+    blk <= c.info;
     forever begin
       @(negedge clk_i);
       if (blk_ready && rst_ni) break;
@@ -503,7 +504,7 @@ module tb_huff_tree;
         fail($sformatf("header word %0d written %0d times (%0d words)", w, wr_hdr[b][w], words));
       end
     end
-    if (done.blk.tag != tag_t'(blocks_done)) fail("block info not passed through");
+    if (done.blk != c.info) fail("block info not passed through");
 
     // Stored header bits
     for (int i = 0; i < int'(words) * 64; i++) begin
@@ -576,6 +577,40 @@ module tb_huff_tree;
         end
       end
     end
+
+    // Whole bank as the model gives it
+    model.block(c.ll, c.dists);
+    foreach (model.ll_entry[s]) begin
+      if (model.ll_entry[s] != ll_tab[s]) begin
+        fail($sformatf("literal/length %0d entry %h, model %h", s, ll_tab[s], model.ll_entry[s]));
+        break;
+      end
+    end
+    foreach (model.dist_entry[d]) begin
+      if (model.dist_entry[d] != dist_tab[d]) begin
+        fail($sformatf("distance %0d entry %h, model %h", d, dist_tab[d], model.dist_entry[d]));
+        break;
+      end
+    end
+    if (model.hdr_words.size() != words) begin
+      fail($sformatf("%0d header words, model %0d", words, model.hdr_words.size()));
+    end else begin
+      foreach (model.hdr_words[w]) begin
+        if (model.hdr_words[w] != bank_hdr[b][w]) begin
+          fail($sformatf("header word %0d %h, model %h", w, bank_hdr[b][w], model.hdr_words[w]));
+        end
+      end
+    end
+    if (done.fixed_bits != BlockBitsW'(model.fixed_bits) ||
+        done.dyn_bits != BlockBitsW'(model.dyn_bits)) begin
+      fail($sformatf(
+           "sizes %0d/%0d, model %0d/%0d",
+           done.fixed_bits,
+           done.dyn_bits,
+           model.fixed_bits,
+           model.dyn_bits
+           ));
+    end
     $display("[%0d]   checked: hdr_bits %0d fixed_bits %0d dyn_bits %0d", cycle, done.hdr_bits,
              done.fixed_bits, done.dyn_bits);
   endfunction
@@ -640,7 +675,7 @@ module tb_huff_tree;
   // Every literal/length symbol used, most once and eight on a Fibonacci chain 60 x F(5..12),
   // which puts the single-count symbols at depth 17. The distance counts follow F(1..17).
   function automatic tree_case_t fibonacci_case();
-    tree_case_t c;
+    tree_case_t  c;
     int unsigned a;
     int unsigned b;
     int unsigned t;
@@ -650,17 +685,17 @@ module tb_huff_tree;
     b = 8;
     for (int i = 0; i < 8; i++) begin
       c.ll[32+29*i] = 60 * a;
-      t = a + b;
-      a = b;
-      b = t;
+      t             = a + b;
+      a             = b;
+      b             = t;
     end
     a = 1;
     b = 1;
     for (int d = 0; d < NumDist; d++) begin
       c.dists[d] = (d < 17) ? a : 600;
-      t = a + b;
-      a = b;
-      b = t;
+      t          = a + b;
+      a          = b;
+      b          = t;
     end
     c.full_alphabet = 1'b1;
     return c;
@@ -691,10 +726,11 @@ module tb_huff_tree;
 
   initial begin
     tree_case_t c;
-    model         = new();
-    cycle         = 0;
-    errors        = 0;
-    rst_ni        = 1'b0;
+    model  = new();
+    cycle  = 0;
+    errors = 0;
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     blk_valid     = 1'b0;
     blk           = '0;
     reading       = 1'b0;
@@ -788,7 +824,8 @@ module tb_huff_tree;
              ll_limited, dist_limited, cl_limited);
     $display("[%0d] limit steps: %0d bulk, %0d split; %0d cycles waiting for a bank", cycle,
              bulk_moves, split_moves, bank_waits);
-    if (ll_limited == 0 || dist_limited == 0 || cl_limited == 0) fail("a length limit was never used");
+    if (ll_limited == 0 || dist_limited == 0 || cl_limited == 0)
+      fail("a length limit was never used");
     if (bulk_moves == 0 || split_moves == 0) fail("a limit step was never taken");
     if (bank_waits == 0) fail("the builder never waited for a bank");
 
