@@ -45,7 +45,7 @@ elab:
 # Build the corpus from installed files and fixed seeds
 corpus: $(BUILD)/corpus/manifest.txt
 
-$(BUILD)/corpus/manifest.txt: dv/tests/cases/make_corpus.py $(wildcard dv/tests/cases/*.txt)
+$(BUILD)/corpus/manifest.txt: $(wildcard dv/tests/cases/*.py dv/tests/cases/*.txt)
 	python3 dv/tests/cases/make_corpus.py $(BUILD)/corpus
 
 # Run every unit and top-level test and summarize

@@ -41,20 +41,27 @@ matches. The tree model builds each tree with stored child indices and counts le
 walk from the root, which is the alternative that the tree rules allow, so it does not repeat the
 hardware's replay.
 
-``abz_deflate_model`` keeps the tokens, the block ends and a summary of every block of its last
-job (``blocks``, with the three sizes, the chosen type and the starting bit position), which you
-can print when a comparison fails. ``encode()`` takes tokens and block ends from elsewhere, so a
-unit testbench can check the back end on tokens that it made itself. ``abz_lz_model::to_groups()``
-turns tokens into the ``lz_group_t`` transfers that the match finder sends, and
-``abz_lz_model::check_tokens()`` checks any token list against the limits of the match rules
-(coverage of every byte, match lengths and distances, matches inside their block, at most three
-starts per group and 16,384 matches per block).
+``abz_deflate_model`` keeps the tokens, the block ends and a summary of every block of its last job
+(``blocks``, with the three sizes, the chosen type and the starting bit position), which you can
+print when a comparison fails. Its ``encode()`` takes tokens and block ends from elsewhere, so a
+unit testbench can check the back end on tokens that it made itself. ``abz_tree_model::block()``
+gives everything that the tree builder writes to a code bank for one histogram: the ``code_t``
+entries, the header as 64-bit words, ``hdr_bits``, ``fixed_bits`` and ``dyn_bits``.
+``abz_lz_model::to_groups()`` turns tokens into the ``lz_group_t`` transfers that the match finder
+sends, and ``abz_lz_model::check_tokens()`` checks any token list against the limits of the match
+rules (every byte covered once, match lengths and distances, matches inside their block, at most
+three starts per group and 16,384 matches per block). The match count of the block cut is the member
+``cut_matches`` (16,373), which a testbench lowers together with the match finder's ``CutMatches``
+parameter. Set ``abz_lz_model::trace_fd`` to a file descriptor to get one line per group with the
+candidate length and distance of every lane.
 
 Stream checker
 --------------
 
 ``abz_stream_checker::check()`` parses a stream in the given framing and returns the inflated
-bytes. A stream fails for every reason that zlib's inflate rejects it, and in addition for these
+bytes. A stream fails on the checks that inflate applies (reserved block type, LEN and NLEN,
+over-subscribed or incomplete codes, repeat codes, symbols 286 and 287, distance codes 30 and 31,
+distances beyond the output, truncation, header, header CRC and trailer). It also fails on these
 invariants:
 
 * every literal/length, distance and code-length code with two or more used symbols has a Kraft
@@ -93,7 +100,8 @@ and inflate. Link with ``-LDFLAGS -lz`` and put the C file on the simulator's co
 
 Framing 0 is raw deflate, 1 zlib and 2 gzip. The simulator cannot pass a dynamic array or queue
 to a DPI open array, so call the imported functions only with fixed-size arrays. Class code
-should use the wrappers, which copy through two 4 MiB staging arrays and fail on larger data.
+should use the wrappers, which move the bytes through a buffer on the C side 8 bytes a call and
+have no size limit.
 
 Corpus
 ------
@@ -106,8 +114,9 @@ build it with::
    python3 dv/tests/cases/make_corpus.py build/corpus
 
 The installed files are listed in ``dv/tests/cases/corpus_files.txt`` with the Debian package
-that carries each one. The script stops with an error if one is missing. Install the packages
-with::
+that carries each one, and ``dv/tests/cases/packages.txt`` lists those packages for installation.
+The script stops with an error if a file is missing or if a package is not in the install list.
+You can also install the packages with::
 
    apt-get install $(python3 dv/tests/cases/make_corpus.py --list-packages)
 
@@ -160,12 +169,23 @@ Model testbench
 truncated stream and a destination one byte short must fail), the empty-job streams given in the
 framing rules, the tree rule on hand-made counts (a leaf and a merged node of equal weight,
 Fibonacci counts over 30 symbols, one used symbol) and the match rule on a run of 32 equal bytes.
-It compresses 60 random jobs of 0 to 24,000 bytes, built from noise, runs and copies, and checks
-each as below. It then compresses every corpus file with the model, in raw, zlib and gzip framing in turn,
-inflates the result with zlib and compares it with the input, runs the stream checker and the
-token check, and compresses the file with zlib level 1 in the same framing. It ends with the size
-ratio of the model against zlib level 1 and fails if the ratio over the whole files exceeds 1.10.
-Pass the corpus folder with ``+corpus=<folder>``. A missing or unreadable corpus fails the test.
+It corrupts 400 zlib streams of all levels and framings with bit flips and cuts, and the stream
+checker must give the same verdict as zlib on each. A 5 MiB round trip checks that the wrappers
+have no size limit.
+
+It then compresses 60 random jobs of 0 to 24,000 bytes, built from noise, runs and copies, and
+every corpus file, in raw, zlib and gzip framing in turn. Each stream is inflated with zlib and
+compared with the input, and it must pass the stream checker and the token check. Each corpus
+file is also compressed with zlib level 1 in the same framing. The test ends with the size ratio
+of the model against zlib level 1 and fails if the ratio over the whole files exceeds 1.10. It
+also counts the events of the match rules (lost positions, shared rows, candidates from way 1,
+row entries exactly 64 KiB old, continuation reads, extension and each way an open match closes,
+deferred matches taken, full or replaced, lazy steps and both kinds of block cut) and of the
+block rules (stored blocks with and without the split at 65,535 bytes, empty and non-empty fixed
+blocks, dynamic blocks with no distance code and with one, and blocks that start inside a byte),
+and it fails if one of them never occurs. Pass
+the corpus folder with ``+corpus=<folder>``. A missing or unreadable corpus fails the test. The
+build takes about 20 seconds and the run about 5.
 
 Results
 -------
@@ -204,7 +224,9 @@ Measured with the match rules, tree rules and block rules as they stand:
 By class, the whole files give 0.997 for text, 1.011 for source, 1.058 for binaries and 1.027
 for synthetic data. The requirement is at most 1.10 over the corpus. Every model stream inflated
 with zlib to its input and passed the checker and the token check. The largest block holds 16,379
-matches, and 24 codes needed the length limit.
+matches. With seed 1, 18 codes needed the length limit, and of the 400 corrupted zlib streams
+zlib rejected 310 and the stream checker gave the same verdict on all 400. The runs with seeds 1
+to 4 passed.
 
 Limits
 ------

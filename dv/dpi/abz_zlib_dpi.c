@@ -240,6 +240,152 @@ int abz_zlib_adler32(const svOpenArrayHandle src, int src_len) {
   return (int)(uint32_t)adler;
 }
 
+/* Staging buffers for callers that cannot pass open arrays: the input is pushed 8 bytes per
+   call, one operation runs on it, and the result is read back 8 bytes per call. */
+static unsigned char *stage_in;
+static size_t stage_in_len;
+static size_t stage_in_cap;
+static unsigned char *stage_out;
+static size_t stage_out_len;
+
+static int abz_stage_reserve(size_t need) {
+  unsigned char *grown;
+  size_t cap;
+
+  if (need <= stage_in_cap) {
+    return 0;
+  }
+  cap = stage_in_cap ? stage_in_cap : 65536;
+  while (cap < need) {
+    cap *= 2;
+  }
+  grown = (unsigned char *)realloc(stage_in, cap);
+  if (grown == NULL) {
+    return -1;
+  }
+  stage_in = grown;
+  stage_in_cap = cap;
+  return 0;
+}
+
+void abz_zlib_stage_clear(void) {
+  stage_in_len = 0;
+}
+
+/* Append the low count bytes of word, least significant byte first */
+int abz_zlib_stage_put8(long long word, int count) {
+  int k;
+
+  if (count < 0 || count > 8 || abz_stage_reserve(stage_in_len + (size_t)count) != 0) {
+    return Z_MEM_ERROR;
+  }
+  for (k = 0; k < count; k++) {
+    stage_in[stage_in_len++] = (unsigned char)((unsigned long long)word >> (8 * k));
+  }
+  return Z_OK;
+}
+
+/* Read 8 result bytes from index, least significant byte first, zero past the end */
+long long abz_zlib_stage_get8(int index) {
+  unsigned long long word = 0;
+  int k;
+
+  for (k = 7; k >= 0; k--) {
+    size_t at = (size_t)index + (size_t)k;
+    word <<= 8;
+    if (index >= 0 && at < stage_out_len) {
+      word |= stage_out[at];
+    }
+  }
+  return (long long)word;
+}
+
+int abz_zlib_stage_deflate(int framing, int level) {
+  z_stream strm;
+  uLong bound;
+  int bits;
+  int rc;
+
+  bits = abz_window_bits(framing);
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (bits == 0) {
+    return Z_STREAM_ERROR;
+  }
+  memset(&strm, 0, sizeof(strm));
+  rc = deflateInit2(&strm, level, Z_DEFLATED, bits, 8, Z_DEFAULT_STRATEGY);
+  if (rc != Z_OK) {
+    return rc;
+  }
+  bound = deflateBound(&strm, (uLong)stage_in_len) + 64;
+  stage_out = (unsigned char *)malloc(bound);
+  if (stage_out == NULL) {
+    deflateEnd(&strm);
+    return Z_MEM_ERROR;
+  }
+  strm.next_in = stage_in;
+  strm.avail_in = (uInt)stage_in_len;
+  strm.next_out = stage_out;
+  strm.avail_out = (uInt)bound;
+  rc = deflate(&strm, Z_FINISH);
+  stage_out_len = strm.total_out;
+  deflateEnd(&strm);
+  if (rc != Z_STREAM_END) {
+    stage_out_len = 0;
+    return rc < 0 ? rc : Z_BUF_ERROR;
+  }
+  return (int)stage_out_len;
+}
+
+int abz_zlib_stage_inflate(int framing, int dst_cap, int *consumed) {
+  z_stream strm;
+  int bits;
+  int rc;
+
+  *consumed = 0;
+  bits = abz_window_bits(framing);
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (bits == 0 || dst_cap < 0) {
+    return Z_STREAM_ERROR;
+  }
+  stage_out = (unsigned char *)malloc((size_t)dst_cap + 1);
+  if (stage_out == NULL) {
+    return Z_MEM_ERROR;
+  }
+  memset(&strm, 0, sizeof(strm));
+  rc = inflateInit2(&strm, bits);
+  if (rc != Z_OK) {
+    return rc;
+  }
+  strm.next_in = stage_in;
+  strm.avail_in = (uInt)stage_in_len;
+  strm.next_out = stage_out;
+  strm.avail_out = (uInt)dst_cap;
+  rc = inflate(&strm, Z_FINISH);
+  *consumed = (int)strm.total_in;
+  stage_out_len = strm.total_out;
+  inflateEnd(&strm);
+  if (rc != Z_STREAM_END) {
+    stage_out_len = 0;
+    if (rc == Z_NEED_DICT || rc >= 0) {
+      return rc == Z_NEED_DICT ? Z_DATA_ERROR : Z_BUF_ERROR;
+    }
+    return rc;
+  }
+  return (int)stage_out_len;
+}
+
+int abz_zlib_stage_crc32(void) {
+  return (int)(uint32_t)crc32(crc32(0L, Z_NULL, 0), stage_in, (uInt)stage_in_len);
+}
+
+int abz_zlib_stage_adler32(void) {
+  return (int)(uint32_t)adler32(adler32(0L, Z_NULL, 0), stage_in, (uInt)stage_in_len);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -46,34 +46,53 @@ package abz_zlib_dpi_pkg;
     input int           src_len
   );
 
+  // Staged operations for data that is not in a fixed-size array
+  import "DPI-C" function void abz_zlib_stage_clear();
+  import "DPI-C" function int abz_zlib_stage_put8(
+    input longint word,
+    input int     count
+  );
+  import "DPI-C" function longint abz_zlib_stage_get8(input int index);
+  import "DPI-C" function int abz_zlib_stage_deflate(
+    input int framing,
+    input int level
+  );
+  import "DPI-C" function int abz_zlib_stage_inflate(
+    input  int framing,
+    input  int dst_cap,
+    output int consumed
+  );
+  import "DPI-C" function int abz_zlib_stage_crc32();
+  import "DPI-C" function int abz_zlib_stage_adler32();
+
   // This version of the simulator cannot pass a dynamic array or queue to an open array
-  // argument. The wrappers below copy through fixed-size staging arrays instead, and class
-  // code should call them.
-  localparam int StageBytes = 4 * 1024 * 1024;
-
-  byte unsigned stage_src[StageBytes];
-  byte unsigned stage_dst[StageBytes];
-
-  // Fill the source stage
-  function automatic bit stage_in(input byte unsigned src[]);
-    if (src.size() > StageBytes) begin
-      $error("abz_zlib_dpi_pkg: %0d bytes exceed the %0d-byte stage", src.size(), StageBytes);
-      return 1'b0;
+  // argument. The wrappers below move the bytes through the C side 8 at a time instead, with
+  // no size limit, and class code should call them.
+  function automatic void zlib_stage_in(input byte unsigned src[]);
+    abz_zlib_stage_clear();
+    for (int base = 0; base < src.size(); base += 8) begin
+      longint word = 0;
+      int     count = (src.size() - base < 8) ? src.size() - base : 8;
+      for (int k = count - 1; k >= 0; k--) word = (word << 8) | longint'(src[base+k]);
+      void'(abz_zlib_stage_put8(word, count));
     end
-    foreach (src[i]) stage_src[i] = src[i];
-    return 1'b1;
+  endfunction
+
+  function automatic void zlib_stage_out(input int len, output byte unsigned dst[]);
+    dst = new[len];
+    for (int base = 0; base < len; base += 8) begin
+      longint word = abz_zlib_stage_get8(base);
+      for (int k = 0; k < 8 && base + k < len; k++) dst[base+k] = 8'(word >> (8 * k));
+    end
   endfunction
 
   // Compress src; dst gets exactly the output bytes
   function automatic int deflate_bytes(input int framing, input int level,
                                        input byte unsigned src[], output byte unsigned dst[]);
     int produced;
-    dst = new[0];
-    if (!stage_in(src)) return ZlibStreamError;
-    produced = abz_zlib_deflate(framing, level, stage_src, src.size(), stage_dst, StageBytes);
-    if (produced < 0) return produced;
-    dst = new[produced];
-    foreach (dst[i]) dst[i] = stage_dst[i];
+    zlib_stage_in(src);
+    produced = abz_zlib_stage_deflate(framing, level);
+    zlib_stage_out((produced > 0) ? produced : 0, dst);
     return produced;
   endfunction
 
@@ -82,28 +101,20 @@ package abz_zlib_dpi_pkg;
                                        input int dst_cap, output byte unsigned dst[],
                                        output int consumed);
     int produced;
-    dst      = new[0];
-    consumed = 0;
-    if (!stage_in(src)) return ZlibStreamError;
-    if (dst_cap > StageBytes) begin
-      $error("abz_zlib_dpi_pkg: capacity %0d exceeds the %0d-byte stage", dst_cap, StageBytes);
-      return ZlibStreamError;
-    end
-    produced = abz_zlib_inflate(framing, stage_src, src.size(), stage_dst, dst_cap, consumed);
-    if (produced < 0) return produced;
-    dst = new[produced];
-    foreach (dst[i]) dst[i] = stage_dst[i];
+    zlib_stage_in(src);
+    produced = abz_zlib_stage_inflate(framing, dst_cap, consumed);
+    zlib_stage_out((produced > 0) ? produced : 0, dst);
     return produced;
   endfunction
 
   function automatic int unsigned crc32_bytes(input byte unsigned src[]);
-    if (!stage_in(src)) return 0;
-    return int'(abz_zlib_crc32(stage_src, src.size()));
+    zlib_stage_in(src);
+    return int'(abz_zlib_stage_crc32());
   endfunction
 
   function automatic int unsigned adler32_bytes(input byte unsigned src[]);
-    if (!stage_in(src)) return 0;
-    return int'(abz_zlib_adler32(stage_src, src.size()));
+    zlib_stage_in(src);
+    return int'(abz_zlib_stage_adler32());
   endfunction
 
 endpackage

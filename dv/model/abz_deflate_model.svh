@@ -33,6 +33,9 @@ class abz_deflate_model;
   int unsigned crc32;
   int unsigned adler32;
 
+  // Block events over every job since construction, for coverage
+  int unsigned events[string];
+
   function new();
     lz     = new();
     tree   = new();
@@ -45,6 +48,28 @@ class abz_deflate_model;
     block_ends.delete();
     lz.run(data, toks, block_ends);
     encode(data, toks, block_ends, framing, out);
+  endfunction
+
+  protected function void note(string name);
+    if (!events.exists(name)) events[name] = 0;
+    events[name]++;
+  endfunction
+
+  // Record the kind of block for coverage
+  protected function void note_block(abz_block_info_t info, int unsigned dist_freq[30]);
+    int unsigned used = 0;
+    foreach (dist_freq[d]) if (dist_freq[d] != 0) used++;
+    case (info.kind)
+      BlockStored: note((info.len > 65535) ? "stored block split at 65,535" : "stored block");
+      BlockFixed:  note((info.len == 0) ? "fixed block, empty" : "fixed block");
+      default: begin
+        note("dynamic block");
+        if (used == 0) note("dynamic block without distance codes");
+        if (used == 1) note("dynamic block with one distance code");
+        if (info.dyn_bits == info.fixed_bits) note("fixed and dynamic tie");
+      end
+    endcase
+    if (info.start_bit != 0) note("block starting inside a byte");
   endfunction
 
   // Stored size of a block of len bytes starting at bit position pos
@@ -146,6 +171,7 @@ class abz_deflate_model;
     else if (info.fixed_bits <= info.dyn_bits) info.kind = BlockFixed;
     else info.kind = BlockDynamic;
     blocks.push_back(info);
+    note_block(info, dist_freq);
 
     // Write a stored block as sub-blocks of at most 65,535 bytes
     if (info.kind == BlockStored) begin

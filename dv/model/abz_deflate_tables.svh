@@ -1,4 +1,4 @@
-// Deflate symbol tables and small helpers
+// Deflate symbol tables and code functions
 
 // Reverse the low len bits of value
 function automatic int unsigned abz_reverse_bits(int unsigned value, int unsigned len);

@@ -5,7 +5,6 @@ class abz_lz_model;
   localparam int unsigned NumRows = HashBanks * HashRows;
   localparam int unsigned MaxCandDist = 16368;
   localparam int unsigned BlockMaxGroups = BlockMaxBytes / Lanes;
-  localparam int unsigned CutMatches = 16373;
 
   // Hash rows; a way is valid when its generation equals the current job
   protected int unsigned way_pos[NumRows][HashWays];
@@ -20,6 +19,9 @@ class abz_lz_model;
   protected int unsigned block_first_group;
   protected int unsigned block_starts[$];
 
+  // Match count of the block cut; a testbench lowers it together with the RTL parameter
+  int unsigned cut_matches = 16373;
+
   // File descriptor for a per-group trace of candidate lengths, 0 for none
   int trace_fd = 0;
 
@@ -29,6 +31,9 @@ class abz_lz_model;
   int unsigned continuation_groups;
   int unsigned match_count;
 
+  // Rule events over every job since construction, for coverage
+  int unsigned events[string];
+
   // Hash the four bytes from one position, first byte in the low bits
   static function void hash(input bit [31:0] x, output int unsigned bank, output int unsigned row,
                             output int unsigned tag);
@@ -37,6 +42,11 @@ class abz_lz_model;
     bank = 32'(m[31:28]);
     row  = 32'(m[27:18]);
     tag  = 32'(m[17:10] ^ x[31:24]);
+  endfunction
+
+  protected function void note(string name);
+    if (!events.exists(name)) events[name] = 0;
+    events[name]++;
   endfunction
 
   // Matches of the current block that start before position limit
@@ -55,7 +65,7 @@ class abz_lz_model;
   protected function bit block_ends_after(int unsigned h);
     if (h + 1 >= num_groups) return 1;
     if (h - block_first_group + 1 >= BlockMaxGroups) return 1;
-    return starts_before(8 * (longint'(h) - 2)) >= CutMatches;
+    return starts_before(8 * (longint'(h) - 2)) >= cut_matches;
   endfunction
 
   // Find matches and cut blocks
@@ -110,7 +120,10 @@ class abz_lz_model;
       next_last = !end_after && block_ends_after(g + 1);
       limit     = end_after ? base + 8 : base + 16;
       if (limit > n) limit = n;
-      if (continuation[g]) continuation_groups++;
+      if (continuation[g]) begin
+        continuation_groups++;
+        note("continuation read");
+      end
 
       // Claim one row per bank, lowest position first
       foreach (bank_claimed[b]) begin
@@ -128,8 +141,13 @@ class abz_lz_model;
           bank_row[lane_bank[i]]     = lane_row[i];
         end
         lane_served[i] = (bank_row[lane_bank[i]] == lane_row[i]);
-        if (lane_served[i]) bank_insert[lane_bank[i]] = i;
-        else lost_positions++;
+        if (lane_served[i] && bank_insert[lane_bank[i]] >= 0) note("shared row");
+        if (lane_served[i]) begin
+          bank_insert[lane_bank[i]] = i;
+        end else begin
+          lost_positions++;
+          note("lost position");
+        end
       end
 
       // Look up candidates in the rows as left by earlier groups
@@ -146,7 +164,9 @@ class abz_lz_model;
           int unsigned d;
           if (way_gen[index][w] != job_gen || way_tag[index][w] != lane_tag[i]) continue;
           d = 32'(16'(p - way_pos[index][w]));
+          if (d == 0) note("row entry 64 KiB old");
           if (d < 1 || d > MaxCandDist) continue;
+          if (w == 1) note("candidate from way 1");
           cand_dist[i] = d;
           while (p + cand_len[i] < limit && data[p-d+cand_len[i]] == data[p+cand_len[i]]) begin
             cand_len[i]++;
@@ -184,7 +204,11 @@ class abz_lz_model;
         open_len += k;
         if (k == 16 && open_len < MaxMatch && !next_last) begin
           open_next = g + 2;
+          note("open match extended");
         end else begin
+          if (open_len == MaxMatch) note("open match closed at 258");
+          else if (k == 16 || limit < base + 16) note("open match closed at a block end");
+          else note("open match closed by compare");
           push_match(toks, open_start, open_len, open_dist);
           open_valid = 0;
           cursor     = base + k;
@@ -195,10 +219,12 @@ class abz_lz_model;
       if (defer_valid) begin
         defer_valid = 0;
         if (cand_len[0] > defer_len) begin
+          note("deferred match replaced");
           push_literal(toks, defer_pos);
           take(toks, base, cand_len[0], cand_dist[0], g, end_after, next_last, cursor, open_valid,
                open_start, open_len, open_dist, open_next);
         end else begin
+          note(defer_full ? "full deferred match taken" : "deferred match taken");
           take(toks, defer_pos, defer_len, defer_dist, g - 1, 0, !defer_full, cursor, open_valid,
                open_start, open_len, open_dist, open_next);
         end
@@ -218,6 +244,7 @@ class abz_lz_model;
           defer_full  = (cand_len[i] == 9) && !end_after && !next_last;
           break;
         end else if (cand_len[i+1] > cand_len[i]) begin
+          note("lazy step");
           push_literal(toks, cursor);
           take(toks, cursor + 1, cand_len[i+1], cand_dist[i+1], g, end_after, next_last, cursor,
                open_valid, open_start, open_len, open_dist, open_next);
@@ -232,6 +259,10 @@ class abz_lz_model;
 
       // Cut the block
       if (end_after) begin
+        if (g + 1 < num_groups) begin
+          if (g - block_first_group + 1 >= BlockMaxGroups) note("block cut at 64 KiB");
+          else note("block cut on the match count");
+        end
         block_ends.push_back((base + 8 < n) ? base + 8 : n);
         block_first_group = g + 1;
         block_starts.delete();

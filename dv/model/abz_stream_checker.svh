@@ -48,6 +48,12 @@ class abz_stream_checker;
     bit_index = (bit_index + 7) & ~64'd7;
   endfunction
 
+  // Skip a zero-terminated header field
+  protected function void skip_string();
+    int unsigned value;
+    do value = get_byte(); while (!overrun && value != 0);
+  endfunction
+
   protected function int unsigned get_byte();
     return get_bits(8);
   endfunction
@@ -346,9 +352,20 @@ class abz_stream_checker;
         xlen |= get_byte() << 8;
         repeat (xlen) void'(get_byte());
       end
-      if (flg[3]) while (!overrun && get_byte() != 0);
-      if (flg[4]) while (!overrun && get_byte() != 0);
-      if (flg[1]) repeat (2) void'(get_byte());
+      if (flg[3]) skip_string();
+      if (flg[4]) skip_string();
+      if (flg[1]) begin
+        byte unsigned head   [];
+        int unsigned  stored;
+        head = new[bit_index >> 3];
+        foreach (head[i]) head[i] = src[i];
+        stored = get_byte();
+        stored |= get_byte() << 8;
+        if (!overrun && stored != (abz_checksum::crc32(head) & 32'hffff)) begin
+          fail("gzip header CRC mismatch");
+          return 0;
+        end
+      end
       if (overrun || (flg & 32'he0) != 0) begin
         fail("bad gzip header");
         return 0;

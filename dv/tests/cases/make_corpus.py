@@ -8,10 +8,12 @@ import zlib
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+sys.dont_write_bytecode = True
 
 import synth_data  # noqa: E402
 
 SOURCES = os.path.join(HERE, "corpus_files.txt")
+PACKAGES = os.path.join(HERE, "packages.txt")
 SMALL_PIECE = 4096
 LARGE_PIECE = 65536
 
@@ -30,6 +32,12 @@ def read_sources():
     return entries
 
 
+def read_packages():
+    with open(PACKAGES, encoding="ascii") as handle:
+        lines = (line.split("#")[0].strip() for line in handle)
+        return {line for line in lines if line}
+
+
 def raw_level1_size(data):
     packer = zlib.compressobj(1, zlib.DEFLATED, -15)
     return len(packer.compress(data) + packer.flush())
@@ -43,6 +51,12 @@ def main():
     args = parser.parse_args()
 
     sources = read_sources()
+
+    # Every package that carries a corpus file must be in the install list
+    missing_packages = sorted({package for package, _, _ in sources} - read_packages())
+    if missing_packages:
+        print(f"make_corpus: {PACKAGES} lacks {' '.join(missing_packages)}", file=sys.stderr)
+        return 1
     if args.list_packages:
         print(" ".join(sorted({package for package, _, _ in sources})))
         return 0

@@ -7,9 +7,40 @@ module tb_model;
 
   localparam real RatioTarget = 1.10;
 
-  int          errors = 0;
+  // Match rule events that the corpus must reach
+  localparam string RuleEvents[15] = '{
+      "lost position",
+      "shared row",
+      "candidate from way 1",
+      "row entry 64 KiB old",
+      "continuation read",
+      "open match extended",
+      "open match closed at 258",
+      "open match closed by compare",
+      "deferred match taken",
+      "full deferred match taken",
+      "deferred match replaced",
+      "lazy step",
+      "open match closed at a block end",
+      "block cut at 64 KiB",
+      "block cut on the match count"
+  };
 
-  // Sizes per corpus cut: model bytes, zlib level 1 bytes, source bytes, files
+  int errors = 0;
+
+  // Block events that the corpus must reach
+  localparam string BlockEvents[8] = '{
+      "stored block",
+      "stored block split at 65,535",
+      "fixed block",
+      "fixed block, empty",
+      "dynamic block",
+      "dynamic block without distance codes",
+      "dynamic block with one distance code",
+      "block starting inside a byte"
+  };
+
+  // Size totals per group of files
   longint      model_total            [string];
   longint      zlib_total             [string];
   longint      source_total           [string];
@@ -85,6 +116,14 @@ module tb_model;
             '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39}
         ) != 32'hcbf43926)
       fail("CRC-32 check value");
+    // A preset dictionary must be an error, not the positive Z_NEED_DICT
+    begin
+      byte unsigned dict_stream[];
+      byte unsigned dict_out   [];
+      dict_stream = '{8'h78, 8'h20, 8'h00, 8'h00, 8'h00, 8'h01, 8'h03, 8'h00};
+      dlen        = inflate_bytes(ZlibFrameZlib, dict_stream, 16, dict_out, consumed);
+      if (dlen != ZlibDataError) fail($sformatf("preset dictionary stream gave %0d", dlen));
+    end
     $display("zlib direct imports: 64 -> %0d bytes", clen);
   endtask
 
@@ -230,11 +269,68 @@ module tb_model;
       if (produced != data.size() || consumed != stream.size() || back != data)
         fail($sformatf("random job %0d (%0d bytes): zlib inflate returned %0d", job, size, produced
              ));
-      if (!inspector.check(stream, framing, checked) || checked.size() != data.size())
+      if (!inspector.check(stream, framing, checked)) begin
         foreach (inspector.errors[i])
         fail($sformatf("random job %0d: %s", job, inspector.errors[i]));
+      end else if (checked.size() != data.size() || inspector.consumed != stream.size()) begin
+        fail($sformatf("random job %0d: checker inflated %0d bytes", job, checked.size()));
+      end
     end
     $display("%0d random jobs checked", jobs);
+  endtask
+
+  // Corrupt zlib streams and compare the checker's verdict with zlib's
+  task automatic check_verdicts(abz_stream_checker inspector, int trials);
+    int disagree = 0;
+    int rejected = 0;
+    int saved_distance = inspector.max_distance;
+    inspector.max_distance = 32768;
+    for (int t = 0; t < trials; t++) begin
+      byte unsigned data            [];
+      byte unsigned stream          [];
+      byte unsigned back            [];
+      byte unsigned checked         [$ ];
+      int           framing = t % 3;
+      int           produced;
+      int           consumed;
+      bit           zlib_ok;
+      bit           check_ok;
+
+      // Compress mixed data with zlib, then flip bits or cut the end
+      data = new[$urandom_range(1, 3000)];
+      foreach (data[i])
+      data[i] = (i > 8 && $urandom_range(0, 2) != 0) ? data[i-$urandom_range(1, 8)] : 8'($urandom);
+      void'(deflate_bytes(framing, 1 + t % 9, data, stream));
+      if (t % 4 == 3) begin
+        stream = new[$urandom_range(0, stream.size() - 1)] (stream);
+      end else begin
+        repeat (1 + t % 3) begin
+          int unsigned index = $urandom_range(0, stream.size() - 1);
+          stream[index] ^= 8'(1 << $urandom_range(0, 7));
+        end
+      end
+
+      produced = inflate_bytes(framing, stream, 1 << 20, back, consumed);
+      zlib_ok  = produced >= 0;
+      check_ok = inspector.check(stream, framing, checked);
+      if (!zlib_ok) rejected++;
+      if (zlib_ok != check_ok || (zlib_ok && checked.size() != produced)) begin
+        disagree++;
+        fail($sformatf(
+             "corrupt stream %0d (framing %0d, %0d bytes): zlib %s (%0d), checker %s %s",
+             t,
+             framing,
+             stream.size(),
+             zlib_ok ? "accepts" : "rejects",
+             produced,
+             check_ok ? "accepts" : "rejects",
+             (inspector.errors.size() != 0) ? inspector.errors[0] : ""
+             ));
+      end
+    end
+    inspector.max_distance = saved_distance;
+    $display("corrupt streams: %0d of %0d rejected by zlib, %0d verdicts differ", rejected, trials,
+             disagree);
   endtask
 
   // Add one file to the size totals of a group
@@ -386,6 +482,19 @@ module tb_model;
       $display("%-18s %6d %10d %10d %10d %7.4f", group, files_total[group], source_total[group],
                model_total[group], zlib_total[group], ratio);
     end
+    // Require every match rule event to occur
+    foreach (RuleEvents[i]) begin
+      int unsigned count = model.lz.events.exists(
+          RuleEvents[i]
+      ) ? model.lz.events[RuleEvents[i]] : 0;
+      $display("rule event %-34s %0d", RuleEvents[i], count);
+      if (count == 0) fail($sformatf("rule event '%s' never occurred", RuleEvents[i]));
+    end
+    foreach (BlockEvents[i]) begin
+      int unsigned count = model.events.exists(BlockEvents[i]) ? model.events[BlockEvents[i]] : 0;
+      $display("block event %-37s %0d", BlockEvents[i], count);
+      if (count == 0) fail($sformatf("block event '%s' never occurred", BlockEvents[i]));
+    end
     $display("largest match count in one block: %0d", most_block_matches);
     $display("codes that needed the length limit: %0d", model.tree.limited_codes);
     if (model_total.exists("whole")) begin
@@ -413,12 +522,14 @@ module tb_model;
       check_zlib_round_trip(framing, 1, 4096);
       check_zlib_round_trip(framing, 6, 65536);
     end
+    check_zlib_round_trip(1, 1, 5 * 1024 * 1024);
 
     // Check fixed parts of the model
     check_empty_jobs(model);
     check_tree(model.tree);
     check_match_rule(model.lz);
     run_random(model, inspector, 60);
+    check_verdicts(inspector, 400);
 
     // Run the corpus
     if (!$value$plusargs("corpus=%s", corpus)) fail("no +corpus=<folder> given");
