@@ -67,6 +67,7 @@ def candidate_lines(folder):
 
 def mutate(code):
     """Apply the first operator that changes the line."""
+    code = code.strip()
     for old, new in OPERATORS:
         if old == "<=" and re.search(r"^\s*[\w.\[\]]+\s*<=", code):
             continue

@@ -34,7 +34,7 @@ run_one() {
     result=$(head -n 1 "$copy/build/results/unit.$name" 2>/dev/null)
   else
     (cd "$copy" && dv/scripts/run_top.sh build "$sim" "$runf" "$name:1") > "$out/$id.log" 2>&1
-    result=$(head -n 1 "$copy/build/results/top.$name" 2>/dev/null)
+    result=$(head -n 1 "$copy/build/results/top.$name.1" 2>/dev/null)
   fi
   case "$result" in
     PASS) echo "$id SURVIVED $test" > "$out/$id.verdict" ;;
