@@ -30,7 +30,8 @@ engine and three interface bundles, and hands them to the environment.
    * - ``abz_mem_model``
      - Host memory and the AXI4 subordinate side of the manager port
    * - ``abz_axil_agent``
-     - Register reads and writes on the AXI4-Lite port, one at a time
+     - Register reads and writes on the AXI4-Lite port. One read and one
+       write can be in progress at the same time
    * - ``abz_host``
      - Host software: rings, descriptors, SG lists, doorbells, record
        collection by polling or on interrupts
@@ -48,7 +49,10 @@ Clock, reset and watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rst_ni`` is asserted at a random point inside a clock period, held for a few
-cycles and released at another random point, never on a clock edge. While
+cycles and released at another random point, never on a clock edge. At time
+zero it is driven high and then low within the first clock period, because
+flops that start from a random value are reset by that falling edge and not
+otherwise until the first clock edge. While
 ``rst_ni`` is low, and until the second rising edge at which it is sampled
 high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
 and no interrupt is high. In the first cycle after reset the register port's
@@ -110,9 +114,11 @@ length), and the CQ ring of each queue. A job's destination is allowed from
 submission until its record has been read.
 
 A test can inject SLVERR or DECERR on the first read beat, or on the response
-of the first write burst, that touches a chosen address range. The model can be
-reset together with the engine, which drops every request in flight, or left
-running while the engine is reset alone.
+of the first write burst, that touches a chosen address range. A write beat
+that draws the injected error is not stored, so a failed record write leaves
+its CQ slot unchanged. The model can be reset together with the engine,
+which drops every request in flight, or left running while the engine is reset
+alone.
 
 Host driver
 ~~~~~~~~~~~
@@ -160,9 +166,17 @@ zlib's verdict on the stream.
      - The output equals zlib's, ``bytes_consumed`` equals the bytes zlib
        consumed, and the checksums are those of the output
 
-For a failed job, ``bytes_produced`` must not exceed ``dst_len``, an overflow
-must report exactly ``dst_len``, and an invalid descriptor or a no-operation
-job must report zero counts and checksums.
+The memory model counts the bytes that each job writes into its destination.
+A job that succeeds must have written exactly ``bytes_produced`` bytes, an
+overflow exactly ``dst_len`` bytes, and a job that does not run (no-operation
+or invalid descriptor) none. For a failed job, ``bytes_produced`` must not
+exceed ``dst_len``, an overflow must report exactly ``dst_len``, and an
+invalid descriptor or a no-operation job must report zero counts and
+checksums.
+
+A test that damages streams on purpose counts a disagreement with zlib's
+verdict as a miss instead of an error, and prints it. An output that differs
+from zlib's while both accept the stream is an error in every test.
 
 When the testbench is built without the reference model (define
 ``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the
@@ -171,14 +185,15 @@ test fails with that reason.
 Running a test
 --------------
 
-The file list ``dv/tb/files.f`` names the testbench and its packages, and the
-engine's own file list comes before it. Build and run from the repository
-root::
+The file list ``dv/tb/files.f`` pulls in the engine's own file list and then
+names the zlib bridge, the reference model and the testbench. Build and run
+from the repository root::
 
    verilator --binary --timing --assert --x-assign unique --x-initial unique \
-     -Wno-fatal -Irtl/include -f rtl/abz_top.f -f dv/tb/files.f \
-     --top-module tb_top -Mdir build/tb -LDFLAGS -lz
+     -Wno-fatal -f dv/tb/files.f --top-module tb_top -Mdir build/tb -LDFLAGS -lz
    build/tb/Vtb_top +verilator+rand+reset+2 +TEST=smoke +SEED=1
+
+The corpus tests need the corpus built first (``make corpus``).
 
 ``dv/tb/tests.list`` gives the test name and seed of every run in the
 regression, one per line. A run ends with ``TEST PASSED`` or ``TEST FAILED``.
@@ -196,11 +211,18 @@ regression, one per line. A run ends with ``TEST PASSED`` or ``TEST FAILED``.
    * - ``+MAX_CYCLES=<n>``
      - Watchdog limit
    * - ``+CORPUS=<dir>``
-     - Corpus folder with its ``manifest.txt`` (``build/corpus`` by default)
-   * - ``+CORPUS_MAX=<n>``
-     - Limit on the jobs of the ``corpus`` test
+     - Corpus folder with its ``manifest.txt`` (``build/corpus`` by default,
+       ``+corpus=<dir>`` is read too)
+   * - ``+CORPUS_MAX=<n>``, ``+CORPUS_FILE=<name>``
+     - Limit on the jobs of the ``corpus`` test, or the one corpus file it uses
    * - ``+FUZZ_COUNT=<n>``
      - Number of damaged streams in the ``fuzz`` test (240 by default)
+   * - ``+DUMP_DIR=<dir>``
+     - Write the source and the uncompressed data of every failing job into
+       the folder, for a repeat in a unit testbench
+   * - ``+FUZZ_ONLY=<i>``, ``+FUZZ_FROM=<i>``, ``+FUZZ_SERIAL``
+     - Run only damaged stream *i* and print it in hex, start at stream *i*, or
+       run the streams one at a time, to pin a failure to its stream
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 
@@ -228,6 +250,11 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - All eight queues with random weights, mixed compress and decompress
        jobs of several data classes, half the queues on interrupts with
        coalescing
+   * - ``random``
+     - 40 jobs (``+RANDOM_JOBS``) of random direction, framing, zlib level,
+       data class and size up to 100 KiB, with random SG lists on either side,
+       verify on some compress jobs, over all eight queues with random weights
+       and completion modes and small rings
    * - ``ring_wrap``
      - SQ and CQ rings of 2 to 8 slots wrapped many times, the phase bit, and
        ``Q_CQ_TAIL`` and ``Q_SQ_HEAD`` against the host's view
@@ -278,6 +305,14 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
        ``ECC_COUNT``. A double-bit error in a hash row must leave the job
        correct, and its output is not compared with the reference model
+   * - ``queue_errors``
+     - DECERR on a descriptor read, SLVERR on a record write and a
+       ``Q_SQ_TAIL`` beyond the SQ size, on three queues while a fourth keeps
+       working. Each queue must report its cause and slot in ``Q_ERR_CAUSE``
+       and ``Q_ERR_INFO``, set ``Q_STATUS.ERROR``, ``Q_INT_STATUS.ERR`` and its
+       ``STATUS.Q_ERROR`` bit, and write no further record. After
+       ``Q_ERR_CLEAR`` the failed descriptor is read again, the parked records
+       are written in order and every job completes
    * - ``queue_disable``
      - A queue disabled with a 64 KiB job in flight. Records written plus
        ``Q_DISCARD`` must equal the jobs dispatched, ``BUSY`` must clear, the
@@ -306,7 +341,9 @@ target of their own.
    * - ``perf_latency``
      - Cycles from doorbell to record for a 4 KiB job with plain buffers, a
        4 KiB full-alphabet job with plain buffers and with an 8-entry SG
-       source, and the same with verify (reported)
+       source, and the same with verify (reported). Also a 64 KiB compress job
+       alone and the latency of a 4 KiB decompress job sent 11,000 cycles
+       after it, in its encode phase, each plain and verified (reported)
      - At most 3,000
    * - ``perf_decompress``
      - Decompressor output bytes per cycle on zlib level 6 streams of the whole

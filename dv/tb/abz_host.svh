@@ -37,7 +37,6 @@ class abz_host;
   longint unsigned last_progress;
   longint unsigned first_doorbell;
   longint unsigned last_record;
-  abz_job all_jobs[$];
 
   function new(abz_mem_model mem, abz_axil_agent axil, abz_scoreboard sb,
                virtual abz_tb_ctl_if ctl, longint unsigned seed);
@@ -216,7 +215,6 @@ class abz_host;
     mem.write_bytes(ring.sq_base + 64 * ring.sq_tail, bytes);
     ring.sq_tail = (ring.sq_tail + 1) % ring.sq_size;
     ring.pending.push_back(job);
-    all_jobs.push_back(job);
     sb.expect_job(job);
     if (doorbell) ring_doorbell(job.qid);
   endtask

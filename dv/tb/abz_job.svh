@@ -148,10 +148,6 @@ class abz_data;
     DataAlphabet
   } kind_e;
 
-  static function string kind_name(kind_e kind);
-    return kind.name();
-  endfunction
-
   static function void make(kind_e kind, abz_rng rng, int unsigned len, ref bytes_t data);
     data = new[len];
     case (kind)

@@ -66,6 +66,8 @@ class abz_mem_model;
   // Writes the test allows, and lines whose last write time is kept
   region_t regions[$];
   region_t readable[$];
+  region_t retired[$];
+  longint unsigned owner_bytes[int];
   int last_readable;
   region_t watched[$];
   longint unsigned write_cycle[longint unsigned];
@@ -92,7 +94,6 @@ class abz_mem_model;
   longint unsigned read_beats = 0;
   longint unsigned write_beats = 0;
   longint unsigned bytes_written = 0;
-  int unsigned rule_errors = 0;
 
   function new(virtual abz_axi_if vif, virtual abz_tb_ctl_if ctl, longint unsigned seed);
     this.vif = vif;
@@ -190,8 +191,20 @@ class abz_mem_model;
 
   function void revoke(int owner);
     for (int i = regions.size() - 1; i >= 0; i--) begin
-      if (regions[i].owner == owner) regions.delete(i);
+      if (regions[i].owner == owner) begin
+        regions[i].what = $sformatf("%s, released at cycle %0d", regions[i].what, now());
+        retired.push_back(regions[i]);
+        regions.delete(i);
+      end
     end
+  endfunction
+
+  // Name the buffer that used to hold an address, for a failure report
+  function string former_owner(longint unsigned addr);
+    foreach (retired[i]) begin
+      if (addr >= retired[i].lo && addr < retired[i].hi) return {" (", retired[i].what, ")"};
+    end
+    return "";
   endfunction
 
   function void watch(longint unsigned lo, longint unsigned len);
@@ -201,17 +214,26 @@ class abz_mem_model;
     watched.push_back(region);
   endfunction
 
-  // 0 outside every region, 1 inside one of this client, 2 inside another client's only
+  // 0 outside every region, 1 inside one of this client, 2 inside another client's only.
+  // Bytes that land in a region are counted for its owner.
   function int allowed_for(longint unsigned addr, int client);
     int verdict;
     verdict = 0;
     foreach (regions[i]) begin
       if (addr >= regions[i].lo && addr < regions[i].hi) begin
-        if (regions[i].client == client) return 1;
+        if (regions[i].client == client) begin
+          if (owner_bytes.exists(regions[i].owner)) owner_bytes[regions[i].owner]++;
+          else owner_bytes[regions[i].owner] = 1;
+          return 1;
+        end
         verdict = 2;
       end
     end
     return verdict;
+  endfunction
+
+  function longint unsigned bytes_of(int owner);
+    return owner_bytes.exists(owner) ? owner_bytes[owner] : 0;
   endfunction
 
   function bit is_watched(longint unsigned addr);
@@ -248,7 +270,6 @@ class abz_mem_model;
   endfunction
 
   function void rule_error(string msg);
-    rule_errors++;
     abz_error($sformatf("AXI rule: %s (cycle %0d)", msg, now()));
   endfunction
 
@@ -362,8 +383,8 @@ class abz_mem_model;
     for (int i = 0; i < 32; i++) begin
       if (beat.strb[i]) begin
         case (allowed_for(base + i, aw_q[0].id))
-          0: abz_fatal($sformatf("write outside every allowed buffer at 0x%0h (ID %0d, cycle %0d)",
-                                 base + i, aw_q[0].id, now()));
+          0: abz_fatal($sformatf("write outside every allowed buffer at 0x%0h (ID %0d, cycle %0d)%s",
+                                 base + i, aw_q[0].id, now(), former_owner(base + i)));
           2: abz_fatal($sformatf("write ID %0d at 0x%0h lands in a buffer of another client (cycle %0d)",
                                  aw_q[0].id, base + i, now()));
           default: ;
@@ -374,14 +395,17 @@ class abz_mem_model;
       end
     end
     if (any) begin
-      if (!lines.exists(key)) lines[key] = fill_line(key);
-      for (int i = 0; i < 32; i++) begin
-        if (beat.strb[i]) lines[key][i*8+:8] = beat.data[i*8+:8];
-      end
-      bytes_written += $countones(beat.strb);
-      if (is_watched(base)) write_cycle[key] = now();
+      // A beat that draws an injected error is not stored
       resp = take_inject(1'b1, lo, hi);
       if (resp != RespOkay && aw_q[0].resp == RespOkay) aw_q[0].resp = resp;
+      if (resp == RespOkay) begin
+        if (!lines.exists(key)) lines[key] = fill_line(key);
+        for (int i = 0; i < 32; i++) begin
+          if (beat.strb[i]) lines[key][i*8+:8] = beat.data[i*8+:8];
+        end
+        bytes_written += $countones(beat.strb);
+        if (is_watched(base)) write_cycle[key] = now();
+      end
     end
     write_beats++;
 

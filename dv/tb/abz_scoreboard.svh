@@ -15,7 +15,6 @@ class abz_scoreboard;
   int unsigned inflate_checked = 0;
   int unsigned verdict_total = 0;
   int unsigned verdict_miss = 0;
-  bit model_present;
   string verdict_misses[$];
 
   int unsigned streams_checked = 0;
@@ -30,9 +29,6 @@ class abz_scoreboard;
 `ifndef ABZ_TB_NO_MODEL
     model = new();
     stream_check = new();
-    model_present = 1;
-`else
-    model_present = 0;
 `endif
   endfunction
 
@@ -44,8 +40,31 @@ class abz_scoreboard;
     if (expected.exists(job.uid)) expected.delete(job.uid);
   endfunction
 
+  // Write a failing job's source and expected output for a unit-level repeat
+  function void dump(abz_job job);
+    string dir;
+    if (!$value$plusargs("DUMP_DIR=%s", dir)) return;
+    write_file($sformatf("%s/job%0d_src.bin", dir, job.uid), job.src);
+    write_file($sformatf("%s/job%0d_plain.bin", dir, job.uid), job.plain);
+    $display("  dumped to %s/job%0d_src.bin and job%0d_plain.bin", dir, job.uid, job.uid);
+  endfunction
+
+  function void write_file(string path, const ref bytes_t data);
+    int fd;
+    fd = $fopen(path, "wb");
+    if (fd == 0) return;
+    foreach (data[i]) $fwrite(fd, "%c", data[i]);
+    $fclose(fd);
+  endfunction
+
   function void fail(abz_job job, string msg);
-    if (job.passed) jobs_failed++;
+    if (job.passed) begin
+      dump(job);
+      jobs_failed++;
+      $display("  record: err %s, consumed %0d, produced %0d, crc32 0x%08h, adler32 0x%08h, sq_head %0d",
+               abz_err_name(job.cqe.err), job.cqe.bytes_consumed, job.cqe.bytes_produced,
+               job.cqe.crc32, job.cqe.adler32, job.cqe.sq_head);
+    end
     job.passed = 0;
     abz_error($sformatf("%s: %s", job.describe(), msg));
   endfunction
@@ -146,6 +165,27 @@ class abz_scoreboard;
     end
     if (job.expect_kind == abz_job::ExpectAnyErr && cqe.err == ErrNone) fail(job, "succeeded, expected an error");
     if (job.expect_kind == abz_job::ExpectOk && cqe.err != ErrNone) fail(job, $sformatf("failed with %s", abz_err_name(cqe.err)));
+
+    // Bytes that reached the destination
+    if (cqe.err == ErrNone && job.dst_buf != null && mem.bytes_of(job.uid) != cqe.bytes_produced) begin
+      fail(job, $sformatf("%0d bytes written to the destination, bytes_produced %0d", mem.bytes_of(job.uid), cqe.bytes_produced));
+    end
+    if (cqe.err == ErrDstOverflow && mem.bytes_of(job.uid) != job.desc.dst_len) begin
+      fail(job, $sformatf("overflow with %0d bytes written, expected dst_len %0d", mem.bytes_of(job.uid), job.desc.dst_len));
+    end
+    if (job.opcode == OpNop || cqe.err == ErrDescOpcode || cqe.err == ErrDescField) begin
+      if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d bytes written by a job that does not run", mem.bytes_of(job.uid)));
+    end
+
+    // Where the output of an unexpected failure first went wrong
+    if (cqe.err != ErrNone && job.expect_kind == abz_job::ExpectOk && job.opcode == OpDecompress) begin
+      bytes_t written;
+      longint diff;
+      job.dst_buf.get(mem, cqe.bytes_produced <= job.dst_buf.len ? cqe.bytes_produced : job.dst_buf.len, written);
+      diff = abz_first_diff(written, job.plain);
+      if (diff >= 0 && diff < written.size()) $display("  first wrong output byte at %0d of %0d written", diff, written.size());
+      else $display("  the %0d bytes written match the expected output", written.size());
+    end
 
     // Fields of a failed job
     if (cqe.err != ErrNone) begin

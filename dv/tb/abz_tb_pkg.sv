@@ -3,10 +3,13 @@
 package abz_tb_pkg;
   import abz_pkg::*;
 
-
   localparam int unsigned ClockPeriodPs = 3000;
 
   typedef class abz_scoreboard;
+
+  // Widths in class code are not hardware, and int, longint and packed fields mix freely
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
 
   `include "abz_regs.svh"
   `include "abz_tb_util.svh"
@@ -19,4 +22,6 @@ package abz_tb_pkg;
   `include "abz_test_base.svh"
   `include "abz_tests.svh"
   `include "abz_tests_perf.svh"
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
 endpackage

@@ -156,8 +156,9 @@ class abz_test;
     bit failed;
     env.host.stop();
     env.sb.report();
-    abz_info($sformatf("memory: %0d read beats, %0d write beats, %0d reads in flight at most, %0d errors injected",
-                       env.mem.read_beats, env.mem.write_beats, env.mem.max_reads_seen, env.mem.injected));
+    abz_info($sformatf("memory: %0d read beats, %0d write beats (%0d bytes), %0d reads in flight at most, %0d errors injected",
+                       env.mem.read_beats, env.mem.write_beats, env.mem.bytes_written, env.mem.max_reads_seen,
+                       env.mem.injected));
     failed = abz_error_count != 0 || perf_failed;
     if (env.sb.model_not_run != 0) begin
       $display("TEST FAILED: %s, reference model comparison not run", name);

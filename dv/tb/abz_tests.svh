@@ -378,14 +378,18 @@ class abz_test_corpus extends abz_test;
     string cuts[$];
     int levels[3] = '{1, 6, 9};
     int limit;
+    string only;
     abz_job jobs[$];
     if (load_manifest(names, cuts) == 0) abz_fatal({"no corpus manifest in ", env.corpus_dir});
     limit = 0;
+    only = "";
     void'($value$plusargs("CORPUS_MAX=%d", limit));
+    void'($value$plusargs("CORPUS_FILE=%s", only));
     bring_up('1);
     foreach (names[i]) begin
       bytes_t plain;
       if (cuts[i] == "piece4k" && i % 2 == 1) continue;
+      if (only != "" && names[i] != only) continue;
       if (limit > 0 && jobs.size() >= limit) break;
       load_corpus_file(names[i], plain);
       foreach (levels[l]) begin
@@ -456,7 +460,16 @@ class abz_test_fuzz extends abz_test;
       if ((only < 0 && i >= first) || i == only) jobs.push_back(job);
       if (i == only) print_stream(stream);
     end
-    run_jobs(jobs, "fuzz streams");
+    // One stream at a time when a failure has to be pinned to its stream
+    if ($test$plusargs("FUZZ_SERIAL")) begin
+      foreach (jobs[i]) begin
+        abz_info({"fuzz: running ", jobs[i].label});
+        env.host.submit(jobs[i]);
+        env.host.wait_all(jobs[i].label);
+      end
+    end else begin
+      run_jobs(jobs, "fuzz streams");
+    end
 
     if (only >= 0) return;
     rate = env.sb.verdict_total == 0 ? 0.0 :
@@ -655,7 +668,8 @@ class abz_test_ecc extends abz_test;
       data(abz_data::DataText, 6000, plain);
       background.push_back(opcode == OpCompress ? decompress_job(0, plain, FrameZlib, 6) : compress_job(0, plain, FrameRaw));
     end
-    data(abz_data::DataRuns, 8000, plain);
+    // A fixed-code block writes no decode table, so the parity case needs dynamic blocks
+    data(memory == MemDecTab ? abz_data::DataText : abz_data::DataRuns, 8000, plain);
     if (opcode == OpCompress) begin
       target.push_back(compress_job(1, plain, FrameZlib));
       target[0].verify = verify;
@@ -693,5 +707,126 @@ class abz_test_ecc extends abz_test;
     if (!dual && memory != MemDecTab && (uncorrectable != 0 || target[0].cqe.err != ErrNone)) begin
       abz_error($sformatf("%s counted as uncorrectable", target[0].label));
     end
+  endtask
+endclass
+
+// Queue error states: descriptor read, record write and doorbell faults, each cleared
+class abz_test_queue_errors extends abz_test;
+  function new();
+    super.new("queue_errors");
+  endfunction
+
+  virtual task run();
+    abz_job sqe_jobs[$];
+    abz_job cqe_jobs[$];
+    abz_job others[$];
+    abz_job late[$];
+    bytes_t plain;
+    bring_up(8'h0f);
+
+    // Jobs on queues 0 and 2 with one fault each, steady work on queue 1
+    for (int i = 0; i < 4; i++) begin
+      data(abz_data::DataText, 3000 + 500 * i, plain);
+      sqe_jobs.push_back(compress_job(0, plain, FrameRaw));
+      cqe_jobs.push_back(decompress_job(2, plain, FrameZlib, 6));
+      others.push_back(compress_job(1, plain, FrameGzip));
+    end
+    env.mem.inject(0, env.host.queues[0].sq_base + 64 * 1, 64, RespDecErr);
+    env.mem.inject(1, env.host.queues[2].cq_base + 32 * 1, 32, RespSlvErr);
+    foreach (sqe_jobs[i]) env.host.submit(sqe_jobs[i], 0);
+    foreach (cqe_jobs[i]) env.host.submit(cqe_jobs[i], 0);
+    foreach (others[i]) env.host.submit(others[i], 0);
+    for (int q = 0; q < 3; q++) env.host.ring_doorbell(q);
+
+    // Queue 1 finishes while queues 0 and 2 stop at their faults. Job 0 of queue 0 is still
+    // running when the next descriptor read fails, so its record is parked as well.
+    while (env.host.queues[1].pending.size() != 0) env.wait_cycles(100);
+    env.wait_cycles(3000);
+    expect_error(0, QerrSqeRead, 1, 0);
+    expect_error(2, QerrCqeWrite, 1, 1);
+
+    // Doorbell beyond the SQ size
+    env.axil.write(qreg(3, QSqTail), env.host.queues[3].sq_size + 3);
+    env.wait_cycles(20);
+    expect_error(3, QerrSqDoorbell, env.host.queues[3].sq_size + 3, 0);
+
+    // Clearing resumes each queue in order
+    for (int q = 0; q < 4; q += 1) begin
+      if (q == 1) continue;
+      env.axil.write(qreg(q, QErrClear), 1);
+      check_cleared(q);
+    end
+    data(abz_data::DataBinary, 2000, plain);
+    late.push_back(compress_job(3, plain, FrameZlib));
+    late.push_back(decompress_job(3, plain, FrameRaw, 1));
+    foreach (late[i]) env.host.submit(late[i]);
+    env.host.wait_all("jobs after the queue errors");
+  endtask
+
+  // Cause, info, status and interrupt status of a queue in its error state
+  task expect_error(int unsigned q, qerr_e cause, int unsigned info, int unsigned records);
+    bit [31:0] value;
+    env.axil.read(qreg(q, QErrCause), value);
+    if (value[3:0] != cause) abz_error($sformatf("queue %0d: Q_ERR_CAUSE %0d, expected %0d", q, value[3:0], cause));
+    env.axil.read(qreg(q, QErrInfo), value);
+    if (value != info) abz_error($sformatf("queue %0d: Q_ERR_INFO %0d, expected %0d", q, value, info));
+    env.axil.read(qreg(q, QStatus), value);
+    if (!value[QStatusError]) abz_error($sformatf("queue %0d: Q_STATUS.ERROR clear in the error state", q));
+    env.axil.read(qreg(q, QIntStatus), value);
+    if (!value[IntErr]) abz_error($sformatf("queue %0d: Q_INT_STATUS.ERR clear in the error state", q));
+    env.axil.read(RegStatus, value);
+    if (!value[16+q]) abz_error($sformatf("queue %0d: STATUS.Q_ERROR bit clear", q));
+    if (env.host.queues[q].records != records) begin
+      abz_error($sformatf("queue %0d: %0d records before the error was cleared, expected %0d", q,
+                          env.host.queues[q].records, records));
+    end
+    abz_info($sformatf("queue_errors: queue %0d in its error state, cause %s", q, cause.name()));
+  endtask
+
+  task check_cleared(int unsigned q);
+    bit [31:0] value;
+    env.axil.read(qreg(q, QErrCause), value);
+    if (value[3:0] != 0) abz_error($sformatf("queue %0d: Q_ERR_CAUSE %0d after Q_ERR_CLEAR", q, value[3:0]));
+    env.axil.write(qreg(q, QIntStatus), 32'h1 << IntErr);
+    env.axil.read(qreg(q, QStatus), value);
+    if (value[QStatusError]) abz_error($sformatf("queue %0d: Q_STATUS.ERROR set after Q_ERR_CLEAR", q));
+  endtask
+endclass
+
+// Constrained-random mix of every job shape
+class abz_test_random extends abz_test;
+  function new();
+    super.new("random");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    int unsigned count;
+    count = 40;
+    void'($value$plusargs("RANDOM_JOBS=%d", count));
+    bring_up('1, 4, 4, 1);
+    for (int i = 0; i < count; i++) begin
+      bytes_t plain;
+      int unsigned size;
+      int unsigned q;
+      bit src_sg;
+      bit dst_sg;
+
+      // Sizes spread evenly over the powers of two up to 100 KiB
+      size = rng.range(0, 1 << rng.range(0, 16));
+      if (rng.chance(5)) size = 102400;
+      q = rng.range(0, NumQueues - 1);
+      src_sg = rng.chance(30);
+      dst_sg = rng.chance(30);
+      data(abz_data::kind_e'(rng.range(0, 5)), size, plain);
+      if (rng.chance(50)) begin
+        jobs.push_back(compress_job(q, plain, framing_e'(rng.range(0, 2)), src_sg, dst_sg, rng.range(1, 24)));
+        jobs[$].verify = rng.chance(20);
+      end else begin
+        jobs.push_back(decompress_job(q, plain, framing_e'(rng.range(0, 2)), rng.range(1, 9), src_sg, dst_sg,
+                                      rng.range(1, 24)));
+      end
+    end
+    run_jobs(jobs, "random jobs");
   endtask
 endclass

@@ -74,7 +74,7 @@ class abz_test_perf_latency extends abz_test;
   virtual task run();
     bytes_t text;
     bytes_t alphabet;
-    bring_up(8'h01);
+    bring_up(8'h03);
     data(abz_data::DataText, 4096, text);
     data(abz_data::DataAlphabet, 4096, alphabet);
     measure("4 KiB text, plain buffers", text, 0, 0, 1);
@@ -82,6 +82,34 @@ class abz_test_perf_latency extends abz_test;
     measure("4 KiB full alphabet, 8-entry SG source", alphabet, 1, 0, 1);
     measure("4 KiB text, verify (reported)", text, 0, 1, 0);
     measure("4 KiB full alphabet, SG source, verify (reported)", alphabet, 1, 1, 0);
+    behind_verify(0);
+    behind_verify(1);
+  endtask
+
+  // Latency of a decompress job sent while a long compress job is in its encode phase,
+  // with and without verify, to show what the inflate pass of a verified job costs
+  task behind_verify(bit verify);
+    abz_job jobs[$];
+    bytes_t text;
+    longint unsigned cycles;
+    env.wait_cycles(300);
+    data(abz_data::DataText, 65536, text);
+    jobs.push_back(compress_job(0, text, FrameRaw));
+    jobs[0].verify = verify;
+    // A verify stream joins the decompressor once its first output word exists, so wait
+    // past the first block's match and tree phases (about 8,192 and 1,100 cycles)
+    env.host.submit(jobs[0]);
+    env.wait_cycles(11000);
+    data(abz_data::DataText, 4096, text);
+    jobs.push_back(decompress_job(1, text, FrameZlib, 6));
+    env.host.submit(jobs[1]);
+    env.host.wait_all("job behind a long compress job");
+    figure($sformatf("64 KiB%s compress alone on its datapath", abz_pick(verify, " verified", "")),
+           real'(jobs[0].done_cycle - jobs[0].submit_cycle), "cycles", "-", 1'b1,
+           "150-cycle memory, no backpressure, doorbell to record write");
+    cycles = jobs[1].done_cycle - jobs[1].submit_cycle;
+    figure($sformatf("4 KiB decompress behind a 64 KiB%s compress", abz_pick(verify, " verified", "")),
+           real'(cycles), "cycles", "-", 1'b1, "150-cycle memory, no backpressure, doorbell to record write");
   endtask
 
   task measure(string what, const ref bytes_t plain, input bit src_sg, input bit verify, input bit target);
@@ -167,6 +195,8 @@ function automatic abz_test abz_make_test(string name);
   abz_test_reset_quiesce reset_quiesce;
   abz_test_queue_disable queue_disable;
   abz_test_ecc ecc;
+  abz_test_queue_errors queue_errors;
+  abz_test_random random_mix;
   abz_test_perf_compress perf_compress;
   abz_test_perf_latency perf_latency;
   abz_test_perf_decompress perf_decompress;
@@ -187,6 +217,8 @@ function automatic abz_test abz_make_test(string name);
     "reset_quiesce": begin reset_quiesce = new(); return reset_quiesce; end
     "queue_disable": begin queue_disable = new(); return queue_disable; end
     "ecc": begin ecc = new(); return ecc; end
+    "queue_errors": begin queue_errors = new(); return queue_errors; end
+    "random": begin random_mix = new(); return random_mix; end
     "perf_compress_text": begin perf_compress = new(name, abz_data::DataText); return perf_compress; end
     "perf_compress_binary": begin perf_compress = new(name, abz_data::DataBinary); return perf_compress; end
     "perf_compress_literal": begin perf_compress = new(name, abz_data::DataLiteral); return perf_compress; end

@@ -1,3 +1,4 @@
++incdir+rtl/include
 -f rtl/abz_top.f
 +incdir+dv/tb
 +incdir+dv/model
