@@ -17,9 +17,10 @@ SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique 
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top corpus mutants clean format \
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -62,6 +63,10 @@ $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
 
 test-top: corpus
 	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+
+# Measure the performance figures alone
+perf: corpus
+	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(PERF_TESTS)
 
 # Apply each deliberate fault of the mutant table to a copy and run its test
 mutants: corpus
