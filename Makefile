@@ -20,10 +20,10 @@ UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus mutants clean format \
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus formal mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
 
-all: lint test elab
+all: lint test elab formal
 
 # Lint the shipped build with both front ends
 lint: lint-verilator lint-slang
@@ -63,6 +63,11 @@ $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
 
 test-top: corpus
 	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+
+# Prove the formal properties with SymbiYosys
+formal:
+	@echo "== formal: SymbiYosys on dv/formal"
+	TMPDIR=/tmp dv/formal/run_formal.sh $(BUILD)/formal
 
 # Measure the performance figures alone
 perf: corpus

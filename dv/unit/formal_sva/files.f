@@ -1,0 +1,24 @@
++incdir+rtl/include
+rtl/pkg/abz_pkg.sv
+rtl/dma/abz_dma_pkg.sv
+rtl/prim/abz_fifo.sv
+rtl/prim/abz_skid.sv
+rtl/prim/abz_rr_arb.sv
+rtl/prim/abz_ram_1r1w.sv
+rtl/dma/abz_dma_wr_chan.sv
+rtl/dma/abz_dma_wr.sv
+rtl/dma/abz_dma_rd_chan.sv
+rtl/dma/abz_dma_rd_pack.sv
+rtl/dma/abz_dma_rd_src.sv
+rtl/dma/abz_dma_sg_walk.sv
+rtl/dma/abz_dma_rd.sv
+dv/formal/abz_track_word.sv
+dv/formal/abz_fifo_sva.sv
+dv/formal/abz_skid_sva.sv
+dv/formal/abz_rr_arb_sva.sv
+dv/formal/abz_dma_wr_track.sv
+dv/formal/abz_dma_wr_sva.sv
+dv/formal/abz_dma_rd_track.sv
+dv/formal/abz_dma_rd_sva.sv
+dv/formal/abz_formal_bind.sv
+dv/unit/formal_sva/tb_formal_sva.sv

@@ -1,0 +1,555 @@
+// Formal property testbench
+
+module tb_formal_sva;
+
+  localparam int unsigned DataW = 8;
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned ArbSmallN = 4;
+  localparam int unsigned ArbLargeN = 7;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // FIFOs, skid buffer and arbiters under random traffic
+  logic [                  1:0]            fifo_in_valid;
+  logic [                  1:0]            fifo_in_ready;
+  logic [                  1:0][DataW-1:0] fifo_in_data;
+  logic [                  1:0]            fifo_out_valid;
+  logic [                  1:0]            fifo_out_ready;
+  logic [                  1:0][DataW-1:0] fifo_out_data;
+  logic [                  2:0]            fifo3_count;
+  logic [                  2:0]            fifo4_count;
+  logic                                    skid_in_valid;
+  logic                                    skid_in_ready;
+  logic [            DataW-1:0]            skid_in_data;
+  logic                                    skid_out_valid;
+  logic                                    skid_out_ready;
+  logic [            DataW-1:0]            skid_out_data;
+  logic [        ArbSmallN-1:0]            arb4_req;
+  logic                                    arb4_advance;
+  logic [        ArbSmallN-1:0]            arb4_gnt;
+  logic [$clog2(ArbSmallN)-1:0]            arb4_gnt_idx;
+  logic [        ArbLargeN-1:0]            arb7_req;
+  logic                                    arb7_advance;
+  logic [        ArbLargeN-1:0]            arb7_gnt;
+  logic [$clog2(ArbLargeN)-1:0]            arb7_gnt_idx;
+
+  abz_fifo #(
+      .T    (logic [DataW-1:0]),
+      .Depth(3)
+  ) u_fifo3 (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (fifo_in_valid[0]),
+      .in_ready_o (fifo_in_ready[0]),
+      .in_data_i  (fifo_in_data[0]),
+      .out_valid_o(fifo_out_valid[0]),
+      .out_ready_i(fifo_out_ready[0]),
+      .out_data_o (fifo_out_data[0]),
+      .count_o    (fifo3_count[1:0])
+  );
+
+  assign fifo3_count[2] = 1'b0;
+
+  abz_fifo #(
+      .T    (logic [DataW-1:0]),
+      .Depth(4)
+  ) u_fifo4 (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (fifo_in_valid[1]),
+      .in_ready_o (fifo_in_ready[1]),
+      .in_data_i  (fifo_in_data[1]),
+      .out_valid_o(fifo_out_valid[1]),
+      .out_ready_i(fifo_out_ready[1]),
+      .out_data_o (fifo_out_data[1]),
+      .count_o    (fifo4_count)
+  );
+
+  abz_skid #(
+      .T(logic [DataW-1:0])
+  ) u_skid (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (skid_in_valid),
+      .in_ready_o (skid_in_ready),
+      .in_data_i  (skid_in_data),
+      .out_valid_o(skid_out_valid),
+      .out_ready_i(skid_out_ready),
+      .out_data_o (skid_out_data)
+  );
+
+  abz_rr_arb #(
+      .N(ArbSmallN)
+  ) u_arb4 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_i    (arb4_req),
+      .advance_i(arb4_advance),
+      .gnt_o    (arb4_gnt),
+      .gnt_idx_o(arb4_gnt_idx)
+  );
+
+  abz_rr_arb #(
+      .N(ArbLargeN)
+  ) u_arb7 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_i    (arb7_req),
+      .advance_i(arb7_advance),
+      .gnt_o    (arb7_gnt),
+      .gnt_idx_o(arb7_gnt_idx)
+  );
+
+  // Count transfers to show that the checks saw traffic
+  int unsigned fifo_pops;
+  int unsigned skid_pops;
+  int unsigned arb_grants;
+
+  // Drive random traffic, with valid held until taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_in_valid  <= '0;
+      fifo_in_data   <= '0;
+      fifo_out_ready <= '0;
+      skid_in_valid  <= 1'b0;
+      skid_in_data   <= '0;
+      skid_out_ready <= 1'b0;
+      arb4_req       <= '0;
+      arb4_advance   <= 1'b0;
+      arb7_req       <= '0;
+      arb7_advance   <= 1'b0;
+      fifo_pops      <= 0;
+      skid_pops      <= 0;
+      arb_grants     <= 0;
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        if (!fifo_in_valid[f] || fifo_in_ready[f]) begin
+          fifo_in_valid[f] <= ($urandom_range(0, 2) != 0);
+          fifo_in_data[f]  <= DataW'($urandom);
+        end
+        fifo_out_ready[f] <= ($urandom_range(0, 2) != 0);
+        if (fifo_out_valid[f] && fifo_out_ready[f]) begin
+          fifo_pops <= fifo_pops + 1;
+        end
+      end
+      if (!skid_in_valid || skid_in_ready) begin
+        skid_in_valid <= ($urandom_range(0, 3) != 0);
+        skid_in_data  <= DataW'($urandom);
+      end
+      skid_out_ready <= ($urandom_range(0, 2) != 0);
+      if (skid_out_valid && skid_out_ready) begin
+        skid_pops <= skid_pops + 1;
+      end
+      for (int r = 0; r < ArbSmallN; r++) begin
+        if (!arb4_req[r] || (arb4_gnt[r] && arb4_advance)) begin
+          arb4_req[r] <= ($urandom_range(0, 1) != 0);
+        end
+      end
+      for (int r = 0; r < ArbLargeN; r++) begin
+        if (!arb7_req[r] || (arb7_gnt[r] && arb7_advance)) begin
+          arb7_req[r] <= ($urandom_range(0, 2) != 0);
+        end
+      end
+      arb4_advance <= ($urandom_range(0, 3) != 0);
+      arb7_advance <= ($urandom_range(0, 5) != 0);
+      if (arb4_advance && (arb4_gnt != '0)) begin
+        arb_grants <= arb_grants + 1;
+      end
+    end
+  end
+
+  // Write engine with three clients, one job at a time each
+  import abz_pkg::*;
+
+  localparam int unsigned NumWrClients = 3;
+  localparam int unsigned MaxDstLen = 700;
+
+  logic     [NumWrClients-1:0] wr_req_valid;
+  logic     [NumWrClients-1:0] wr_req_ready;
+  buf_req_t [NumWrClients-1:0] wr_req;
+  logic     [NumWrClients-1:0] wr_in_valid;
+  logic     [NumWrClients-1:0] wr_in_ready;
+  beat_t    [NumWrClients-1:0] wr_in;
+  logic     [NumWrClients-1:0] wr_done_valid;
+  logic     [NumWrClients-1:0] wr_done_ready;
+  wr_done_t [NumWrClients-1:0] wr_done;
+  logic     [             1:0] walk_valid;
+  logic     [             1:0] walk_ready;
+  buf_req_t [             1:0] walk;
+  logic     [             1:0] ext_valid;
+  logic     [             1:0] ext_ready;
+  extent_t  [             1:0] ext;
+  logic                        awvalid;
+  logic                        awready;
+  logic     [      AxiIdW-1:0] awid;
+  addr_t                       awaddr;
+  logic     [     AxiLenW-1:0] awlen;
+  logic     [             2:0] awsize;
+  logic     [             1:0] awburst;
+  logic                        wvalid;
+  logic                        wready;
+  logic     [    AxiDataW-1:0] wdata;
+  logic     [    AxiStrbW-1:0] wstrb;
+  logic                        wlast;
+  logic                        bvalid;
+  logic                        bready;
+  logic     [      AxiIdW-1:0] bid;
+  logic     [             1:0] bresp;
+  logic                        wr_idle;
+
+  abz_dma_wr u_dma_wr (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cdst_req_valid_i (wr_req_valid[0]),
+      .cdst_req_ready_o (wr_req_ready[0]),
+      .cdst_req_i       (wr_req[0]),
+      .cout_valid_i     (wr_in_valid[0]),
+      .cout_ready_o     (wr_in_ready[0]),
+      .cout_i           (wr_in[0]),
+      .cwr_done_valid_o (wr_done_valid[0]),
+      .cwr_done_ready_i (wr_done_ready[0]),
+      .cwr_done_o       (wr_done[0]),
+      .ddst_req_valid_i (wr_req_valid[1]),
+      .ddst_req_ready_o (wr_req_ready[1]),
+      .ddst_req_i       (wr_req[1]),
+      .dout_valid_i     (wr_in_valid[1]),
+      .dout_ready_o     (wr_in_ready[1]),
+      .dout_i           (wr_in[1]),
+      .dwr_done_valid_o (wr_done_valid[1]),
+      .dwr_done_ready_i (wr_done_ready[1]),
+      .dwr_done_o       (wr_done[1]),
+      .rec_req_valid_i  (wr_req_valid[2]),
+      .rec_req_ready_o  (wr_req_ready[2]),
+      .rec_req_i        (wr_req[2]),
+      .rec_valid_i      (wr_in_valid[2]),
+      .rec_ready_o      (wr_in_ready[2]),
+      .rec_i            (wr_in[2]),
+      .rec_done_valid_o (wr_done_valid[2]),
+      .rec_done_ready_i (wr_done_ready[2]),
+      .rec_done_o       (wr_done[2]),
+      .cdst_walk_valid_o(walk_valid[0]),
+      .cdst_walk_ready_i(walk_ready[0]),
+      .cdst_walk_o      (walk[0]),
+      .cdst_ext_valid_i (ext_valid[0]),
+      .cdst_ext_ready_o (ext_ready[0]),
+      .cdst_ext_i       (ext[0]),
+      .ddst_walk_valid_o(walk_valid[1]),
+      .ddst_walk_ready_i(walk_ready[1]),
+      .ddst_walk_o      (walk[1]),
+      .ddst_ext_valid_i (ext_valid[1]),
+      .ddst_ext_ready_o (ext_ready[1]),
+      .ddst_ext_i       (ext[1]),
+      .m_axi_awvalid_o  (awvalid),
+      .m_axi_awready_i  (awready),
+      .m_axi_awid_o     (awid),
+      .m_axi_awaddr_o   (awaddr),
+      .m_axi_awlen_o    (awlen),
+      .m_axi_awsize_o   (awsize),
+      .m_axi_awburst_o  (awburst),
+      .m_axi_wvalid_o   (wvalid),
+      .m_axi_wready_i   (wready),
+      .m_axi_wdata_o    (wdata),
+      .m_axi_wstrb_o    (wstrb),
+      .m_axi_wlast_o    (wlast),
+      .m_axi_bvalid_i   (bvalid),
+      .m_axi_bready_o   (bready),
+      .m_axi_bid_i      (bid),
+      .m_axi_bresp_i    (bresp),
+      .wr_idle_o        (wr_idle)
+  );
+
+  int unsigned              wr_jobs;
+  int unsigned              wr_beats;
+  int                       bytes_left[NumWrClients];
+  logic                     job_open  [NumWrClients];
+  logic        [AxiIdW-1:0] aw_ids    [           $];
+  logic        [AxiIdW-1:0] b_ids     [           $];
+
+  // Start jobs, hand out one extent per job and stream the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_valid  <= '0;
+      wr_jobs       <= 0;
+      wr_beats      <= 0;
+      wr_req        <= '0;
+      wr_in_valid   <= '0;
+      wr_in         <= '0;
+      wr_done_ready <= '0;
+      walk_ready    <= '0;
+      ext_valid     <= '0;
+      ext           <= '0;
+      for (int c = 0; c < NumWrClients; c++) begin
+        job_open[c]   = 1'b0;
+        bytes_left[c] = 0;
+      end
+    end else begin
+      for (int c = 0; c < NumWrClients; c++) begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          wr_req_valid[c] <= 1'b0;
+        end
+        if (!job_open[c] && !wr_req_valid[c] && ($urandom_range(0, 7) == 0)) begin
+          job_open[c] = 1'b1;
+          wr_req_valid[c]    <= 1'b1;
+          wr_req[c].tag      <= tag_t'($urandom);
+          wr_req[c].addr     <= addr_t'($urandom_range(0, 65535));
+          wr_req[c].len      <= (c == 2) ? len_t'(CqeBytes) : len_t'($urandom_range(0, MaxDstLen));
+          wr_req[c].sg       <= 1'b0;
+          wr_req[c].sg_count <= '0;
+          bytes_left[c] = (c == 2) ? CqeBytes : $urandom_range(0, MaxDstLen + 64);
+          wr_in_valid[c] <= 1'b0;
+        end
+        if (wr_in_valid[c] && wr_in_ready[c]) begin
+          wr_in_valid[c] <= 1'b0;
+          wr_beats       <= wr_beats + 1;
+        end
+        if (job_open[c] && (!wr_in_valid[c] || wr_in_ready[c]) && (bytes_left[c] >= 0)
+            && ($urandom_range(
+                0, 3
+            ) != 0)) begin
+          wr_in_valid[c]  <= 1'b1;
+          wr_in[c].data   <= {8{$urandom}};
+          wr_in[c].err    <= ErrNone;
+          wr_in[c].last   <= (bytes_left[c] <= BeatBytes);
+          wr_in[c].nbytes <= BeatCntW'((bytes_left[c] <= BeatBytes) ? bytes_left[c] : BeatBytes);
+          bytes_left[c] = (bytes_left[c] <= BeatBytes) ? -1 : bytes_left[c] - BeatBytes;
+        end
+        wr_done_ready[c] <= ($urandom_range(0, 3) != 0);
+        if (wr_done_valid[c] && wr_done_ready[c]) begin
+          job_open[c] = 1'b0;
+          wr_jobs <= wr_jobs + 1;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        walk_ready[c] <= ($urandom_range(0, 1) != 0);
+        if (walk_valid[c] && walk_ready[c]) begin
+          ext_valid[c] <= 1'b1;
+          ext[c].addr  <= walk[c].addr;
+          ext[c].len   <= walk[c].len;
+          ext[c].last  <= 1'b1;
+          ext[c].err   <= ErrNone;
+        end else if (ext_valid[c] && ext_ready[c]) begin
+          ext_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Answer each burst after its last data beat, failing a few
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      aw_ids.delete();
+      b_ids.delete();
+    end else begin
+      awready <= ($urandom_range(0, 2) != 0);
+      wready  <= ($urandom_range(0, 2) != 0);
+      if (awvalid && awready) begin
+        aw_ids.push_back(awid);
+      end
+      if (wvalid && wready && wlast && (aw_ids.size() != 0)) begin
+        b_ids.push_back(aw_ids.pop_front());
+      end
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+      end
+      if ((!bvalid || bready) && (b_ids.size() != 0) && ($urandom_range(0, 1) != 0)) begin
+        bvalid <= 1'b1;
+        bid    <= b_ids.pop_front();
+        bresp  <= ($urandom_range(0, 15) == 0) ? 2'b10 : 2'b00;
+      end
+    end
+  end
+
+  // Read engine with descriptor and source clients on plain buffers
+  localparam int unsigned MaxSrcLen = 3000;
+
+  logic     [         2:0] rd_req_valid;
+  logic     [         2:0] rd_req_ready;
+  buf_req_t [         2:0] rd_req;
+  logic     [         2:0] rd_out_valid;
+  logic     [         2:0] rd_out_ready;
+  beat_t    [         2:0] rd_out;
+  logic     [         1:0] rd_walk_ready;
+  logic     [         1:0] rd_ext_valid;
+  extent_t  [         1:0] rd_ext;
+  logic                    arvalid;
+  logic                    arready;
+  logic     [  AxiIdW-1:0] arid;
+  addr_t                   araddr;
+  logic     [ AxiLenW-1:0] arlen;
+  logic     [         2:0] arsize;
+  logic     [         1:0] arburst;
+  logic                    rvalid;
+  logic                    rready;
+  logic     [  AxiIdW-1:0] rid;
+  logic     [AxiDataW-1:0] rdata;
+  logic     [         1:0] rresp;
+  logic                    rlast;
+  logic                    rd_idle;
+
+  abz_dma_rd u_dma_rd (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .sqe_req_valid_i  (rd_req_valid[0]),
+      .sqe_req_ready_o  (rd_req_ready[0]),
+      .sqe_req_i        (rd_req[0]),
+      .sqe_valid_o      (rd_out_valid[0]),
+      .sqe_ready_i      (rd_out_ready[0]),
+      .sqe_o            (rd_out[0]),
+      .csrc_req_valid_i (rd_req_valid[1]),
+      .csrc_req_ready_o (rd_req_ready[1]),
+      .csrc_req_i       (rd_req[1]),
+      .csrc_valid_o     (rd_out_valid[1]),
+      .csrc_ready_i     (rd_out_ready[1]),
+      .csrc_o           (rd_out[1]),
+      .dsrc_req_valid_i (rd_req_valid[2]),
+      .dsrc_req_ready_o (rd_req_ready[2]),
+      .dsrc_req_i       (rd_req[2]),
+      .dsrc_valid_o     (rd_out_valid[2]),
+      .dsrc_ready_i     (rd_out_ready[2]),
+      .dsrc_o           (rd_out[2]),
+      .cdst_walk_valid_i(1'b0),
+      .cdst_walk_ready_o(rd_walk_ready[0]),
+      .cdst_walk_i      ('0),
+      .cdst_ext_valid_o (rd_ext_valid[0]),
+      .cdst_ext_ready_i (1'b1),
+      .cdst_ext_o       (rd_ext[0]),
+      .ddst_walk_valid_i(1'b0),
+      .ddst_walk_ready_o(rd_walk_ready[1]),
+      .ddst_walk_i      ('0),
+      .ddst_ext_valid_o (rd_ext_valid[1]),
+      .ddst_ext_ready_i (1'b1),
+      .ddst_ext_o       (rd_ext[1]),
+      .m_axi_arvalid_o  (arvalid),
+      .m_axi_arready_i  (arready),
+      .m_axi_arid_o     (arid),
+      .m_axi_araddr_o   (araddr),
+      .m_axi_arlen_o    (arlen),
+      .m_axi_arsize_o   (arsize),
+      .m_axi_arburst_o  (arburst),
+      .m_axi_rvalid_i   (rvalid),
+      .m_axi_rready_o   (rready),
+      .m_axi_rid_i      (rid),
+      .m_axi_rdata_i    (rdata),
+      .m_axi_rresp_i    (rresp),
+      .m_axi_rlast_i    (rlast),
+      .rd_idle_o        (rd_idle)
+  );
+
+  logic        [        2:0] rd_open;
+  logic        [        2:0] rd_region;
+  int unsigned               rd_streams;
+  int unsigned               rd_bursts;
+  logic        [ AxiIdW-1:0] ar_id_q    [$];
+  logic        [AxiLenW-1:0] ar_len_q   [$];
+  logic        [AxiLenW-1:0] r_beat;
+
+  // Request one buffer at a time per client and drain the streams. Alternate the address
+  // region between jobs, so that a read left over from a failed job never falls in the next one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid <= '0;
+      rd_streams   <= 0;
+      rd_req       <= '0;
+      rd_out_ready <= '0;
+      rd_open      <= '0;
+      rd_region    <= '0;
+    end else begin
+      for (int c = 0; c < 3; c++) begin
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          rd_req_valid[c] <= 1'b0;
+        end else if (!rd_req_valid[c] && !rd_open[c] && ($urandom_range(0, 15) == 0)) begin
+          rd_open[c]         <= 1'b1;
+          rd_req_valid[c]    <= 1'b1;
+          rd_req[c].tag      <= tag_t'($urandom);
+          rd_req[c].addr     <= {rd_region[c], 20'($urandom_range(0, 65535))};
+          rd_region[c]       <= !rd_region[c];
+          rd_req[c].len      <= (c == 0) ? len_t'(SqeBytes) : len_t'($urandom_range(0, MaxSrcLen));
+          rd_req[c].sg       <= 1'b0;
+          rd_req[c].sg_count <= '0;
+        end
+        rd_out_ready[c] <= ($urandom_range(0, 3) != 0);
+        if (rd_out_valid[c] && rd_out_ready[c] && rd_out[c].last) begin
+          rd_open[c] <= 1'b0;
+          rd_streams <= rd_streams + 1;
+        end
+      end
+    end
+  end
+
+  // Answer bursts in AR order at most every other cycle, failing a few beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready   <= 1'b0;
+      rd_bursts <= 0;
+      rvalid    <= 1'b0;
+      rid       <= '0;
+      rdata     <= '0;
+      rresp     <= '0;
+      rlast     <= 1'b0;
+      r_beat    <= '0;
+      ar_id_q.delete();
+      ar_len_q.delete();
+    end else begin
+      arready <= ($urandom_range(0, 3) != 0);
+      if (arvalid && arready) begin
+        ar_id_q.push_back(arid);
+        ar_len_q.push_back(arlen);
+        rd_bursts <= rd_bursts + 1;
+      end
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+        if (rlast) begin
+          void'(ar_id_q.pop_front());
+          void'(ar_len_q.pop_front());
+          r_beat <= '0;
+        end else begin
+          r_beat <= r_beat + 1'b1;
+        end
+      end
+      if (!rvalid && (ar_id_q.size() != 0) && ($urandom_range(0, 2) != 0)) begin
+        rvalid <= 1'b1;
+        rid    <= ar_id_q[0];
+        rlast  <= (r_beat == ar_len_q[0]);
+        rdata  <= {8{$urandom}};
+        rresp  <= ($urandom_range(0, 63) == 0) ? 2'b10 : 2'b00;
+      end
+    end
+  end
+
+  // Run, then reset in mid-traffic and run again
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    $display("formal_sva: running %0d cycles of random traffic", Cycles);
+    repeat (Cycles / 2) @(posedge clk);
+    $display("formal_sva: reset in mid-traffic after %0d fifo pops", fifo_pops);
+    #1 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (Cycles / 2) @(posedge clk);
+    $display("formal_sva: fifo pops %0d, skid pops %0d, arbiter grants %0d", fifo_pops, skid_pops,
+             arb_grants);
+    $display("formal_sva: write jobs %0d, output beats %0d", wr_jobs, wr_beats);
+    $display("formal_sva: read streams %0d, read bursts %0d", rd_streams, rd_bursts);
+    if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
+        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100)) begin
+      $display("TEST FAILED: too little traffic");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
