@@ -224,9 +224,9 @@ of the same client, are not affected.
      - ``ErrSrcRead``
      - The source stream ends with a last beat carrying the code. Reads
        already in flight are drained and dropped. The failed beat takes a few
-       cycles to reach the stream packer, so up to two more bursts of the job
-       can still be requested in that time. They stay inside the source buffer
-       and their data is dropped. No read is issued for the job after that
+       cycles to reach the stream packer, so further bursts of the job can
+       still be requested in that time. They stay inside the source buffer and
+       their data is dropped. No read is issued for the job after that
    * - Any R beat of a descriptor read
      - ``ErrSrcRead``
      - As for a source read, and the command processor puts the queue in its
