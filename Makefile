@@ -82,3 +82,5 @@ format:
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/Makefile.synth

@@ -51,7 +51,7 @@ export out root
 echo "== mutants: $(grep -vc '^#' "$table") rows, $parallel at a time"
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"; cat "$out/$0.verdict"' 
+done | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$0" "$@"; cat "$out/$0.verdict"' 
 
 killed=0
 survived=0

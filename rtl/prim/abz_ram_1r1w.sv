@@ -14,24 +14,126 @@ module abz_ram_1r1w #(
     output logic [Width-1:0] rd_data_o
 );
 
-  // Behavioural model; synthesis maps arrays over 4,096 bits to macros
-  logic [Width-1:0] mem_q     [Depth];
-  logic [Width-1:0] rd_data_q;
+  // Pick flops or ASAP7 register-file macros
+`ifdef ABZ_ASAP7_MACROS
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+  if (UseMacro) begin : g_macro
+    // Macro footprints in units of 0.01 um2, from the LEF sizes
+    localparam int unsigned Cost128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64) * 28090;
+    localparam int unsigned Cost64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64) * 23408;
+    localparam int unsigned Cost32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46) * 10214;
+    localparam int unsigned Kind =
+        ((Cost32x46 < Cost128x64) && (Cost32x46 < Cost64x64)) ? 2 :
+        (Cost64x64 < Cost128x64) ? 1 : 0;
+    localparam int unsigned MacroDepth = (Kind == 0) ? 128 : ((Kind == 1) ? 64 : 32);
+    localparam int unsigned MacroWidth = (Kind == 2) ? 46 : 64;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * MacroWidth;
+
+    logic [      PadW-1:0] wr_data_pad;
+    logic [MacroAddrW-1:0] wr_word;
+    logic [MacroAddrW-1:0] rd_word;
+    logic [      RowW-1:0] wr_row;
+    logic [      RowW-1:0] rd_row;
+    logic [      RowW-1:0] rd_row_q;
+    logic                  rd_valid_q;
+    logic [     Width-1:0] hold_q;
+    logic [      PadW-1:0] row_data    [Rows];
+
+    // Split addresses into row and word
+    assign wr_data_pad = PadW'(wr_data_i);
+    assign wr_word     = MacroAddrW'(wr_addr_i);
+    assign rd_word     = MacroAddrW'(rd_addr_i);
+    if (Rows > 1) begin : g_rows
+      assign wr_row = RowW'(wr_addr_i >> MacroAddrW);
+      assign rd_row = RowW'(rd_addr_i >> MacroAddrW);
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
     end
-  end
 
-  // Read old data on a same-address write
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+    // Tile macros over depth and width
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (Kind == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en_i && (wr_row == RowW'(r))),
+              .waddr_in (wr_word),
+              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (rd_en_i && (rd_row == RowW'(r))),
+              .raddr_in (rd_word),
+              .rdata_out(row_data[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Kind == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en_i && (wr_row == RowW'(r))),
+              .waddr_in (wr_word),
+              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (rd_en_i && (rd_row == RowW'(r))),
+              .raddr_in (rd_word),
+              .rdata_out(row_data[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en_i && (wr_row == RowW'(r))),
+              .waddr_in (wr_word),
+              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (rd_en_i && (rd_row == RowW'(r))),
+              .raddr_in (rd_word),
+              .rdata_out(row_data[r][c*MacroWidth+:MacroWidth])
+          );
+        end
+      end
     end
-  end
 
-  assign rd_data_o = rd_data_q;
+    // Hold the last read word, because the macro output is undefined in cycles without a read
+    always_ff @(posedge clk_i) begin
+      rd_valid_q <= rd_en_i;
+      if (rd_en_i) begin
+        rd_row_q <= rd_row;
+      end
+      if (rd_valid_q) begin
+        hold_q <= rd_data_o;
+      end
+    end
+
+    assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+  end else begin : g_flops
+    logic [Width-1:0] mem_q     [Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    // Read old data on a same-address write
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+  end
 
 `ifndef SYNTHESIS
   always_ff @(posedge clk_i) begin

@@ -1,0 +1,48 @@
+# OpenROAD flow configuration for ASAP7
+
+ABZ_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ABZ_FILE_LIST ?= $(ABZ_ROOT)/rtl/abz_top.f
+
+# Design and sources
+export DESIGN_NAME ?= abz_top
+export DESIGN_NICKNAME = abadan_cde
+export FLOW_VARIANT ?= $(DESIGN_NAME)
+export PLATFORM = asap7
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Skip the SAT-based resource sharing pass, because it stalls on the flattened design and its
+# shared operators would add a mux level in front of each adder
+export SYNTH_OPERATIONS_ARGS = -extra-map $(FLOW_HOME)/platforms/common/lcu_kogge_stone.v -noshare
+export VERILOG_FILES = $(addprefix $(ABZ_ROOT)/,$(shell grep -v '^[+-]' $(ABZ_FILE_LIST)))
+export VERILOG_INCLUDE_DIRS = $(ABZ_ROOT)/rtl/include
+export VERILOG_DEFINES = -D ABZ_ASAP7_MACROS
+export SDC_FILE = $(ABZ_ROOT)/syn/constraint.sdc
+
+# Adders stay as generic logic, so no adder map
+export ADDER_MAP_FILE :=
+
+# Two flop FIFOs (the match finder's group FIFO and the encoder's beat FIFO) hold up to
+# 6,960 bits and are fall-through, so they cannot become macros. Raise the limit for them.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# RAM macros used by the wrappers
+ABZ_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+             fakeram7_256x32 fakeram_256x64 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(ABZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ABZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export TMPDIR = /tmp

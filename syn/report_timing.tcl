@@ -1,0 +1,87 @@
+# Post-synthesis timing and cell count by unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set units {
+  abz_lz_match  u_deflate.u_lz_match.
+  abz_tok_buf   u_deflate.u_tok_buf.
+  abz_huff_tree u_deflate.u_huff_tree.
+  abz_enc       u_deflate.u_enc.
+  abz_deflate   u_deflate.
+  abz_inf_dec   u_inflate.u_dec.
+  abz_inf_copy  u_inflate.u_copy.
+  abz_inflate   u_inflate.
+  abz_dma_rd    u_dma_rd.
+  abz_dma_wr    u_dma_wr.
+  abz_cmd       u_cmd.
+}
+if {$::env(DESIGN_NAME) ne "abz_top"} {
+  set units [list $::env(DESIGN_NAME) ""]
+}
+
+# Count cells and macros under each prefix
+proc count_insts {prefix} {
+  set cells 0
+  set macros 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {$prefix ne "" && [string first $prefix [$inst getName]] != 0} {
+      continue
+    }
+    if {[[$inst getMaster] isBlock]} {
+      incr macros
+    } else {
+      incr cells
+    }
+  }
+  return [list $cells $macros]
+}
+
+# Report the worst register path ending in each unit
+proc worst_path {prefix corner delay} {
+  if {$prefix eq ""} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
+      -group_path_count 1]
+  } else {
+    set ends [get_cells -quiet "${prefix}*"]
+    if {[llength $ends] == 0} {
+      return [list "-" "-" "-"]
+    }
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
+      -to $ends -group_path_count 1]
+  }
+  if {[llength $paths] == 0} {
+    return [list "-" "-" "-"]
+  }
+  set path [lindex $paths 0]
+  return [list [format %.1f [get_property $path slack]] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+puts "== cells and worst setup slack (WC) by unit"
+puts [format "%-14s %8s %7s %9s  %s" unit cells macros slack_ps "start -> end"]
+foreach {name prefix} $units {
+  lassign [count_insts $prefix] cells macros
+  lassign [worst_path $prefix WC max] slack start end
+  puts [format "%-14s %8d %7d %9s  %s -> %s" $name $cells $macros $slack $start $end]
+}
+
+puts "\n== ten worst setup paths (WC), one per endpoint"
+foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -group_path_count 10 \
+  -endpoint_path_count 1] {
+  puts [format "%9.1f  %s -> %s" [get_property $path slack] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+puts "\n== worst setup path in detail (WC)"
+report_checks -path_delay max -corner WC -path_group clk_i -fields {fanout cap slew} -digits 1
+
+puts "\n== worst hold path (BC)"
+report_checks -path_delay min -corner BC -path_group clk_i -digits 1
+
+# Reset recovery is listed apart, because the reset net is unbuffered until placement
+puts "\n== worst reset recovery (WC), unbuffered reset net"
+report_checks -path_delay max -corner WC -path_group asynchronous -format end -digits 1
+
+puts "\n== slack summary"
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+report_tns -digits 1
