@@ -20,7 +20,7 @@ UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus formal mutants clean format \
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus formal coverage mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab formal
@@ -68,6 +68,11 @@ test-top: corpus
 formal:
 	@echo "== formal: SymbiYosys on dv/formal"
 	TMPDIR=/tmp dv/formal/run_formal.sh $(BUILD)/formal
+
+# Measure line, branch and cover-point coverage of the RTL over every unit and top-level test
+
+coverage:
+	@dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 # Measure the performance figures alone
 perf: corpus
