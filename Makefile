@@ -70,7 +70,6 @@ formal:
 	TMPDIR=/tmp dv/formal/run_formal.sh $(BUILD)/formal
 
 # Measure line, branch and cover-point coverage of the RTL over every unit and top-level test
-
 coverage:
 	@dv/coverage/run_coverage.sh $(BUILD)/coverage
 

@@ -1,0 +1,1012 @@
+Verification
+============
+
+The engine is verified in Verilator by a class-based SystemVerilog testbench at
+the top level and by unit testbenches for the hardest units (match finder, tree
+builder, decompressor). Expected values come from a transaction-level reference
+model written from the specification and from zlib, called through DPI-C,
+never from the design. ``make test`` runs every unit testbench and every test
+in ``dv/tb/tests.list`` and prints a closing count.
+
+Compression reference model
+---------------------------
+
+The compression reference model predicts the exact compressed stream of a job from its input
+bytes and its framing. It is written in SystemVerilog classes (package ``abz_model_pkg`` in
+``dv/model/``) from the rules in the Compression document (sections LZ77 match finder, Huffman
+tree builder, and Block encoding and framing), without reference to the RTL. The testbenches
+compare the engine's output with it byte for byte. zlib, called through DPI-C, independently
+inflates every stream, and a stream checker written in SystemVerilog parses each stream and checks
+the invariants that the requirements place on every dynamic code.
+
+Model classes
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Function
+   * - ``abz_lz_model``
+     - Match finder rules: hashing, bank claims, two-way rows, candidates, candidate lengths,
+       greedy selection with the one-step lazy rule, continuation reads and the block cut.
+       ``run()`` returns the tokens (``abz_lz_tok_t``) and the block ends of a job
+   * - ``abz_tree_model``
+     - Tree rules: composite-key sort, two-queue merge, depth count, length limit, lengths by
+       rank, run-length coding, code-length code, HCLEN trimming and header bits
+   * - ``abz_deflate_model``
+     - Whole job: symbol counts per block, exact stored, fixed and dynamic sizes, block type
+       choice, stored sub-blocks, framing header and trailer and the packed byte stream
+   * - ``abz_stream_checker``
+     - Independent parser of raw, zlib and gzip streams that inflates them and checks every code
+   * - ``abz_bit_writer``, ``abz_checksum``
+     - Bit packing (least significant bit first) and CRC-32 and Adler-32
+
+The match finder model keeps the selection state between groups exactly as the rules name it
+(cursor, open match, deferred match) and evaluates each group in the order the rules give:
+extension of the open match, resolution of a deferred match, then the walk over the group. Hash
+rows carry a job number instead of a valid flag, so a row written by an earlier job never
+matches. The tree model builds each tree with stored child indices and counts leaf depths by a
+walk from the root, which is the alternative that the tree rules allow, so it does not repeat the
+hardware's replay.
+
+``abz_deflate_model`` keeps the tokens, the block ends and a summary of every block of its last job
+(``blocks``, with the three sizes, the chosen type and the starting bit position), which you can
+print when a comparison fails. Its ``encode()`` takes tokens and block ends from elsewhere, so a
+unit testbench can check the back end on tokens that it made itself. ``abz_tree_model::block()``
+gives everything that the tree builder writes to a code bank for one histogram: the ``code_t``
+entries, the header as 64-bit words, ``hdr_bits``, ``fixed_bits`` and ``dyn_bits``.
+``abz_lz_model::to_groups()`` turns tokens into the ``lz_group_t`` transfers that the match finder
+sends, and ``abz_lz_model::check_tokens()`` checks any token list against the limits of the match
+rules (every byte covered once, match lengths and distances, matches inside their block, at most
+three starts per group and 16,384 matches per block). The match count of the block cut is the member
+``cut_matches`` (16,373), which a testbench lowers together with the match finder's ``CutMatches``
+parameter. Set ``abz_lz_model::trace_fd`` to a file descriptor to get one line per group with the
+candidate length and distance of every lane.
+
+Stream checker
+~~~~~~~~~~~~~~
+
+``abz_stream_checker::check()`` parses a stream in the given framing and returns the inflated
+bytes. A stream fails on the checks that inflate applies (reserved block type, LEN and NLEN,
+over-subscribed or incomplete codes, repeat codes, symbols 286 and 287, distance codes 30 and 31,
+distances beyond the output, truncation, header, header CRC and trailer). It also fails on these
+invariants:
+
+* every literal/length, distance and code-length code with two or more used symbols has a Kraft
+  sum of exactly one,
+* a literal/length or distance code with one used symbol gives it length 1,
+* the code-length code is complete,
+* no code length exceeds 15 bits (7 for the code-length code),
+* no distance exceeds ``max_distance`` (16,384 by default, the compressor's window).
+
+The checker also reports the bytes consumed and the number of stored, fixed and dynamic blocks.
+
+zlib bridge
+~~~~~~~~~~~
+
+``dv/dpi/abz_zlib_dpi.c`` and package ``abz_zlib_dpi_pkg`` give the testbenches zlib's deflate
+and inflate. Link with ``-LDFLAGS -lz`` and put the C file on the simulator's command line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Result
+   * - ``abz_zlib_deflate``
+     - Compresses at the given level. Returns the output length, or a negative zlib error code
+       (``Z_BUF_ERROR`` when the output does not fit in ``dst_cap``)
+   * - ``abz_zlib_inflate``
+     - Inflates one stream. Returns the output length and sets ``consumed``, or returns a
+       negative zlib error code. A stream that ends early and a destination that is too small
+       both return ``Z_BUF_ERROR``, and a zlib stream that asks for a preset dictionary returns
+       ``Z_DATA_ERROR``
+   * - ``abz_zlib_crc32``, ``abz_zlib_adler32``
+     - Checksums of the first ``src_len`` bytes
+   * - ``deflate_bytes``, ``inflate_bytes``, ``crc32_bytes``, ``adler32_bytes``
+     - The same operations on dynamic arrays, sized to the result
+
+Framing 0 is raw deflate, 1 zlib and 2 gzip. The simulator cannot pass a dynamic array or queue
+to a DPI open array, so call the imported functions only with fixed-size arrays. Class code
+should use the wrappers, which move the bytes through a buffer on the C side 8 bytes a call and
+have no size limit.
+
+Corpus
+~~~~~~
+
+``dv/tests/cases/make_corpus.py`` writes the corpus into the folder that you name and lists every
+file in ``manifest.txt`` with its size, its cut (``whole``, ``piece4k`` or ``piece64k``), its
+class, its CRC-32 and its raw zlib level 1 size. It uses only Python's standard library. You
+build it with::
+
+   python3 dv/tests/cases/make_corpus.py build/corpus
+
+The installed files are listed in ``dv/tests/cases/corpus_files.txt`` with the Debian package
+that carries each one, and ``dv/tests/cases/packages.txt`` lists those packages for installation.
+The script stops with an error if a file is missing or if a package is not in the install list.
+You can also install the packages with::
+
+   apt-get install $(python3 dv/tests/cases/make_corpus.py --list-packages)
+
+Each installed file is taken whole, as its first 4 KiB, as a 4 KiB piece from its middle and,
+when it is large enough, as its first 64 KiB. The synthetic files come from fixed seeds
+(``dv/tests/cases/synth_data.py``, with its own generator so that the data does not depend on
+the Python version):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``syn_empty``, ``syn_one_byte``
+     - An empty job and a single byte
+   * - ``syn_random_4k``, ``syn_random_64k``, ``syn_random_100k``
+     - Random bytes, which fall back to stored blocks, including the split at 65,535 bytes
+   * - ``syn_runs_64k``
+     - Runs of one byte value, mostly short, some up to 400 bytes
+   * - ``syn_skewed_32k``
+     - A Zipf-like byte distribution in which no 3-byte sequence repeats, so the block holds
+       literals only and no distance code
+   * - ``syn_short_match_64k``
+     - Words of 3 to 6 bytes drawn from 1,500 random words, which give many short matches
+   * - ``syn_length_sweep_64k``
+     - Copies of every length from 3 to 258 at distances that reach every distance code of the
+       16 KiB window
+   * - ``syn_dense_matches_128k``
+     - 3-byte words from a 16-word dictionary, which give many matches per block
+   * - ``syn_token_cut_128k``
+     - 4-byte words chosen with the hash rule so that almost every word is a 4-byte match and no
+       bank is lost. Its blocks reach 16,373 matches and are cut on the match count before
+       64 KiB
+   * - ``syn_fibonacci``
+     - 22 byte values with Fibonacci counts and the rest once each, which forces the length
+       limiter
+   * - ``syn_period7_16k``
+     - A 7-byte pattern repeated, which uses one distance
+   * - ``syn_repeat_64k_128k``
+     - 64 KiB of random bytes written twice, a repeat at exactly 65,536 bytes that the 16-bit
+       row positions alias to distance 0
+
+The corpus is about 2 MiB. Nothing generated is kept in the repository.
+
+Model testbench
+~~~~~~~~~~~~~~~
+
+``dv/unit/model/tb_model.sv`` checks the zlib bridge (round trips in all three framings, a
+truncated stream and a destination one byte short must fail), the empty-job streams given in the
+framing rules, the tree rule on hand-made counts (a leaf and a merged node of equal weight,
+Fibonacci counts over 30 symbols, one used symbol) and the match rule on a run of 32 equal bytes.
+It corrupts 400 zlib streams of all levels and framings with bit flips and cuts, and the stream
+checker must give the same verdict as zlib on each. A 5 MiB round trip checks that the wrappers
+have no size limit.
+
+It then compresses 60 random jobs of 0 to 24,000 bytes, built from noise, runs and copies, and
+every corpus file, in raw, zlib and gzip framing in turn. Each stream is inflated with zlib and
+compared with the input, and it must pass the stream checker and the token check. Each corpus
+file is also compressed with zlib level 1 in the same framing. The test ends with the size ratio
+of the model against zlib level 1 and fails if the ratio over the whole files exceeds 1.10. It
+also counts the events of the match rules (lost positions, shared rows, candidates from way 1,
+row entries exactly 64 KiB old, continuation reads, extension and each way an open match closes,
+deferred matches taken, full or replaced, lazy steps and both kinds of block cut) and of the
+block rules (stored blocks with and without the split at 65,535 bytes, empty and non-empty fixed
+blocks, dynamic blocks with no distance code and with one, and blocks that start inside a byte),
+and it fails if one of them never occurs. Pass
+the corpus folder with ``+corpus=<folder>``. A missing or unreadable corpus fails the test. The
+build takes about 20 seconds and the run about 5.
+
+Results
+~~~~~~~
+
+Measured with the match rules, tree rules and block rules as they stand:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 15 15 15 15
+
+   * - Cut
+     - Files
+     - Source bytes
+     - Model bytes
+     - zlib level 1 bytes
+     - Ratio
+   * - Whole files
+     - 27
+     - 1,632,989
+     - 879,823
+     - 850,576
+     - 1.034
+   * - 64 KiB pieces
+     - 5
+     - 327,680
+     - 168,197
+     - 160,662
+     - 1.047
+   * - 4 KiB pieces
+     - 24
+     - 98,304
+     - 43,886
+     - 43,045
+     - 1.020
+
+By class, the whole files give 0.997 for text, 1.011 for source, 1.058 for binaries and 1.027
+for synthetic data. The requirement is at most 1.10 over the corpus. Every model stream inflated
+with zlib to its input and passed the checker and the token check. The largest block holds 16,379
+matches. With seed 1, 18 codes needed the length limit, and of the 400 corrupted zlib streams
+zlib rejected 310 and the stream checker gave the same verdict on all 400. The runs with seeds 1
+to 4 passed.
+
+Limits
+~~~~~~
+
+The model predicts the stream of a job that completes without error. A double-bit error in a hash
+row may change the output, as the match rules allow, so a test that injects one compares only the
+inflated bytes. Matches of 3 bytes are rare in every corpus file, because a candidate is found
+through a hash of 4 bytes.
+
+Top-level testbench
+-------------------
+
+The top-level testbench drives ``abz_top`` through its two ports only, the
+AXI4-Lite register port and the 256-bit AXI4 manager port, in the way host
+software and host memory would. It is written from the interface
+specification and does not look inside the engine. Expected values come from
+zlib, called through DPI-C, and from the compression reference model, never
+from the design.
+
+Structure
+~~~~~~~~~
+
+The testbench is a set of plain SystemVerilog classes in one package
+(``abz_tb_pkg``), run in Verilator. ``tb_top`` holds the clock, the reset, the
+engine and three interface bundles, and hands them to the environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Role
+   * - ``tb_top``
+     - 333 MHz clock (3 ns), ``rst_ni``, ``abz_top``, a cycle counter, the
+       reset output checks and the cycle watchdog. Reads ``+TEST`` and ``+SEED``
+   * - ``abz_env``
+     - Builds the components from the seed, asserts and releases reset, and
+       performs the first access after each reset and the quiesce sequence
+   * - ``abz_mem_model``
+     - Host memory and the AXI4 subordinate side of the manager port
+   * - ``abz_axil_agent``
+     - Register reads and writes on the AXI4-Lite port. One read and one
+       write can be in progress at the same time
+   * - ``abz_host``
+     - Host software: rings, descriptors, SG lists, doorbells, record
+       collection by polling or on interrupts
+   * - ``abz_scoreboard``
+     - Checks every completion record and the output behind it
+   * - ``abz_test`` and its subclasses
+     - One class per test, selected by ``+TEST``
+
+Every random choice comes from a generator seeded by ``+SEED``, so a run is
+repeated exactly by its test name and seed. Verilator's own random initial
+state is set by ``+verilator+rand+reset+2``, and every assertion in the design
+and the testbench is enabled.
+
+Clock, reset and watchdog
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rst_ni`` is asserted at a random point inside a clock period, held for a few
+cycles and released at another random point, never on a clock edge. At time
+zero it is driven high and then low within the first clock period, because
+flops that start from a random value are reset by that falling edge and not
+otherwise until the first clock edge. While
+``rst_ni`` is low, and until the second rising edge at which it is sampled
+high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
+and no interrupt is high. In the first cycle after reset the register port's
+ready outputs must still be low.
+
+The watchdog fails a test that runs past ``+MAX_CYCLES`` clock cycles
+(3,000,000 by default). The host also fails a test when no completion record
+arrives for 400,000 cycles while jobs are outstanding, and lists the jobs it
+still waits for.
+
+Memory model
+^^^^^^^^^^^^
+
+Host memory is sparse, stored in 32-byte lines. Memory that was never written
+reads as a pattern of its address.
+
+Each AR or AW request is answered after a fixed latency, 150 cycles by default,
+with any number of requests in flight. Every channel has its own probability
+of ready or valid in a cycle, so AR, AW and W see random ready backpressure and
+R and B see random gaps. R beats of different IDs are interleaved when
+interleaving is on, and beats of one ID always return in request order.
+
+The model checks every rule of the AXI4 manager port section of the interface
+specification that it can see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Fails when
+   * - Burst shape
+     - ``AxSIZE`` is not 5, ``AxBURST`` is not INCR, ``AxADDR`` is not a multiple
+       of 32, more than 4 beats, or a burst leaves its 128-byte block or its
+       4 KiB page
+   * - IDs
+     - An ID outside ``rd_id_e`` or ``wr_id_e``
+   * - Write data
+     - A W beat before its AW handshake, or ``WLAST`` not on exactly the last beat
+   * - Reads in flight
+     - More than 16 read bursts outstanding
+   * - Ready rules
+     - ``RREADY`` or ``BREADY`` low while a beat or response is offered, once the
+       engine has been out of reset for 8 cycles
+   * - Handshakes
+     - Valid dropped or payload changed before ready, or X on a valid channel
+       (concurrent assertions in the bundle)
+   * - Reads
+     - A read beat that holds no byte of an SQ ring, a source buffer or an SG
+       list
+   * - Writes
+     - A strobed byte outside every buffer the test allows, or inside a buffer
+       of another write client (compressor output in a decompress destination
+       or in a CQ, for example). This ends the test at once
+
+A test allows the destination bytes of each job it submits, up to the
+descriptor's ``dst_len`` (for an SG destination, the entries up to that
+length), and the CQ ring of each queue. A job's destination is allowed from
+submission until its record has been read.
+
+A test can inject SLVERR or DECERR on the first read beat, or on the response
+of the first write burst, that touches a chosen address range. A write beat
+that draws the injected error is not stored, so a failed record write leaves
+its CQ slot unchanged. The model can be reset together with the engine,
+which drops every request in flight, or left running while the engine is reset
+alone.
+
+Host driver
+^^^^^^^^^^^
+
+The host brings up each queue as the interface specification describes:
+rings at addresses above 4 GiB, a zeroed CQ, the ring registers, weight and
+coalescing settings, then ``Q_CTRL.ENABLE`` and finally ``CTRL.ENABLE``. It
+writes descriptors into consecutive SQ slots and rings ``Q_SQ_TAIL``, keeping
+at most SQ size minus one jobs pending.
+
+Buffers are plain or SG lists. An SG list of a test has the number of entries
+the test asks for, with random lengths, some entries of length 0, pieces and the
+list itself at random byte offsets, and sometimes unused entries after the one
+that reaches the length.
+
+Each queue has a collector. A polling queue reads its next CQ slot every few
+cycles and takes every record whose phase bit matches the expected phase. A
+queue with interrupts enabled waits for its ``irq_o`` bit, clears
+``Q_INT_STATUS.CQ`` and then reads the ring. Either way the collector matches
+each record to the oldest pending job of the queue, because records of a queue
+are written in dispatch order, and writes ``Q_CQ_HEAD`` after each batch.
+
+Scoreboard
+^^^^^^^^^^
+
+Every job must get exactly one record. The scoreboard checks ``job_id``,
+``opcode``, ``qid``, ``sq_head`` and the reserved fields, then the error code
+against the test's expectation: success, one named code, any error, or
+zlib's verdict on the stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Job
+     - Checks on success
+   * - Compress
+     - ``bytes_consumed`` is ``src_len``. The output inflates with zlib back to
+       the source, using all ``bytes_produced`` bytes. It passes the stream
+       checker of the reference model (Kraft sums and length limits of every
+       dynamic code, distances within the window). It equals the reference
+       model's ``abz_deflate_model`` stream bit for bit. CRC-32 and Adler-32 are
+       those of the source
+   * - Decompress
+     - The output equals zlib's, ``bytes_consumed`` equals the bytes zlib
+       consumed, and the checksums are those of the output
+
+The memory model counts the bytes that each job writes into its destination.
+A job that succeeds must have written exactly ``bytes_produced`` bytes, an
+overflow exactly ``dst_len`` bytes, and a job that does not run (no-operation
+or invalid descriptor) none. For a failed job, ``bytes_produced`` must not
+exceed ``dst_len``, an overflow must report exactly ``dst_len``, and an
+invalid descriptor or a no-operation job must report zero counts and
+checksums.
+
+A test that damages streams on purpose counts a disagreement with zlib's
+verdict as a miss instead of an error, and prints it. An output that differs
+from zlib's while both accept the stream is an error in every test.
+
+When the testbench is built without the reference model (define
+``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the
+test fails with that reason.
+
+Running a test
+~~~~~~~~~~~~~~
+
+The file list ``dv/tb/files.f`` pulls in the engine's own file list and then
+names the zlib bridge, the reference model and the testbench. Build and run
+from the repository root::
+
+   verilator --binary --timing --assert --x-assign unique --x-initial unique \
+     -Wno-fatal -f dv/tb/files.f --top-module tb_top -Mdir build/tb -LDFLAGS -lz
+   build/tb/Vtb_top +verilator+rand+reset+2 +TEST=smoke +SEED=1
+
+The corpus tests need the corpus built first (``make corpus``).
+
+``dv/tb/tests.list`` gives the test name and seed of every run in the
+regression, one per line. A run ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Plusarg
+     - Use
+   * - ``+TEST=<name>``
+     - Test to run (``smoke`` by default)
+   * - ``+SEED=<n>``
+     - Seed of every random choice (1 by default)
+   * - ``+MAX_CYCLES=<n>``
+     - Watchdog limit
+   * - ``+CORPUS=<dir>``
+     - Corpus folder with its ``manifest.txt`` (``build/corpus`` by default,
+       ``+corpus=<dir>`` is read too)
+   * - ``+CORPUS_MAX=<n>``, ``+CORPUS_FILE=<name>``
+     - Limit on the jobs of the ``corpus`` test, or the one corpus file it uses
+   * - ``+FUZZ_COUNT=<n>``
+     - Number of damaged streams in the ``fuzz`` test (240 by default)
+   * - ``+DUMP_DIR=<dir>``
+     - Write the source and the uncompressed data of every failing job into
+       the folder, for a repeat in a unit testbench
+   * - ``+FUZZ_ONLY=<i>``, ``+FUZZ_FROM=<i>``, ``+FUZZ_SERIAL``
+     - Run only damaged stream *i* and print it in hex, start at stream *i*, or
+       run the streams one at a time, to pin a failure to its stream
+   * - ``+PERF_JOBS=<n>``
+     - Number of 64 KiB jobs in a compressor throughput test (32 by default)
+
+Tests
+~~~~~
+
+Functional tests draw a memory latency of 40 to 200 cycles, a ready and valid
+probability of 60 to 100% on every channel, and whether R beats interleave.
+Performance tests use a 150-cycle latency without backpressure. Every test
+starts with a register read and a doorbell raised in the first cycle after
+reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - Compress and decompress in raw, zlib and gzip framing, and a
+       no-operation job
+   * - ``sizes``
+     - Jobs of 0, 1, 7, 4,096, 65,536 and 102,400 bytes in both directions
+   * - ``queues``
+     - All eight queues with random weights, mixed compress and decompress
+       jobs of several data classes, half the queues on interrupts with
+       coalescing
+   * - ``random``
+     - 40 jobs (``+RANDOM_JOBS``) of random direction, framing, zlib level,
+       data class and size up to 100 KiB, with random SG lists on either side,
+       verify on some compress jobs, over all eight queues with random weights
+       and completion modes and small rings
+   * - ``ring_wrap``
+     - SQ and CQ rings of 2 to 8 slots wrapped many times, the phase bit, and
+       ``Q_CQ_TAIL`` and ``Q_SQ_HEAD`` against the host's view
+   * - ``cq_full``
+     - A CQ with one usable slot that the host does not release. Its queue
+       writes one record and holds its next job prefetched while another
+       queue finishes, then continues once ``Q_CQ_HEAD`` is written
+   * - ``sg``
+     - SG lists of 8 to 40 entries with unaligned pieces on source and
+       destination, compress and decompress jobs at the same time
+   * - ``axi_errors``
+     - SLVERR and DECERR on a source beat, an SG list beat and an output
+       write response, each failing only its own job with ``SRC_READ``,
+       ``SG_READ`` or ``DST_WRITE`` while another queue keeps working. The
+       failing queues then run good jobs
+   * - ``bad_desc``
+     - Invalid opcode, framing 3, reserved bits set, an SG flag with a count
+       of 0 and verify on a decompress job, each completing with
+       ``DESC_OPCODE`` or ``DESC_FIELD`` between good jobs of the same queue
+   * - ``dst_exact``
+     - Destinations of exactly the output size, which succeed, and one byte
+       short, which fail with ``DST_OVERFLOW`` after writing every byte that
+       fits, in both directions
+   * - ``long_short``
+     - A 64 KiB compress job followed by six 4 KiB jobs, each against the
+       reference model
+   * - ``corpus``
+     - Corpus files decompressed from zlib streams at levels 1, 6 and 9 and
+       compressed
+   * - ``fuzz``
+     - 240 damaged streams made from fixed seeds (1 to 3 flipped bits or a
+       truncation). The engine must agree with zlib's accept-or-reject verdict
+       on at least 99% of them, and each miss is printed. A hang or a write
+       outside a destination fails the test
+   * - ``reset_traffic``
+     - Reset in mid-traffic with the memory model reset too, twice, each time
+       followed by bring-up and a round of jobs that must pass
+   * - ``reset_quiesce``
+     - ``CTRL.ENABLE`` cleared with jobs in flight, ``STATUS.QUIESCENT`` awaited,
+       then a reset of the engine alone while the memory model keeps running.
+       The memory model must be idle at quiescence
+   * - ``ecc``
+     - One injection at a time through ``ECC_INJECT`` into each protected
+       memory, with jobs of the other datapath running on another queue. A
+       single-bit error must be corrected and leave the output exact. A
+       double-bit error in the window, raw ring, match ring or history, or a
+       parity error in the decode table, may fail the job only with
+       ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
+       ``ECC_COUNT``. A double-bit error in a hash row must leave the job
+       correct, and its output is not compared with the reference model
+   * - ``queue_errors``
+     - DECERR on a descriptor read, SLVERR on a record write and a
+       ``Q_SQ_TAIL`` beyond the SQ size, on three queues while a fourth keeps
+       working. Each queue must report its cause and slot in ``Q_ERR_CAUSE``
+       and ``Q_ERR_INFO``, set ``Q_STATUS.ERROR``, ``Q_INT_STATUS.ERR`` and its
+       ``STATUS.Q_ERROR`` bit, and write no further record. After
+       ``Q_ERR_CLEAR`` the failed descriptor is read again, the parked records
+       are written in order and every job completes
+   * - ``queue_disable``
+     - A queue disabled with a 64 KiB job in flight. Records written plus
+       ``Q_DISCARD`` must equal the jobs dispatched, ``BUSY`` must clear, the
+       other queue finishes, and the queue works again after a fresh bring-up
+
+Performance tests
+^^^^^^^^^^^^^^^^^
+
+Each performance test prints one ``PERF`` line per figure with its
+conditions. Time runs from the cycle of the first ``Q_SQ_TAIL`` handshake to
+the cycle in which the last record's data reaches memory. A figure with a
+target fails the test when it misses it. Figures marked as reported have no
+target of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Figure
+     - Target
+   * - ``perf_compress_text``, ``_binary``, ``_literal``, ``_random``
+     - Compressor input bytes per cycle over 32 jobs of 64 KiB spread over the
+       eight queues, and for one 64 KiB job alone (reported)
+     - At least 7
+   * - ``perf_latency``
+     - Cycles from doorbell to record for a 4 KiB job with plain buffers, a
+       4 KiB full-alphabet job with plain buffers and with an 8-entry SG
+       source, and the same with verify (reported). Also a 64 KiB compress job
+       alone and the latency of a 4 KiB decompress job sent 11,000 cycles
+       after it, in its encode phase, each plain and verified (reported)
+     - At most 3,000
+   * - ``perf_decompress``
+     - Decompressor output bytes per cycle on zlib level 6 streams of the whole
+       corpus files, and of their 4 KiB and 64 KiB pieces (reported)
+     - At least 2.5
+
+Formal verification
+-------------------
+
+The formal checks prove, at small sizes, the properties that random
+simulation reaches least reliably: ordering, nothing lost or duplicated,
+bounded waiting, and the shape and placement of every AXI write burst. They
+run in SymbiYosys on the unchanged RTL. Each property is written twice. The
+formal harness of a block states it as an immediate assertion under
+``FORMAL``, because the formal front end accepts only that form, and a checker
+module states it again as concurrent SVA. The checkers are bound onto the
+real modules in a Verilator testbench that drives random traffic, so every
+property is also checked in simulation.
+
+Running the checks
+~~~~~~~~~~~~~~~~~~
+
+Run ``make formal``. It calls ``dv/formal/run_formal.sh``, which runs every
+``.sby`` file in ``dv/formal`` and prints one line per task with its result
+and run time. The run fails when a task ends in anything other than PASS,
+including an error, a time-out or an undecided proof, and when a tool is
+missing. Work directories are placed under ``build/formal``.
+
+The concurrent versions run in the unit test ``formal_sva``
+(``make test-formal_sva``). It binds the checkers onto two FIFOs (depth 3 and
+4), a skid buffer, two arbiters (4 and 7 requesters), the write engine and the
+read engine, runs 20,000 cycles with a reset in mid-traffic, and fails if any
+assertion fires or too little traffic got through. The write engine runs all
+three clients there, one job at a time each, and a few B responses fail.
+
+The read engine is checked in simulation only. Its checker bounds the bursts
+in flight (AR handshake to ``RLAST``) to 16, checks the AR burst shape, and
+checks that each source client issues the reads of a plain buffer at rising
+addresses, where a new job starts at its request handshake. The testbench
+sends one request at a time per client and answers bursts in AR order, with
+one R beat in 64 failing.
+
+Method
+~~~~~~
+
+A FIFO or skid buffer is checked with a tracked word. At a free choice of
+the solver one pushed word is marked and its value is stored. The harness
+counts the words ahead of it and asserts that the word leaves the block with
+the stored value exactly when that count reaches zero. Because the marked
+word can be any word, this proves that no word is lost, duplicated or
+reordered. A separate counter of pushes and pops checks the count output and
+the ready and valid flags.
+
+The write engine harness tracks every AW handshake in a queue of address,
+length and ID. It checks each W beat against the burst at the head of the
+queue (``WLAST``, beat address) and against the destination that the job
+named (strobes).
+
+Where a proof is bounded, the depth is the number of clock cycles from reset
+that the solver covers. The write engine needs about 8 cycles from a job
+request to its first W beat, and a cover task shows that a partly strobed W
+beat and a four-beat burst are both reached within the bound.
+
+Environment
+~~~~~~~~~~~
+
+The harnesses constrain their inputs to legal traffic only:
+
+* Reset is asserted in the first cycle and never again.
+* Requests, extents and stream beats hold their valid and payload until they
+  are taken. Stream beats carry 32 bytes except the last.
+* Write engine: only the compressor output client is active, it runs one job
+  at a time with a single extent, addresses lie below 1 MiB and lengths below
+  4 KiB. B responses come only for bursts whose last W beat has been sent,
+  with any response code.
+
+Note that the write engine data path is outside the formal model. ``WDATA``
+is left out of the formal hold check, so the solver does not have to carry the
+256-bit byte rotation. The concurrent version checks ``WDATA`` as well.
+
+Results
+~~~~~~~
+
+The run times below are wall-clock times of one ``make formal`` run with four
+parallel jobs on a shared, heavily loaded machine. The whole run took 150 s
+(146 s of CPU time). The three write engine tasks run in parallel and are
+nearly all of it, and their depths were chosen to keep the run under five
+minutes. Each extra cycle of depth roughly doubles the solver time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 18 10 12
+
+   * - Block
+     - Property
+     - Proof
+     - Result
+     - Time
+   * - ``abz_fifo`` (depth 3 and 4, 8-bit words)
+     - Tracked word leaves intact and in order. Count equals pushes minus
+       pops, never exceeds the depth, and sets ``in_ready_o`` and
+       ``out_valid_o``
+     - Unbounded, abc pdr
+     - Proved
+     - 3 s, 6 s
+   * - ``abz_skid`` (8-bit words)
+     - Tracked word leaves intact and in order. At most two words held, a
+       slice holding fewer than two accepts, output holds while stalled
+     - Unbounded, abc pdr
+     - Proved
+     - 0 s
+   * - ``abz_rr_arb`` (4 and 7 requesters)
+     - Grant is one-hot, only to a requester, present whenever a request is,
+       and matches ``gnt_idx_o``. A held request is granted after at most N-1
+       advances to others
+     - Unbounded, abc pdr
+     - Proved
+     - 1 s, 3 s
+   * - ``abz_dma_wr``
+     - AW is aligned, INCR, 32-byte beats, at most 4 beats, inside one 128-byte
+       block and so never across 4 KiB. W follows its AW, ``WLAST`` is set
+       exactly on the last beat. AW and W hold while stalled
+     - Bounded, abc bmc3, depth 14
+     - Proved to depth 14
+     - 119 s
+   * - ``abz_dma_wr``
+     - Every strobed byte lies inside the destination, and each beat address
+       is above the previous one (no byte written twice)
+     - Bounded, abc bmc3, depth 11
+     - Proved to depth 11
+     - 129 s
+   * - ``abz_dma_wr``
+     - Cover: a partly strobed W beat and a four-beat burst
+     - Cover, smtbmc yices, depth 10
+     - Reached
+     - 134 s
+
+Open result
+~~~~~~~~~~~
+
+A bounded run of the read engine (not part of ``make formal``, because it
+takes longer than the whole budget) showed a read issued after a failed
+beat. The compressor source asks for 2,048 bytes at 0x154C0. Its first burst
+(two beats at 0x154C0) returns SLVERR on the first beat. Two cycles later the
+source client is granted its next burst (four beats at 0x15500), which is
+placed on AR after the job has ended with ``ErrSrcRead`` and after the next
+job has been accepted. The interface specification says that no more reads
+are issued for a job after a failed beat. The extra read stays inside the
+source buffer, and its data must be dropped. Either the RTL or the
+specification must be changed so that the two agree.
+
+Coverage
+--------
+
+Coverage is measured in Verilator over the whole regression: every unit testbench under
+``dv/unit/`` and every top-level test in ``dv/tb/tests.list``, each with its listed seed. The
+testbenches are built with the options of ``make test`` and two more, ``--coverage-line`` and
+``--coverage-user``. Each run writes its own data file. The files are merged with
+``verilator_coverage`` and scored per RTL unit, which is one folder under ``rtl/`` (for example
+``rtl/inflate/``). Code under ``dv/`` is measured but never scored.
+
+The target is 90% of the lines and 90% of the branches of every unit, with every cover point
+in the RTL hit at least once. A unit below the target is reported as missed, with its gaps
+named below. Nothing is excluded to reach the figure.
+
+Running coverage
+~~~~~~~~~~~~~~~~
+
+Run from the repository root::
+
+   make coverage
+
+or, with a build folder of your choice::
+
+   dv/coverage/run_coverage.sh build/coverage
+
+The script builds the corpus if it is missing, builds the top-level testbench, starts the
+top-level tests in the background and then builds and runs each unit testbench in turn. It
+prints one line per test, the table per unit, the exclusions it applied and every cover point
+that was never hit. It exits non-zero if a build or a test fails, if a test leaves no data
+file, if an exclusion cannot be resolved, if a unit misses 90% of its lines or branches, or if
+a cover point is not hit. A failing or timed-out test therefore fails the coverage run, even
+though the data of a failing test that ends normally is still merged.
+
+.. list-table:: Environment variables
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Variable
+     - Default
+     - Use
+   * - ``JOBS``
+     - 4
+     - Compile threads of each Verilator build. The builds run one at a time
+   * - ``RUNS``
+     - 4
+     - Top-level tests run at the same time
+   * - ``TIMEOUT``
+     - 1200
+     - Wall-clock limit of one simulation in seconds. The instrumented ``corpus`` test took
+       560 to 850 s on a loaded machine
+
+.. list-table:: Files in ``<build>/report``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Content
+   * - ``summary.txt``
+     - Lines and branches hit per unit, with the verdict
+   * - ``gaps.txt``
+     - Every line and branch arm not hit, as ``file:line``
+   * - ``cover_points.txt``
+     - Hit count of every cover point in the RTL
+   * - ``excluded.txt``
+     - Line range and reason of every exclusion, as resolved in this run
+   * - ``results.txt``
+     - Verdict of every test
+   * - ``points.tsv``
+     - Every RTL point of the merged data, one per line, as scored
+   * - ``merged.dat``, ``coverage.info``
+     - Merged data, and the same in lcov format for viewers such as ``genhtml``
+   * - ``annotated/``
+     - Source files with the hit count of every point
+
+Line and branch figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator places a line point on every block of procedural code and a branch point on every
+arm of an ``if``, a ``case`` and a ``?:`` operator, also in continuous assignments. Each point
+records the source lines it spans. An ``if`` without an ``else`` still has two arms, and each
+``case`` item, ``default`` included, is one arm.
+
+The two figures are separated as follows.
+
+* A line is counted when a line or branch point spans it, and it is hit when any of those
+  points was hit. Declarations, instantiations and continuous assignments without a ``?:``
+  carry no point and are not counted, so the line total of a unit is far below its file length.
+  ``rtl/top/`` and ``rtl/pkg/`` contain no such code and do not appear in the table.
+* A branch is one arm, identified by file, line, column and kind (``if``, ``else``, ``case``
+  item, ``cond_then``, ``cond_else``). It is hit when its own point was hit.
+
+Points of one source line in several instances or parameter sets are added together, so a
+line or an arm counts as hit when any instance reached it. Note that the lcov file that
+``verilator_coverage --write-info`` writes repeats each branch arm on every line it spans, once
+per parameter set. Its branch totals are therefore not used.
+
+Combinational blocks are evaluated once before reset, while the state registers still hold
+their random initial values. A ``default`` arm of a complete ``case`` on a state register can
+count as hit in this way. Such hits are left in the figures.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, as the file, the exact
+source text of the excluded line and the reason, separated by ``|``. A line that ends in
+``begin`` excludes its whole block. The script finds the text when it starts and fails if the
+text is missing or occurs more than once in the file, so an exclusion cannot slide onto
+another line when the file is edited. Only code that no input can reach may be excluded, and
+each entry must be checked again when its file changes.
+
+.. list-table:: Current exclusions
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - File
+     - Excluded code
+     - Reason
+   * - ``rtl/enc/abz_enc_ctrl.sv``
+     - ``default`` arm of the next-state ``case``
+     - The state register is reset and only loaded from ``state_d``, which takes the fourteen
+       listed states
+   * - ``rtl/huff_tree/abz_huff_hdr.sv``
+     - ``default`` arm of the next-state ``case``
+     - The same, with six listed states
+   * - ``rtl/dma/abz_dma_sg_walk.sv``
+     - ``default`` arm of the next-state ``case``
+     - The two-bit state register is reset and only loaded with the three listed states
+   * - ``rtl/dma/abz_dma_wr_chan.sv``
+     - ``default`` arm of the next-state ``case``
+     - The four listed states use every encoding of the two-bit state register
+
+Results
+~~~~~~~
+
+The figures below were measured with ``dv/coverage/run_coverage.sh build/c1`` over 30
+top-level runs and six unit testbenches (36 data files). The whole run took 915 s on a shared
+machine, of which the build of the top-level testbench took about 5 minutes. Three top-level
+runs (``sizes`` seed 202, ``dst_exact`` seed 202 and ``corpus`` seed 11) and the ``inflate`` unit
+testbench (2 of its 278 cases) failed their own checks, so the coverage run as a whole failed.
+Their data is included.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+   :widths: 12 16 16 10 46
+
+   * - Unit
+     - Lines
+     - Branches
+     - Verdict
+     - Main gaps
+   * - cksum
+     - 64 / 65 (98.5%)
+     - 22 / 24 (91.7%)
+     - met
+     - Second Adler-32 reduction step, and ``nbytes_i`` above 8, which the ports never carry
+   * - cmd
+     - 602 / 624 (96.5%)
+     - 173 / 180 (96.1%)
+     - met
+     - Read-back of the engine control and interrupt registers and of 12 per-queue registers
+       (ring bases and sizes, weight, coalescing, CQ head, interrupt mask, queue control);
+       accesses to unmapped addresses; an error-injection write with an out-of-range memory
+       number; the completion-queue doorbell error; a discarded completion; queue weight 0;
+       coalescing count 0
+   * - deflate
+     - 17 / 17 (100%)
+     - 4 / 4 (100%)
+     - met
+     -
+   * - dma
+     - 649 / 663 (97.9%)
+     - 209 / 216 (96.8%)
+     - met
+     - A scatter-gather walk stopped by its consumer in the middle of a list
+       (``abz_dma_sg_walk``), extents skipped after a read abort (``abz_dma_rd_chan``), and a
+       list error on a destination extent (``abz_dma_wr_chan``)
+   * - enc
+     - 628 / 630 (99.7%)
+     - 180 / 182 (98.9%)
+     - met
+     - An empty stored sub-block, and the end-of-block state waiting for the fetch
+   * - huff_tree
+     - 744 / 744 (100%)
+     - 247 / 250 (98.8%)
+     - met
+     - The slot overflow arms of the code-length run coder (``abz_huff_pass``) and one
+       ``else`` arm in ``abz_huff_build``
+   * - inflate
+     - 1239 / 1241 (99.8%)
+     - 379 / 392 (96.7%)
+     - met
+     - Input starvation inside a gzip header field, a zlib dictionary identifier, a
+       stored-block length, the dynamic header counts or a code; an empty final stored block;
+       a truncated stream whose source also reports an error; a table entry not yet valid in
+       the decode state
+   * - integrity
+     - 17 / 17 (100%)
+     - 8 / 8 (100%)
+     - met
+     -
+   * - lz_match
+     - 542 / 542 (100%)
+     - 190 / 190 (100%)
+     - met
+     -
+   * - prim
+     - 81 / 81 (100%)
+     - 41 / 42 (97.6%)
+     - met
+     - Scan bypass of the reset synchronizer (``test_mode_i`` high)
+   * - tok_buf
+     - 248 / 248 (100%)
+     - 60 / 60 (100%)
+     - met
+     -
+   * - total
+     - 4831 / 4872 (99.2%)
+     - 1513 / 1548 (97.7%)
+     -
+     -
+
+Cover points
+~~~~~~~~~~~~
+
+The RTL contains 19 cover points. Sixteen were hit and three were not, so the cover-point
+requirement is missed.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Module
+     - Cover point
+     - Hits
+   * - ``abz_dma_rd_chan``
+     - ``ReadFailed_C``, ``ConsumerAbort_C``, ``GeneratorAbort_C``
+     - 5, 3, 1
+   * - ``abz_dma_rd_chan``
+     - ``ExtentsSkipped_C``
+     - 0 (missed)
+   * - ``abz_dma_sg_walk``
+     - ``EmptyEntrySkipped_C``, ``ListAbandoned_C``
+     - 274, 52
+   * - ``abz_dma_sg_walk``
+     - ``WalkStopped_C``, ``ListShort_C``
+     - 0 and 0 (missed)
+   * - ``abz_dma_wr_chan``
+     - ``OverflowSeen_C``, ``BurstDropped_C``, ``EmptyLastClosesBurst_C``,
+       ``TwoBeatsJoined_C``, ``WriteFailed_C``
+     - 470, 27, 7, 251326, 195
+   * - ``abz_huff_build``
+     - ``LimitSplit_C``, ``LimitMove_C``
+     - 45, 69
+   * - ``abz_huff_tree``
+     - ``BankWait_C``, ``HeaderBeatsEntry_C``, ``LoneLitLen_C``, ``NoDistance_C``
+     - 35929, 4074, 7, 28224
+
+The three missed points belong to the same gap as the largest uncovered lines of ``dma``: no
+test ends a scatter-gather walk early while the list still has entries, and no test gives a
+list shorter than the job length.
+
+Not measured
+~~~~~~~~~~~~
+
+Toggle and expression coverage are not collected. Coverage of the formal testbenches under
+``dv/formal/`` is not merged, and the gate-level run is not measured.
+
