@@ -358,6 +358,50 @@ code, and ``done_o`` follows. The next job starts with empty state, so a
 failed job never affects the next one. The history is not cleared between
 jobs. The distance check keeps any job from reading another job's bytes.
 
+Verify streams
+--------------
+
+The verify path (``abz_verify``) sits in the top between the command processor,
+the compressor, the decompressor and the DMA engines. It copies the compressed
+words of every verify job into a verify buffer, admits each verify stream to the
+decompressor as a job with the compress job's tag and framing and a ``dst_len``
+of its ``src_len``, and steers the decompressor's output and result by the kind
+of job that produced them. The inflated words of a verify job are taken and
+dropped, so they reach only the checksum unit. The interface specification
+(section Verify mode) gives the order and the outcome that you see.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Buffer
+     - Depth
+     - Holds
+   * - Compress jobs
+     - 8
+     - Tag, framing, ``src_len`` and verify flag of each compress job, in
+       compressor order, until its last output word has left
+   * - Verify buffer
+     - 8 words
+     - Compressed words of verify jobs. When it is full the compressor is held
+   * - Verify streams
+     - 8
+     - Tag, framing and ``src_len`` of each verify stream whose first word is
+       buffered and which the decompressor has not taken yet
+   * - Owners
+     - 4 jobs
+     - Whether each job in the decompressor is a verify stream, once for its
+       output words and once for its result
+   * - Parked results
+     - 4 jobs
+     - The compressor's result of each verify job until its inflate pass ends
+
+A compressor result of a job without verify goes straight to the command
+processor. That of a verify job is parked, and when the decompressor's result
+for it arrives the two are compared and merged into one result. Because both
+sides see verify jobs in compressor order, the head of the parked results always
+belongs to the verify stream that the decompressor finishes next.
+
 Checksum unit
 -------------
 

@@ -4,9 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the architecture. They worked concrete cases through it and
 reported the faults they could show. A second reading of the architecture later
-added four cases (R2 rows). Every fix below is part of the design you receive,
-except where the last column says it is not built yet. The last column names the
-test or run that covers the case. A test name is a
+added four cases (R2 rows). Every fix below is part of the design you receive.
+The last column names the test or run that covers the case. A test name is a
 top-level test selected with ``+TEST`` unless it names a unit testbench.
 
 .. list-table::
@@ -37,9 +36,15 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        decompress job hangs.
      - serious
      - Every verify stream ends with an end marker that carries the job tag and
-       whether the job is still good. The decompressor discards up to the
-       marker and the job completes with its own error.
-     - Not built yet: verify mode is listed in the known issues
+       whether the job is still good. The marker is the compressor's last word
+       of the job, which it emits for every job and which carries the job's
+       error, while the tag travels beside the stream. The decompressor
+       discards up to the marker and the job completes with its own error and
+       no compare. The write engine keeps draining a failed job's output.
+     - ``verify_errors`` (SLVERR on the first source beat, destination one
+       byte short and a double-bit window error, each on a verify job with
+       decompress jobs queued behind it); ordering and ownership assertions in
+       the verify path
    * - DR-03
      - All scatter-gather list reads share one client. A decompress job's
        destination entries queue behind its own unread source entries and the
@@ -74,9 +79,13 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        queued behind a long verify job idles for thousands of cycles.
      - serious
      - A verify stream joins the decompressor's order only when its first
-       output word exists. The targets apply to jobs without verify, and
-       verified figures are reported beside them.
-     - Not built yet: verify mode is listed in the known issues
+       output word is in the verify buffer, and the decompressor takes verify
+       streams and decompress jobs in the order in which they became ready.
+       The targets apply to jobs without verify, and verified figures are
+       reported beside them.
+     - ``verify_mix`` (verify jobs of eight sizes and all framings beside
+       decompress jobs on other queues); ``perf_verify`` (8 jobs of 64 KiB
+       with and without verify); ``perf_latency`` (4 KiB verified latency)
    * - DR-07
      - Tree passes run one after another take about 1,400 cycles for a full
        alphabet, so a full-alphabet 4 KiB job exceeds 3,000 cycles, and the

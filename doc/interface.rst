@@ -345,6 +345,61 @@ records not yet released, counting records written and records reserved by
 dispatched jobs. When it is full, the queue's head job stays prefetched and is not
 dispatched. Neither datapath stalls, and other queues continue.
 
+Verify mode
+~~~~~~~~~~~
+
+When you set ``flags.verify`` on a compress job, the engine inflates the job's
+compressed output in its own decompressor before it completes the job. The
+compressed words are written to the destination as usual and are also copied,
+with the job's framing, into a verify buffer of 8 words (256 bytes). The
+decompressor takes the copy as a stream of the job's framing with a destination
+length equal to ``src_len``, and its output goes only to its checksum unit, so a
+verify job writes nothing beyond its own compressed output. The record of a verify
+job is written only after this inflate pass has ended and its result has been
+compared with the compressor's:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome
+     - ``err`` in the record
+   * - The compressor reported an error (for example ``SRC_READ`` or
+       ``ECC_UNCORR``)
+     - That error. No compare is made
+   * - The inflate pass found a stream error, or an ECC or parity error in the
+       decompressor's memories
+     - The decompressor's code (0x30 to 0x44, ``ECC_UNCORR`` or ``PARITY``)
+   * - The inflated CRC-32 differs from the ``crc32`` of the job's input, or the
+       inflated length differs from ``bytes_consumed``
+     - ``VERIFY``
+   * - The compare passed and a write of the output failed or overflowed
+     - The write engine's code (``DST_WRITE`` or ``DST_OVERFLOW``)
+   * - All of the above passed
+     - ``NONE``
+
+The other fields of the record are the compressor's, exactly as for a compress job
+without verify. Every verify stream ends with the compressor's last word for the
+job, which carries the job's error if it failed. A job that fails in the
+compressor therefore still sends a stream, which the decompressor reads to its end
+and discards, and the job completes with its own error. A verify job that fails on
+its first source beat sends a stream of that one word.
+
+A verify stream joins the decompressor's order when its first word is in the
+verify buffer, not when the job is dispatched. The decompressor takes verify
+streams and decompress jobs in the order in which they became ready. When a verify
+stream and a decompress job become ready in the same cycle, the decompress job goes
+first. Verify streams are taken in the order of their compress jobs. A decompress
+job therefore waits at most for the verify streams that were ready before it,
+never for a verify job that has not produced output yet.
+
+While the verify buffer is full the compressor is held, so a verified job runs at
+the decompressor's rate. The output words of a later job without verify wait only
+behind the verify job's own words, and the decompressor never holds the write of
+output that is not verified. The throughput and latency targets of the engine
+apply to jobs without verify. Verified figures are measured and reported beside
+them.
+
 Interrupts and coalescing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -784,7 +839,8 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
    * -
      - 10
      - ``flags.verify``
-     - Inflate the compressed output and compare its CRC-32 (compress only)
+     - Inflate the compressed output and compare its CRC-32 before the record is
+       written (compress only). See `Verify mode`_
    * -
      - 15:11
      - ``flags.reserved``
@@ -1004,7 +1060,7 @@ the datapath's code.
    * - 0x22
      - ``VERIFY``
      - The CRC-32 of the inflated output of a verify job differs from that of its
-       source
+       source, or its length differs from ``src_len``. See `Verify mode`_
    * - 0x30 to 0x44
      - stream checks
      - A decompress job, or the inflate pass of a verify job, found a stream
@@ -1048,6 +1104,13 @@ resource. Where it says that the order is free, a test must accept either outcom
        record
    * - Jobs of different queues finish at the same time
      - The order of their record writes is free
+   * - A verify stream and a decompress job become ready for the decompressor in
+       the same cycle
+     - The decompress job is taken first. See `Verify mode`_
+   * - A verify job fails in the compressor while decompress jobs are queued
+     - Its stream ends with the failed word, the decompressor discards it and
+       takes the decompress jobs in their order. The verify job's record carries
+       its own error
    * - ``Q_CTRL.ENABLE`` cleared with jobs in flight
      - See `Disabling a queue`_. The jobs run to completion, their output is
        written, their records are discarded and counted, and ``BUSY`` clears when

@@ -565,6 +565,22 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - A queue disabled with a 64 KiB job in flight. Records written plus
        ``Q_DISCARD`` must equal the jobs dispatched, ``BUSY`` must clear, the
        other queue finishes, and the queue works again after a fresh bring-up
+   * - ``verify_mix``
+     - Verify jobs of 1 byte to 128 KiB in all three framings, with plain and SG
+       buffers and four data classes, on queues 0 to 3, beside decompress jobs
+       on queues 4 to 7 and a plain compress job. Every job must pass and every
+       compressed output is inflated by zlib
+   * - ``verify_errors``
+     - A verify job with SLVERR on its first source beat, one with a
+       destination one byte short and one with a double-bit window error, each
+       with decompress jobs queued behind it on another queue. The failed job
+       must complete with its own error (``SRC_READ``, ``DST_OVERFLOW`` or
+       ``ECC_UNCORR``), the decompress jobs and a later verify job must pass
+   * - ``verify_compare``
+     - The testbench forces the decompressor's CRC-32 to a wrong value while
+       two verify jobs (raw and zlib) run alone. Both must complete with
+       ``VERIFY``. The same jobs then pass beside decompress jobs once the force
+       is released
 
 Performance tests
 ^^^^^^^^^^^^^^^^^
@@ -597,6 +613,10 @@ target of their own.
      - Decompressor output bytes per cycle on zlib level 6 streams of the whole
        corpus files, and of their 4 KiB and 64 KiB pieces (reported)
      - At least 2.5
+   * - ``perf_verify``
+     - Compressor input bytes per cycle over 8 jobs of 64 KiB of text, one per
+       queue, without and with verify (both reported)
+     - None
 
 Formal verification
 -------------------

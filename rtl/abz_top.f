@@ -61,4 +61,5 @@ rtl/cmd/abz_cmd_fetch.sv
 rtl/cmd/abz_cmd_queue.sv
 rtl/cmd/abz_cmd_regs.sv
 rtl/cmd/abz_cmd_sched.sv
+rtl/top/abz_verify.sv
 rtl/top/abz_top.sv

@@ -9,5 +9,6 @@ interface abz_tb_ctl_if (
   logic                 test_mode;
   logic [NumQueues-1:0] irq;
   longint unsigned      cycle;
+  logic                 crc_corrupt;
 
 endinterface

@@ -21,6 +21,7 @@ package abz_tb_pkg;
   `include "abz_env.svh"
   `include "abz_test_base.svh"
   `include "abz_tests.svh"
+  `include "abz_tests_verify.svh"
   `include "abz_tests_perf.svh"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -197,6 +197,10 @@ function automatic abz_test abz_make_test(string name);
   abz_test_ecc ecc;
   abz_test_queue_errors queue_errors;
   abz_test_random random_mix;
+  abz_test_verify_mix verify_mix;
+  abz_test_verify_errors verify_errors;
+  abz_test_verify_compare verify_compare;
+  abz_test_perf_verify perf_verify;
   abz_test_perf_compress perf_compress;
   abz_test_perf_latency perf_latency;
   abz_test_perf_decompress perf_decompress;
@@ -219,6 +223,10 @@ function automatic abz_test abz_make_test(string name);
     "ecc": begin ecc = new(); return ecc; end
     "queue_errors": begin queue_errors = new(); return queue_errors; end
     "random": begin random_mix = new(); return random_mix; end
+    "verify_mix": begin verify_mix = new(); return verify_mix; end
+    "verify_errors": begin verify_errors = new(); return verify_errors; end
+    "verify_compare": begin verify_compare = new(); return verify_compare; end
+    "perf_verify": begin perf_verify = new(); return perf_verify; end
     "perf_compress_text": begin perf_compress = new(name, abz_data::DataText); return perf_compress; end
     "perf_compress_binary": begin perf_compress = new(name, abz_data::DataBinary); return perf_compress; end
     "perf_compress_literal": begin perf_compress = new(name, abz_data::DataLiteral); return perf_compress; end

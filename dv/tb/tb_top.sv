@@ -73,6 +73,13 @@ module tb_top;
   );
 
   // Clock
+  // Corrupt the decompressor's CRC-32 on request to reach the verify compare
+  initial ctl.crc_corrupt = 1'b0;
+  always @(ctl.crc_corrupt) begin
+    if (ctl.crc_corrupt) force u_dut.u_inflate.crc32 = 32'h0bad_f00d;
+    else release u_dut.u_inflate.crc32;
+  end
+
   initial clk = 1'b0;
   always #(ClockPeriodPs / 2) clk = ~clk;
 

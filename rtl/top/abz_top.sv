@@ -349,21 +349,91 @@ module abz_top
       .wr_idle_o        (wr_idle)
   );
 
+  // Compressor and decompressor sides of the verify path
+  logic      def_job_valid;
+  logic      def_job_ready;
+  cjob_t     def_job;
+  logic      def_out_valid;
+  logic      def_out_ready;
+  beat_t     def_out;
+  logic      def_done_valid;
+  logic      def_done_ready;
+  job_done_t def_done;
+  logic      inf_job_valid;
+  logic      inf_job_ready;
+  djob_t     inf_job;
+  logic      inf_src_valid;
+  logic      inf_src_ready;
+  beat_t     inf_src;
+  logic      inf_out_valid;
+  logic      inf_out_ready;
+  beat_t     inf_out;
+  logic      inf_done_valid;
+  logic      inf_done_ready;
+  job_done_t inf_done;
+
+  abz_verify u_verify (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .cjob_valid_i    (cjob_valid),
+      .cjob_ready_o    (cjob_ready),
+      .cjob_i          (cjob),
+      .def_job_valid_o (def_job_valid),
+      .def_job_ready_i (def_job_ready),
+      .def_job_o       (def_job),
+      .def_out_valid_i (def_out_valid),
+      .def_out_ready_o (def_out_ready),
+      .def_out_i       (def_out),
+      .def_done_valid_i(def_done_valid),
+      .def_done_ready_o(def_done_ready),
+      .def_done_i      (def_done),
+      .cout_valid_o    (cout_valid),
+      .cout_ready_i    (cout_ready),
+      .cout_o          (cout),
+      .cdone_valid_o   (cdone_valid),
+      .cdone_ready_i   (cdone_ready),
+      .cdone_o         (cdone),
+      .djob_valid_i    (djob_valid),
+      .djob_ready_o    (djob_ready),
+      .djob_i          (djob),
+      .dsrc_valid_i    (dsrc_valid),
+      .dsrc_ready_o    (dsrc_ready),
+      .dsrc_i          (dsrc),
+      .inf_job_valid_o (inf_job_valid),
+      .inf_job_ready_i (inf_job_ready),
+      .inf_job_o       (inf_job),
+      .inf_src_valid_o (inf_src_valid),
+      .inf_src_ready_i (inf_src_ready),
+      .inf_src_o       (inf_src),
+      .inf_out_valid_i (inf_out_valid),
+      .inf_out_ready_o (inf_out_ready),
+      .inf_out_i       (inf_out),
+      .inf_done_valid_i(inf_done_valid),
+      .inf_done_ready_o(inf_done_ready),
+      .inf_done_i      (inf_done),
+      .dout_valid_o    (dout_valid),
+      .dout_ready_i    (dout_ready),
+      .dout_o          (dout),
+      .ddone_valid_o   (ddone_valid),
+      .ddone_ready_i   (ddone_ready),
+      .ddone_o         (ddone)
+  );
+
   abz_deflate u_deflate (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),
-      .job_valid_i    (cjob_valid),
-      .job_ready_o    (cjob_ready),
-      .job_i          (cjob),
+      .job_valid_i    (def_job_valid),
+      .job_ready_o    (def_job_ready),
+      .job_i          (def_job),
       .src_valid_i    (csrc_valid),
       .src_ready_o    (csrc_ready),
       .src_i          (csrc),
-      .out_valid_o    (cout_valid),
-      .out_ready_i    (cout_ready),
-      .out_o          (cout),
-      .done_valid_o   (cdone_valid),
-      .done_ready_i   (cdone_ready),
-      .done_o         (cdone),
+      .out_valid_o    (def_out_valid),
+      .out_ready_i    (def_out_ready),
+      .out_o          (def_out),
+      .done_valid_o   (def_done_valid),
+      .done_ready_i   (def_done_ready),
+      .done_o         (def_done),
       .win_ecc_inj_i  (ecc_inj[MemWindow]),
       .hash_ecc_inj_i (ecc_inj[MemHash]),
       .raw_ecc_inj_i  (ecc_inj[MemRaw]),
@@ -377,18 +447,18 @@ module abz_top
   abz_inflate u_inflate (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
-      .job_valid_i   (djob_valid),
-      .job_ready_o   (djob_ready),
-      .job_i         (djob),
-      .src_valid_i   (dsrc_valid),
-      .src_ready_o   (dsrc_ready),
-      .src_i         (dsrc),
-      .out_valid_o   (dout_valid),
-      .out_ready_i   (dout_ready),
-      .out_o         (dout),
-      .done_valid_o  (ddone_valid),
-      .done_ready_i  (ddone_ready),
-      .done_o        (ddone),
+      .job_valid_i   (inf_job_valid),
+      .job_ready_o   (inf_job_ready),
+      .job_i         (inf_job),
+      .src_valid_i   (inf_src_valid),
+      .src_ready_o   (inf_src_ready),
+      .src_i         (inf_src),
+      .out_valid_o   (inf_out_valid),
+      .out_ready_i   (inf_out_ready),
+      .out_o         (inf_out),
+      .done_valid_o  (inf_done_valid),
+      .done_ready_i  (inf_done_ready),
+      .done_o        (inf_done),
       .hist_ecc_inj_i(ecc_inj[MemHistory]),
       .hist_ecc_evt_o(ecc_evt[MemHistory]),
       .tab_par_inj_i (ecc_inj[MemDecTab].single || ecc_inj[MemDecTab].dual),
