@@ -482,7 +482,7 @@ backpressure.
 Measured results
 ----------------
 
-From the unit testbench (Verilator, seed 1):
+From the unit testbench (``make test-inflate``, Verilator, seed 1):
 
 .. list-table::
    :header-rows: 1
@@ -491,7 +491,7 @@ From the unit testbench (Verilator, seed 1):
      - Result
      - Target
    * - Verdicts matching zlib (directed, zlib-made and bit-flipped streams)
-     - 269 of 269
+     - 273 of 273
      - every stream
    * - Corpus whole files, level 6, bytes per cycle over all bytes
      - 3.65 (26 files)
@@ -506,7 +506,7 @@ From the unit testbench (Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 188 cycles on average, 292 at most (250 blocks)
+     - 192 cycles on average, 289 at most (264 blocks)
      - at most 300
 
 Binary files are the slowest whole files (2.4 to 2.7 bytes per cycle),

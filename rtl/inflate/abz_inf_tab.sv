@@ -351,7 +351,7 @@ module abz_inf_tab
       logic [4:0] len_code;
       sym2 = window_second[3'(s3_rank2_q[j]-second_start)];
       pair     = s3_pair_ok_q[j] && s3_cov2_q[j] &&
-                 ((s3_len_q[j] + s3_len2_q[j]) <= 4'(PrimaryBits)) && !sym2[8] &&
+                 ((5'(s3_len_q[j]) + 5'(s3_len2_q[j])) <= 5'(PrimaryBits)) && !sym2[8] &&
                  ((s3_rank2_q[j] - second_start) < rank_t'(TabBanks));
       len_code = s3_sym_q[j][4:0] - 5'd1;
       s3_entry[j] = '0;
@@ -364,7 +364,7 @@ module abz_inf_tab
         s3_entry[j].payload = 17'({s3_sub_bits_q[j], s3_sub_base_q[j]});
       end else if (!s3_sym_q[j][8]) begin
         s3_entry[j].kind          = pair ? EntLit2 : EntLit1;
-        s3_entry[j].nbits         = pair ? 5'(s3_len_q[j] + s3_len2_q[j]) : 5'(s3_len_q[j]);
+        s3_entry[j].nbits         = pair ? 5'(s3_len_q[j]) + 5'(s3_len2_q[j]) : 5'(s3_len_q[j]);
         s3_entry[j].payload[7:0]  = s3_sym_q[j][7:0];
         s3_entry[j].payload[15:8] = pair ? sym2[7:0] : 8'd0;
       end else if (s3_sym_q[j] == 9'(EobSym)) begin
@@ -594,5 +594,11 @@ module abz_inf_tab
       state_q == TabSub |-> int'(sub_base_q) + int'(sub_size) <= int'(TabEntries - PrimaryEntries))
   `ABZ_ASSERT(TabSortRank, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
   `ABZ_ASSERT_KNOWN(TabStateKnown, state_q)
+
+  for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
+    `ABZ_ASSERT(
+        TabPairFits,
+        s3_valid_q[j] && s3_entry[j].kind == EntLit2 |-> s3_entry[j].nbits <= 5'(PrimaryBits))
+  end
 
 endmodule

@@ -415,6 +415,34 @@ module tb_inflate;
     end
   endfunction
 
+  // Words of 3 to 6 bytes from a fixed set, with a random byte after every third
+  function automatic void short_match_data(int n, output byte unsigned d[]);
+    byte unsigned words[1500][$];
+    int           pos;
+    foreach (words[k]) begin
+      repeat ($urandom_range(3, 6)) words[k].push_back(byte'($urandom));
+    end
+    d   = new[n];
+    pos = 0;
+    while (pos < n) begin
+      int k;
+      k = $urandom_range(0, 1499);
+      foreach (words[k][i]) if (pos < n) d[pos++] = words[k][i];
+      if ($urandom_range(0, 2) == 0 && pos < n) d[pos++] = byte'($urandom);
+    end
+  endfunction
+
+  // Geometric bytes for codes up to 14 bits, then 7- to 9-bit literals whose pair sums pass 15
+  function automatic void long_then_short_data(int n, output byte unsigned d[]);
+    d = new[n];
+    foreach (d[i]) begin
+      if (i < n / 2)
+        d[i] = byte'($clog2($urandom_range(1, 32'h7fff_ffff)) * 8 + $urandom_range(0, 7));
+      else if ($urandom_range(0, 1) == 0) d[i] = byte'($urandom_range(0, 127));
+      else d[i] = byte'($urandom);
+    end
+  endfunction
+
   // Wrap a raw stream in zlib framing
   function automatic void zlib_wrap(byte unsigned raw[], byte unsigned data[], byte cmf,
                                     byte flg_hi, output byte unsigned s[]);
@@ -1019,6 +1047,19 @@ module tb_inflate;
     add("dynamic_failed", 0, s, 10, ErrTooManySyms);
     add("fixed_after", 0, raw, 10, ErrNone);
     add("reserved_framing", 3, s, d.size(), ErrDescField);
+
+    // Level 1 on short matches: 3-bit length codes, 9-bit literals, distance codes 0 and 1 unused
+    short_match_data(65536, d);
+    add_data("short_match_level1", 1, 1, d);
+    raw = new[16384];
+    foreach (raw[i]) raw[i] = d[i];
+    add_data("short_match_level1_raw", 0, 1, raw);
+
+    // Two dynamic blocks, long codes in the first and short ones in the second
+    long_then_short_data(70000, d);
+    add_data("long_then_short", 1, 6, d);
+    binary_data(65536, d);
+    add_data("binary_64k_level6", 1, 6, d);
   endfunction
 
   // Fault injection and source errors, one job per batch
@@ -1596,6 +1637,9 @@ module tb_inflate;
     job_valid <= 1'b0;
     src_valid <= 1'b0;
     repeat (4) @(posedge clk_i);
+    // Clear the valids again, because the drivers can have set them at the edge that asserted reset
+    job_valid <= 1'b0;
+    src_valid <= 1'b0;
     job_idx   = next;
     src_idx   = next;
     src_pos   = 0;
