@@ -59,8 +59,8 @@ The C register header is `sw/abz_regs.h`.
 
 ## Build and test
 
-You need Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3 and
-zlib's development files. From a clone:
+You need Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
+with its solvers, Python 3 and zlib's development files. From a clone:
 
 ```
 make lint test elab formal
