@@ -114,7 +114,7 @@ here as KNOWN and does not fail on it.
 | Write engine proofs | bounded | Burst shape to depth 14 and strobes inside the destination to depth 11, one job of one client with a single extent |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.36 B/cycle. Header and table build take a larger share of a short stream. The target is met on whole files |
-| Verified jobs | reported | A verified job runs at the decompressor's rate (3.58 B/cycle over 8 jobs of 64 KiB, 3,015 cycles for a 4 KiB job). Jobs without verify that follow a verify job in the compressor are slowed too |
+| Verified jobs | reported | A verified job runs at the decompressor's rate (3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job, `make perf`). Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
 | Match distance | specification | The longest distance is 16,368 bytes, not 16,384, because the window copy is written two groups ahead |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | RAM wrappers with macros | design | Under `ABZ_ASAP7_MACROS` the read-hold flag has no reset, because the wrappers have no reset port |
