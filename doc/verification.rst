@@ -1030,3 +1030,19 @@ Not measured
 Toggle and expression coverage are not collected. Coverage of the formal testbenches under
 ``dv/formal/`` is not merged, and the gate-level run is not measured.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn once by
+``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an
+operator, half of them in control logic, and committed before any run. Each
+row names the file, the line, the old and the new text and the test that must
+fail. ``make mutants`` applies each row to a copy of the tree under
+``build/mutants`` and runs its test. A build error or a wall-clock time-out is
+not a kill, and the run fails while any row survives. Later draws only add
+rows, and a row leaves the table only if it does not build or its line is
+gone.
+
+The first run killed 22 rows. The survivors are listed in the known issues of
+the README with the reason each one survived.
+

@@ -108,7 +108,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Full-design synthesis and timing (`make synth`) | check not complete | The flow, constraints and macro mapping are in `syn/`, but only `abz_dma_wr` (+58 ps) and `abz_cmd` (+827 ps) finished synthesis at 3 ns. `abz_lz_match`, `abz_huff_tree`, `abz_inf_dec`, `abz_dma_rd`, `abz_enc`, `abz_tok_buf` and `abz_inf_copy` have no timing result yet. Paths at risk: the match finder's one-cycle clear of 16K row-valid flops and its selection-to-continuation address, the decoder loop, and the tree builder's merge loop |
 | Place and route (`make pnr`) and the gate-level test from X | not built | No target yet. `abz_huff_tree` (about 117k cells for the literal/length build), `abz_dma_wr` (80k) and `abz_cmd` (70k) are over 40k cells and need reduced sizes or a split for layout |
-| Mutants (`make mutants`) | check not complete, not in CI | The table of 30 deliberate faults is committed. One run finished 28 rows: 21 killed and 7 survived. M03 and M18 (read-error abort and write drop in the DMA engines) survive their listed test `sg`, which injects no errors. M12, M21 and M25 change only ECC or parity event reporting, which no test counts exactly. M24 and M28 look equivalent (a bound where both arms give 8, and a generate loop one lane past the end) but are not yet proved with eqy |
+| Mutants (`make mutants`) | check not complete, not in CI | The table of 30 deliberate faults (`dv/mutants/mutants.tsv`) was committed before the run. All 30 ran: 22 killed and 8 survived. M03 and M18 (read-error abort and write drop in the DMA engines) survive their listed test `sg`, which injects no errors. M12, M21 and M25 change only ECC or parity event reporting, which no test counts exactly. M24, M28 and M30 look equivalent (a bound where both arms give 8, and two loops one index past the end) but are not yet proved with eqy |
 | Coverage (`make coverage`) | check not in CI | Lines 99.2% and branches 97.7% over every test, but the cover points `ExtentsSkipped_C`, `WalkStopped_C` and `ListShort_C` in the DMA list walk were never hit, so the run fails |
 | Formal proof of the read engine and of one record per job | check not complete | The read-engine harness found that a source client can still request bursts for a few cycles after a failed beat (the interface specification now says so). Its bounded run takes longer than the formal budget and is not in `make formal`. The command processor's record ownership has concurrent assertions only |
 | Write engine proofs | bounded | Burst shape to depth 14 and strobes inside the destination to depth 11, one job of one client with a single extent |
