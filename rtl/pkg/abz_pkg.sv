@@ -170,20 +170,20 @@ package abz_pkg;
 
   // Job descriptor, 64 bytes, byte 0 in the low bits
   typedef struct packed {
-    logic [191:0]  reserved;
-    logic [15:0]   reserved_dst;
-    logic [15:0]   dst_sg_count;
-    len_t          dst_len;
-    addr_t         dst_addr;
-    logic [15:0]   reserved_src;
-    logic [15:0]   src_sg_count;
-    len_t          src_len;
-    addr_t         src_addr;
-    logic [31:0]   job_id;
-    logic [13:0]   reserved_ctl;
-    framing_e      framing;
-    desc_flags_t   flags;
-    opcode_e       opcode;
+    logic [191:0] reserved;
+    logic [15:0]  reserved_dst;
+    logic [15:0]  dst_sg_count;
+    len_t         dst_len;
+    addr_t        dst_addr;
+    logic [15:0]  reserved_src;
+    logic [15:0]  src_sg_count;
+    len_t         src_len;
+    addr_t        src_addr;
+    logic [31:0]  job_id;
+    logic [13:0]  reserved_ctl;
+    framing_e     framing;
+    desc_flags_t  flags;
+    opcode_e      opcode;
   } desc_t;
 
   // Scatter-gather entry, 16 bytes
@@ -278,23 +278,23 @@ package abz_pkg;
 
   // Match finder output, one 8-byte group
   typedef struct packed {
-    tag_t                               tag;
-    logic [Lanes*8-1:0]                 bytes;
-    logic [LaneW:0]                     nbytes;
-    logic [Lanes-1:0]                   lit_mask;
-    lz_match_t [MaxMatchStarts-1:0]     starts;
-    logic                               block_last;
-    logic                               job_last;
-    err_e                               err;
+    tag_t                           tag;
+    logic [Lanes*8-1:0]             bytes;
+    logic [LaneW:0]                 nbytes;
+    logic [Lanes-1:0]               lit_mask;
+    lz_match_t [MaxMatchStarts-1:0] starts;
+    logic                           block_last;
+    logic                           job_last;
+    err_e                           err;
   } lz_group_t;
 
   // Block handed from the token buffer to the tree builder
   typedef struct packed {
-    tag_t     tag;
-    logic     hist_bank;
-    logic     final_block;
-    err_e     err;
-    framing_e framing;
+    tag_t                            tag;
+    logic                            hist_bank;
+    logic                            final_block;
+    err_e                            err;
+    framing_e                        framing;
     logic [$clog2(BlockMaxBytes):0]  raw_len;
     logic [$clog2(BlockMaxTokens):0] tokens;
   } blk_info_t;

@@ -14,6 +14,8 @@ module abz_ram_1r1w #(
     output logic [Width-1:0] rd_data_o
 );
 
+  `include "abz_assert.svh"
+
   // Pick flops or ASAP7 register-file macros
 `ifdef ABZ_ASAP7_MACROS
   localparam int unsigned MaxFlopBits = 4096;
@@ -135,15 +137,7 @@ module abz_ram_1r1w #(
     assign rd_data_o = rd_data_q;
   end
 
-`ifndef SYNTHESIS
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i && (int'(wr_addr_i) >= Depth)) begin
-      $error("%m: write address %0d beyond depth %0d", wr_addr_i, Depth);
-    end
-    if (rd_en_i && (int'(rd_addr_i) >= Depth)) begin
-      $error("%m: read address %0d beyond depth %0d", rd_addr_i, Depth);
-    end
-  end
-`endif
+  `ABZ_ASSERT_ALWAYS(WrAddrInRange_A, wr_en_i |-> (int'(wr_addr_i) < Depth))
+  `ABZ_ASSERT_ALWAYS(RdAddrInRange_A, rd_en_i |-> (int'(rd_addr_i) < Depth))
 
 endmodule

@@ -21,6 +21,8 @@ module abz_ram_1r1w_ecc
     output logic                 rd_uncorrectable_o
 );
 
+  `include "abz_assert.svh"
+
   ecc_inj_t             inj_pending_q;
   ecc_inj_t             inj_active;
   logic     [CodeW-1:0] wr_code;
@@ -85,5 +87,8 @@ module abz_ram_1r1w_ecc
 
   assign rd_corrected_o     = rd_valid_q && corrected;
   assign rd_uncorrectable_o = rd_valid_q && uncorrectable;
+
+  `ABZ_ASSERT_KNOWN(FlagsKnown_A, {rd_corrected_o, rd_uncorrectable_o})
+  `ABZ_ASSERT(OneFlag_A, !(rd_corrected_o && rd_uncorrectable_o))
 
 endmodule

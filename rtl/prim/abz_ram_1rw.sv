@@ -13,6 +13,8 @@ module abz_ram_1rw #(
     output logic [Width-1:0] rdata_o
 );
 
+  `include "abz_assert.svh"
+
   // Pick flops or ASAP7 SRAM macros
 `ifdef ABZ_ASAP7_MACROS
   localparam int unsigned MaxFlopBits = 4096;
@@ -119,12 +121,6 @@ module abz_ram_1rw #(
     assign rdata_o = rdata_q;
   end
 
-`ifndef SYNTHESIS
-  always_ff @(posedge clk_i) begin
-    if (en_i && (int'(addr_i) >= Depth)) begin
-      $error("%m: address %0d beyond depth %0d", addr_i, Depth);
-    end
-  end
-`endif
+  `ABZ_ASSERT_ALWAYS(AddrInRange_A, en_i |-> (int'(addr_i) < Depth))
 
 endmodule

@@ -7,6 +7,8 @@ module abz_rst_sync (
     output logic rst_no
 );
 
+  `include "abz_assert.svh"
+
   logic [1:0] sync_q;
 
   // Assert at once, release two clock edges after rst_ni rises
@@ -20,5 +22,7 @@ module abz_rst_sync (
 
   // Bypass for scan so the tester controls reset directly
   assign rst_no = test_mode_i ? rst_ni : sync_q[1];
+
+  `ABZ_ASSERT_ALWAYS(ResetFollowsInput_A, !rst_ni |-> !rst_no)
 
 endmodule
