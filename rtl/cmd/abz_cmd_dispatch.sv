@@ -170,6 +170,18 @@ module abz_cmd_dispatch
 
   assign head = head_i[qid];
 
+  // Name one buffer of the head job
+  function automatic buf_req_t buffer(tag_t tag, addr_t addr, len_t len, logic sg,
+                                      logic [SgCountW-1:0] sg_count);
+    buf_req_t request;
+    request.tag      = tag;
+    request.addr     = addr;
+    request.len      = len;
+    request.sg       = sg;
+    request.sg_count = sg_count;
+    return request;
+  endfunction
+
   always_comb begin
     dispatch_o = '0;
     if (fire) begin
@@ -228,43 +240,27 @@ module abz_cmd_dispatch
       end
 
       if (fire && class_gnt[ClassCompress]) begin
-        cjob_valid_q    <= 1'b1;
-        csrc_valid_q    <= 1'b1;
-        cdst_valid_q    <= 1'b1;
-        cjob_q.tag      <= free_tag;
-        cjob_q.framing  <= head.framing;
-        cjob_q.verify   <= head.verify;
-        cjob_q.src_len  <= head.src_len;
-        csrc_q.tag      <= free_tag;
-        csrc_q.addr     <= head.src_addr;
-        csrc_q.len      <= head.src_len;
-        csrc_q.sg       <= head.src_sg;
-        csrc_q.sg_count <= head.src_sg_count;
-        cdst_q.tag      <= free_tag;
-        cdst_q.addr     <= head.dst_addr;
-        cdst_q.len      <= head.dst_len;
-        cdst_q.sg       <= head.dst_sg;
-        cdst_q.sg_count <= head.dst_sg_count;
+        cjob_valid_q <= 1'b1;
+        csrc_valid_q <= 1'b1;
+        cdst_valid_q <= 1'b1;
+        cjob_q.tag <= free_tag;
+        cjob_q.framing <= head.framing;
+        cjob_q.verify <= head.verify;
+        cjob_q.src_len <= head.src_len;
+        csrc_q <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
+        cdst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
 
       if (fire && class_gnt[ClassDecompress]) begin
-        djob_valid_q    <= 1'b1;
-        dsrc_valid_q    <= 1'b1;
-        ddst_valid_q    <= 1'b1;
-        djob_q.tag      <= free_tag;
-        djob_q.framing  <= head.framing;
-        djob_q.src_len  <= head.src_len;
-        djob_q.dst_len  <= head.dst_len;
-        dsrc_q.tag      <= free_tag;
-        dsrc_q.addr     <= head.src_addr;
-        dsrc_q.len      <= head.src_len;
-        dsrc_q.sg       <= head.src_sg;
-        dsrc_q.sg_count <= head.src_sg_count;
-        ddst_q.tag      <= free_tag;
-        ddst_q.addr     <= head.dst_addr;
-        ddst_q.len      <= head.dst_len;
-        ddst_q.sg       <= head.dst_sg;
-        ddst_q.sg_count <= head.dst_sg_count;
+        djob_valid_q <= 1'b1;
+        dsrc_valid_q <= 1'b1;
+        ddst_valid_q <= 1'b1;
+        djob_q.tag <= free_tag;
+        djob_q.framing <= head.framing;
+        djob_q.src_len <= head.src_len;
+        djob_q.dst_len <= head.dst_len;
+        dsrc_q <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
+        ddst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
     end
   end
