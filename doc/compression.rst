@@ -86,7 +86,7 @@ way 1, that passes all three tests:
 * the way is valid,
 * the tag of the way equals ``t``,
 * the distance ``d = (p - pos) mod 65536``, where ``pos`` is the 16-bit position in the way, lies
-  in 1 to 16,368.
+  in 1 to 16,384.
 
 The candidate is then position ``p - d``. If no way passes, the position has no candidate. A way
 with a matching tag that fails the distance test does not stop the search, so way 1 is tried
@@ -95,9 +95,9 @@ next.
 The distance is computed from 16-bit positions because a job can be longer than 64 KiB. A row
 entry that is a multiple of 65,536 bytes old gives ``d = 0`` and is never a candidate. An entry
 that is more than 65,536 bytes old can give a small distance that points at a different earlier
-position, and that position is then the candidate, whatever bytes it holds. The maximum distance
-is 16,368 rather than 16,384 because the window copies are written up to 16 bytes ahead of the
-positions they are read for.
+position, and that position is then the candidate, whatever bytes it holds. The maximum distance is 16,384,
+the full window, so a repeat exactly 16,384 bytes back can be found and one 16,385 bytes back
+cannot.
 
 The window read port of lane 0 is also used to extend a match (see the continuation below). In a
 group where that read is scheduled, lane 0 has no candidate, although it still looks up and
@@ -225,7 +225,7 @@ no gap.
      - Bit ``i`` set if lane ``i`` holds a byte that no match covers
    * - ``starts``
      - Up to three matches that start in the group, in lane order from ``starts[0]``, each with
-       its lane, length (3 to 258) and distance (1 to 16,368). Unused entries are all zero
+       its lane, length (3 to 258) and distance (1 to 16,384). Unused entries are all zero
    * - ``block_last``
      - Last group of a block
    * - ``job_last``
