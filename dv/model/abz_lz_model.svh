@@ -3,7 +3,7 @@
 class abz_lz_model;
 
   localparam int unsigned NumRows = HashBanks * HashRows;
-  localparam int unsigned MaxCandDist = 16368;
+  localparam int unsigned MaxCandDist = 16384;
   localparam int unsigned BlockMaxGroups = BlockMaxBytes / Lanes;
 
   // Hash rows; a way is valid when its generation equals the current job
