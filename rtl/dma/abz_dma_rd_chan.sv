@@ -218,6 +218,7 @@ module abz_dma_rd_chan
       .Depth(DataDepth)
   ) u_buf_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (r_valid_i),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(r_data_i),

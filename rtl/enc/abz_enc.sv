@@ -140,6 +140,7 @@ module abz_enc
         .Depth(LaneDepth)
     ) u_lit_table (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (lit_wr),
         .wr_addr_i({cb_wr_i.bank, cb_wr_i.addr[7:0]}),
         .wr_data_i(cb_wr_i.data[CodeW-1:0]),
@@ -162,6 +163,7 @@ module abz_enc
         .Depth(HdrDepth)
     ) u_hdr_words (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (hdr_wr && (cb_wr_i.addr[0] == 1'(w))),
         .wr_addr_i({cb_wr_i.bank, cb_wr_i.addr[HdrWordsW-1:1]}),
         .wr_data_i(cb_wr_i.data),

@@ -107,6 +107,7 @@ module abz_huff_pass
       .Depth(LlPairs)
   ) u_ll_even (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (freq_wr_i && !freq_sym_i[0]),
       .wr_addr_i(LlHalfW'(freq_sym_i[LitLenSymW-1:1])),
       .wr_data_i(freq_ll_i),
@@ -120,6 +121,7 @@ module abz_huff_pass
       .Depth(LlPairs)
   ) u_ll_odd (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (freq_wr_i && freq_sym_i[0]),
       .wr_addr_i(LlHalfW'(freq_sym_i[LitLenSymW-1:1])),
       .wr_data_i(freq_ll_i),
@@ -186,6 +188,7 @@ module abz_huff_pass
       .Depth(LlPairs)
   ) u_codes (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (s1_valid_q && !s1_q.is_dist),
       .wr_addr_i(LlHalfW'(s1_q.pair)),
       .wr_data_i(code_pair),

@@ -427,6 +427,7 @@ module abz_inf_tab
         .Depth(TabRows)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (bank_wr[b] || rd_en_i),
         .we_i   (bank_wr[b]),
         .addr_i (bank_addr[b]),

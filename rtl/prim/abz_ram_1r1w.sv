@@ -6,6 +6,10 @@ module abz_ram_1r1w #(
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the macro path has control state
+    input  logic             rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             wr_en_i,
     input  logic [AddrW-1:0] wr_addr_i,
     input  logic [Width-1:0] wr_data_i,
@@ -105,12 +109,21 @@ module abz_ram_1r1w #(
       end
     end
 
+    // Track the row of the last read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_valid_q <= 1'b0;
+        rd_row_q   <= '0;
+      end else begin
+        rd_valid_q <= rd_en_i;
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+    end
+
     // Hold the last read word, because the macro output is undefined in cycles without a read
     always_ff @(posedge clk_i) begin
-      rd_valid_q <= rd_en_i;
-      if (rd_en_i) begin
-        rd_row_q <= rd_row;
-      end
       if (rd_valid_q) begin
         hold_q <= rd_data_o;
       end

@@ -59,6 +59,7 @@ module abz_ram_1r1w_ecc
       .Depth(Depth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_addr_i),
       .wr_data_i(wr_code_flipped),

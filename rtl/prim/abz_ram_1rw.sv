@@ -6,6 +6,10 @@ module abz_ram_1rw #(
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the macro path has control state
+    input  logic             rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             en_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -90,12 +94,21 @@ module abz_ram_1rw #(
       end
     end
 
+    // Track the row of the last read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_valid_q <= 1'b0;
+        rd_row_q   <= '0;
+      end else begin
+        rd_valid_q <= en_i && !we_i;
+        if (en_i && !we_i) begin
+          rd_row_q <= row;
+        end
+      end
+    end
+
     // Hold the last read word, because the macro output changes on writes and idle cycles
     always_ff @(posedge clk_i) begin
-      rd_valid_q <= en_i && !we_i;
-      if (en_i && !we_i) begin
-        rd_row_q <= row;
-      end
       if (rd_valid_q) begin
         hold_q <= rdata_o;
       end

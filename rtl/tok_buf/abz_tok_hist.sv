@@ -134,6 +134,7 @@ module abz_tok_hist
           .Depth(LitSyms)
       ) u_lit_cnt (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (wr_en),
           .wr_addr_i(wr_addr),
           .wr_data_i(wr_data),
