@@ -70,13 +70,15 @@ module abz_dma_wr_chan
   logic                           ext_done_q;
   logic                           ext_done_d;
   addr_t                          ext_addr_q;
-  addr_t                          ext_addr_d;
   len_t                           ext_rem_q;
-  len_t                           ext_rem_d;
+  logic                           ext_load;
   logic                           a_valid_q;
   logic                           a_valid_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bytes, count and end flag of the held beat are used
   beat_t                          a_q;
-  beat_t                          a_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           a_load;
   logic         [      HeadW-1:0] head_q;
   logic         [      HeadW-1:0] head_d;
   logic                           str_end_q;
@@ -85,7 +87,7 @@ module abz_dma_wr_chan
   logic                           bopen_q;
   logic                           bopen_d;
   addr_t                          bstart_q;
-  addr_t                          bstart_d;
+  addr_t                          block_addr;
   logic         [  BurstLenW-1:0] bcnt_q;
   logic         [  BurstLenW-1:0] bcnt_d;
   logic         [BurstBytesW-1:0] bbytes_q;
@@ -178,19 +180,29 @@ module abz_dma_wr_chan
   assign wf_in.data = beat_data;
   assign wf_in.strb = beat_strb;
 
+  // Describe the burst being closed, or the job end in FrEnd
+  assign block_addr = {ext_addr_q[AxiAddrW-1:BeatOffW], BeatOffW'(0)};
+
+  always_comb begin
+    bf_in.job_end = state_q == FrEnd;
+    bf_in.addr    = bopen_q ? bstart_q : block_addr;
+    bf_in.len     = bopen_q ? bcnt_q + BurstLenW'(emit) : '0;
+    bf_in.bytes   = (bopen_q ? bbytes_q : '0) + (emit ? BurstBytesW'(take) : '0);
+    bf_in.tag     = tag_q;
+    bf_in.err     = (state_q == FrEnd) ? err_q : ErrNone;
+  end
+
   always_comb begin
     state_d      = state_q;
     err_d        = err_q;
     ext_loaded_d = ext_loaded_q;
     ext_done_d   = ext_done_q;
-    ext_addr_d   = ext_addr_q;
-    ext_rem_d    = ext_rem_q;
+    ext_load     = 1'b0;
     a_valid_d    = a_valid_q;
-    a_d          = a_q;
+    a_load       = 1'b0;
     head_d       = head_q;
     str_end_d    = str_end_q;
     bopen_d      = bopen_q;
-    bstart_d     = bstart_q;
     bcnt_d       = bcnt_q;
     bbytes_d     = bbytes_q;
     req_ready_o  = 1'b0;
@@ -198,7 +210,6 @@ module abz_dma_wr_chan
     ext_ready_o  = 1'b0;
     in_ready_o   = 1'b0;
     bf_in_valid  = 1'b0;
-    bf_in        = '0;
 
     unique case (state_q)
       FrIdle: begin
@@ -229,8 +240,7 @@ module abz_dma_wr_chan
             end else begin
               ext_loaded_d = ext_i.len != '0;
               ext_done_d   = ext_i.last;
-              ext_addr_d   = ext_i.addr;
-              ext_rem_d    = ext_i.len;
+              ext_load     = 1'b1;
             end
           end
         end else if (!a_valid_q && !str_end_q) begin
@@ -238,7 +248,7 @@ module abz_dma_wr_chan
           in_ready_o = 1'b1;
           if (in_valid_i) begin
             a_valid_d = 1'b1;
-            a_d       = in_i;
+            a_load    = 1'b1;
             head_d    = '0;
           end
         end else if (str_end_q) begin
@@ -254,13 +264,11 @@ module abz_dma_wr_chan
           end
         end else if (emit) begin
           in_ready_o = use_b;
-          ext_addr_d = {ext_addr_q[AxiAddrW-1:BeatOffW] + 1'b1, BeatOffW'(0)};
-          ext_rem_d  = ext_rem_q - LenW'(take);
           if (ext_end) begin
             ext_loaded_d = 1'b0;
           end
           if (use_b) begin
-            a_d    = in_i;
+            a_load = 1'b1;
             head_d = take - avail_a;
           end else begin
             head_d = head_q + take;
@@ -272,38 +280,18 @@ module abz_dma_wr_chan
             // Refill the window in the same cycle to keep one beat a cycle
             in_ready_o = 1'b1;
             a_valid_d  = in_valid_i;
-            a_d        = in_i;
+            a_load     = 1'b1;
             head_d     = '0;
           end
 
           // Add the beat to the open burst
-          if (!bopen_q) begin
-            bstart_d = {ext_addr_q[AxiAddrW-1:BeatOffW], BeatOffW'(0)};
-            bcnt_d   = '0;
-            bbytes_d = BurstBytesW'(take);
-          end else begin
-            bcnt_d   = bcnt_q + 1'b1;
-            bbytes_d = bbytes_q + BurstBytesW'(take);
-          end
-          bopen_d = !close;
-          if (close) begin
-            bf_in_valid = 1'b1;
-            bf_in.addr  = bopen_q ? bstart_q : {ext_addr_q[AxiAddrW-1:BeatOffW], BeatOffW'(0)};
-            bf_in.len   = bopen_q ? bcnt_q + 1'b1 : '0;
-            bf_in.bytes = bopen_q ? bbytes_q + BurstBytesW'(take) : BurstBytesW'(take);
-            bf_in.tag   = tag_q;
-            bf_in.err   = ErrNone;
-          end
+          bcnt_d      = bf_in.len;
+          bbytes_d    = bf_in.bytes;
+          bopen_d     = !close;
+          bf_in_valid = close;
         end else if (produce && (take == '0)) begin
           // End on an empty last beat, closing the burst it leaves open
-          if (bopen_q) begin
-            bf_in_valid = 1'b1;
-            bf_in.addr  = bstart_q;
-            bf_in.len   = bcnt_q;
-            bf_in.bytes = bbytes_q;
-            bf_in.tag   = tag_q;
-            bf_in.err   = ErrNone;
-          end
+          bf_in_valid = bopen_q;
           if (!bopen_q || bf_in_ready) begin
             bopen_d   = 1'b0;
             a_valid_d = 1'b0;
@@ -316,11 +304,6 @@ module abz_dma_wr_chan
         if (bopen_q) begin
           // Close a burst cut short by a failed response
           bf_in_valid = 1'b1;
-          bf_in.addr  = bstart_q;
-          bf_in.len   = bcnt_q;
-          bf_in.bytes = bbytes_q;
-          bf_in.tag   = tag_q;
-          bf_in.err   = ErrNone;
           if (bf_in_ready) begin
             bopen_d = 1'b0;
           end
@@ -350,10 +333,7 @@ module abz_dma_wr_chan
       end
 
       FrEnd: begin
-        bf_in_valid   = 1'b1;
-        bf_in.job_end = 1'b1;
-        bf_in.tag     = tag_q;
-        bf_in.err     = err_q;
+        bf_in_valid = 1'b1;
         if (bf_in_ready) begin
           state_d = FrIdle;
         end
@@ -387,15 +367,22 @@ module abz_dma_wr_chan
       err_q        <= err_d;
       ext_loaded_q <= ext_loaded_d;
       ext_done_q   <= ext_done_d;
-      ext_addr_q   <= ext_addr_d;
-      ext_rem_q    <= ext_rem_d;
-      a_valid_q    <= a_valid_d;
-      head_q       <= head_d;
-      str_end_q    <= str_end_d;
-      bopen_q      <= bopen_d;
-      bstart_q     <= bstart_d;
-      bcnt_q       <= bcnt_d;
-      bbytes_q     <= bbytes_d;
+      if (ext_load) begin
+        ext_addr_q <= ext_i.addr;
+        ext_rem_q  <= ext_i.len;
+      end else if (emit) begin
+        ext_addr_q <= {ext_addr_q[AxiAddrW-1:BeatOffW] + 1'b1, BeatOffW'(0)};
+        ext_rem_q  <= ext_rem_q - LenW'(take);
+      end
+      a_valid_q <= a_valid_d;
+      head_q    <= head_d;
+      str_end_q <= str_end_d;
+      bopen_q   <= bopen_d;
+      if (emit && !bopen_q) begin
+        bstart_q <= block_addr;
+      end
+      bcnt_q   <= bcnt_d;
+      bbytes_q <= bbytes_d;
       if (req_valid_i && req_ready_o) begin
         tag_q <= req_i.tag;
       end
@@ -406,7 +393,9 @@ module abz_dma_wr_chan
   end
 
   always_ff @(posedge clk_i) begin
-    a_q <= a_d;
+    if (a_load) begin
+      a_q <= in_i;
+    end
   end
 
   assign walk_o = req_i;
