@@ -176,25 +176,19 @@ module abz_cmd_cpl
   assign load       = stage_free && (write_want != '0);
   assign load_tag   = order_head[write_idx];
 
-  // Build the record, a datapath error ahead of a write error. The result fields are not
-  // cleared at dispatch, so a local job reads them as zero here.
+  // Build the record, a datapath error ahead of a write error
   always_comb begin
-    cqe         = '0;
-    cqe.job_id  = job_id_q[load_tag];
-    cqe.opcode  = opcode_q[load_tag];
-    cqe.qid     = 8'(qid_q[load_tag]);
-    cqe.sq_head = sq_head_q[load_tag];
-    cqe.phase   = phase_q[load_tag];
-    cqe.err     = dp_err_q[load_tag];
-    if (!local_q[load_tag]) begin
-      if (dp_err_q[load_tag] == ErrNone) begin
-        cqe.err = wr_err_q[load_tag];
-      end
-      cqe.bytes_consumed = consumed_q[load_tag];
-      cqe.bytes_produced = produced_q[load_tag];
-      cqe.crc32          = crc_q[load_tag];
-      cqe.adler32        = adler_q[load_tag];
-    end
+    cqe                = '0;
+    cqe.job_id         = job_id_q[load_tag];
+    cqe.opcode         = opcode_q[load_tag];
+    cqe.qid            = 8'(qid_q[load_tag]);
+    cqe.sq_head        = sq_head_q[load_tag];
+    cqe.phase          = phase_q[load_tag];
+    cqe.err            = (dp_err_q[load_tag] != ErrNone) ? dp_err_q[load_tag] : wr_err_q[load_tag];
+    cqe.bytes_consumed = consumed_q[load_tag];
+    cqe.bytes_produced = produced_q[load_tag];
+    cqe.crc32          = crc_q[load_tag];
+    cqe.adler32        = adler_q[load_tag];
   end
 
   // Form the address a cycle after the choice, so the add does not follow the arbiter
@@ -338,13 +332,18 @@ module abz_cmd_cpl
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < NumTags; t++) begin
       if (alloc_valid_i && alloc_i.tag == tag_t'(t)) begin
-        qid_q[t]     <= alloc_i.qid;
-        opcode_q[t]  <= alloc_i.opcode;
-        job_id_q[t]  <= alloc_i.job_id;
-        slot_q[t]    <= alloc_i.slot;
-        phase_q[t]   <= alloc_i.phase;
-        sq_head_q[t] <= alloc_i.sq_head;
-        dp_err_q[t]  <= alloc_i.local_err;
+        qid_q[t]      <= alloc_i.qid;
+        opcode_q[t]   <= alloc_i.opcode;
+        job_id_q[t]   <= alloc_i.job_id;
+        slot_q[t]     <= alloc_i.slot;
+        phase_q[t]    <= alloc_i.phase;
+        sq_head_q[t]  <= alloc_i.sq_head;
+        dp_err_q[t]   <= alloc_i.local_err;
+        wr_err_q[t]   <= ErrNone;
+        consumed_q[t] <= '0;
+        produced_q[t] <= '0;
+        crc_q[t]      <= '0;
+        adler_q[t]    <= '0;
       end
       if (cdone_valid_i && cdone_ready_o && cdone_i.tag == tag_t'(t)) begin
         dp_err_q[t]   <= cdone_i.err;

@@ -97,7 +97,6 @@ module abz_cmd_regs
   logic      [AxilDataW-1:0] wr_data;
   logic                      wr_q_enabled;
   logic                      wr_q_busy;
-  logic                      cfg_write;
 
   logic                      do_read;
   reg_addr_t                 rd_dec;
@@ -176,56 +175,50 @@ module abz_cmd_regs
   assign wr_refused = !wr_full_strb || wr_ring_locked;
   assign wr_resp    = wr_refused ? RespSlvErr : RespOkay;
 
-  // Apply engine register writes
+  // Apply register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       engine_enable_q <= 1'b0;
       ecc_arm_q       <= '0;
       ecc_dual_q      <= 1'b0;
-    end else begin
-      ecc_arm_q <= '0;
-      if (do_write && !wr_refused && wr_dec.in_engine) begin
-        unique case (wr_dec.word)
-          RegCtrl: begin
-            engine_enable_q <= wr_data[0];
-          end
-          RegEccInject: begin
-            if (wr_data[MemSelW-1:0] < MemSelW'(NumMemIds)) begin
-              ecc_arm_q[wr_data[MemSelW-1:0]] <= 1'b1;
-              ecc_dual_q                      <= wr_data[EccInjDoubleBit];
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // Give each queue its own compare, so a field has one write path instead of a table-wide mux
-  assign cfg_write = do_write && !wr_refused && wr_dec.in_queue;
-
-  for (genvar q = 0; q < NumQueues; q++) begin : g_cfg
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+      for (int q = 0; q < NumQueues; q++) begin
         q_cfg_q[q]            <= '0;
         q_cfg_q[q].weight     <= WeightW'(1);
         q_cfg_q[q].coal_count <= CoalCountW'(1);
-      end else if (cfg_write && (wr_dec.qid == qid_t'(q))) begin
-        unique case (wr_dec.offset)
-          QRegSqBaseLo: q_cfg_q[q].sq_base[31:0] <= wr_data;
-          QRegSqBaseHi: q_cfg_q[q].sq_base[63:32] <= wr_data;
-          QRegCqBaseLo: q_cfg_q[q].cq_base[31:0] <= wr_data;
-          QRegCqBaseHi: q_cfg_q[q].cq_base[63:32] <= wr_data;
-          QRegSqSize: q_cfg_q[q].sq_log2 <= wr_data[RingLog2W-1:0];
-          QRegCqSize: q_cfg_q[q].cq_log2 <= wr_data[RingLog2W-1:0];
-          QRegWeight: q_cfg_q[q].weight <= wr_data[WeightW-1:0];
-          QRegCoalCount: q_cfg_q[q].coal_count <= wr_data[CoalCountW-1:0];
-          QRegCoalTime: q_cfg_q[q].coal_time <= wr_data[CoalTimeW-1:0];
-          QRegIntMask: q_cfg_q[q].int_mask <= wr_data[IntBits-1:0];
-          default: begin
-          end
-        endcase
+      end
+    end else begin
+      ecc_arm_q <= '0;
+      if (do_write && !wr_refused) begin
+        if (wr_dec.in_engine) begin
+          unique case (wr_dec.word)
+            RegCtrl: begin
+              engine_enable_q <= wr_data[0];
+            end
+            RegEccInject: begin
+              if (wr_data[MemSelW-1:0] < MemSelW'(NumMemIds)) begin
+                ecc_arm_q[wr_data[MemSelW-1:0]] <= 1'b1;
+                ecc_dual_q                      <= wr_data[EccInjDoubleBit];
+              end
+            end
+            default: begin
+            end
+          endcase
+        end else if (wr_dec.in_queue) begin
+          unique case (wr_dec.offset)
+            QRegSqBaseLo: q_cfg_q[wr_dec.qid].sq_base[31:0] <= wr_data;
+            QRegSqBaseHi: q_cfg_q[wr_dec.qid].sq_base[63:32] <= wr_data;
+            QRegCqBaseLo: q_cfg_q[wr_dec.qid].cq_base[31:0] <= wr_data;
+            QRegCqBaseHi: q_cfg_q[wr_dec.qid].cq_base[63:32] <= wr_data;
+            QRegSqSize: q_cfg_q[wr_dec.qid].sq_log2 <= wr_data[RingLog2W-1:0];
+            QRegCqSize: q_cfg_q[wr_dec.qid].cq_log2 <= wr_data[RingLog2W-1:0];
+            QRegWeight: q_cfg_q[wr_dec.qid].weight <= wr_data[WeightW-1:0];
+            QRegCoalCount: q_cfg_q[wr_dec.qid].coal_count <= wr_data[CoalCountW-1:0];
+            QRegCoalTime: q_cfg_q[wr_dec.qid].coal_time <= wr_data[CoalTimeW-1:0];
+            QRegIntMask: q_cfg_q[wr_dec.qid].int_mask <= wr_data[IntBits-1:0];
+            default: begin
+            end
+          endcase
+        end
       end
     end
   end
