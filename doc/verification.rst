@@ -82,6 +82,11 @@ invariants:
 * no distance exceeds ``max_distance`` (16,384 by default, the compressor's window).
 
 The checker also reports the bytes consumed and the number of stored, fixed and dynamic blocks.
+For the last stream it keeps the bit position of every structure it parsed (``marks``: framing
+header end, block header, stored LEN, stored data, dynamic header, dynamic codes, block end,
+trailer and stream end), the number of matches at each distance (``distance_count()``) and, for
+every code it checked, the used symbols, the longest length and the Kraft sum in units of 2^-15
+(``code_notes``).
 
 zlib bridge
 ~~~~~~~~~~~
@@ -422,6 +427,9 @@ exceed ``dst_len``, an overflow must report exactly ``dst_len``, and an
 invalid descriptor or a no-operation job must report zero counts and
 checksums.
 
+At the end of every test that injects no ECC or parity error, the test reads
+the six ``ECC_COUNT`` registers, and each must read exactly 0.
+
 A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs
 from zlib's while both accept the stream is an error in every test.
@@ -464,13 +472,18 @@ regression, one per line. A run ends with ``TEST PASSED`` or ``TEST FAILED``.
    * - ``+CORPUS_MAX=<n>``, ``+CORPUS_FILE=<name>``
      - Limit on the jobs of the ``corpus`` test, or the one corpus file it uses
    * - ``+FUZZ_COUNT=<n>``
-     - Number of damaged streams in the ``fuzz`` test (240 by default)
+     - Number of damaged streams in the ``fuzz`` test (240 by default) or in
+       one slice of ``fuzz_wide`` (250 by default)
+   * - ``+RANDOM_JOBS=<n>``
+     - Number of jobs of ``random`` (40 by default) or ``random_long`` (400 by
+       default)
    * - ``+DUMP_DIR=<dir>``
      - Write the source and the uncompressed data of every failing job into
        the folder, for a repeat in a unit testbench
    * - ``+FUZZ_ONLY=<i>``, ``+FUZZ_FROM=<i>``, ``+FUZZ_SERIAL``
      - Run only damaged stream *i* and print it in hex, start at stream *i*, or
        run the streams one at a time, to pin a failure to its stream
+       (``fuzz_wide`` reads ``+FUZZ_ONLY`` only)
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 
@@ -514,8 +527,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - SG lists of 8 to 40 entries with unaligned pieces on source and
        destination, compress and decompress jobs at the same time
    * - ``axi_errors``
-     - SLVERR and DECERR on a source beat, an SG list beat and an output
-       write response, each failing only its own job with ``SRC_READ``,
+     - SLVERR and DECERR on a source beat (the SLVERR on the third beat of a
+       128-byte block, which the memory model must see inside a burst), an SG
+       list beat and an output write response, each failing only its own job with ``SRC_READ``,
        ``SG_READ`` or ``DST_WRITE`` while another queue keeps working. The
        failing queues then run good jobs
    * - ``bad_desc``
@@ -552,7 +566,17 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        parity error in the decode table, may fail the job only with
        ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
        ``ECC_COUNT``. A double-bit error in a hash row must leave the job
-       correct, and its output is not compared with the reference model
+       correct, and its output is not compared with the reference model.
+       After every injection the counters of the other five memories must be
+       unchanged, a double-bit error must not count as corrected, and the
+       ``CORRECTED`` field of the decode table must stay 0. Four cases count
+       exactly: the first raw-ring row of a stored block below 65,535 bytes
+       and the first match-ring row of a Huffman block are each read once, so
+       a single-bit error there adds exactly 1 to ``CORRECTED`` and a
+       double-bit error adds exactly 1 to ``UNCORRECTABLE`` and fails the job
+       with ``ECC_UNCORR``. The reference model confirms the block type first.
+       The other memories count per use, and the number of uses is not fixed
+       by the specification
    * - ``queue_errors``
      - DECERR on a descriptor read, SLVERR on a record write and a
        ``Q_SQ_TAIL`` beyond the SQ size, on three queues while a fourth keeps
@@ -576,11 +600,96 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        with decompress jobs queued behind it on another queue. The failed job
        must complete with its own error (``SRC_READ``, ``DST_OVERFLOW`` or
        ``ECC_UNCORR``), the decompress jobs and a later verify job must pass
+   * - ``match_distance``
+     - A 16,833-byte job with two repeats exactly 16,384 bytes back (one at
+       lane 0, one at lane 5) and one 16,385 bytes back, separated by zeros,
+       in raw and zlib framing. The model must take matches at 16,384 and
+       none beyond, and the engine's stream must equal the model's. The test
+       prints how often the engine's output uses distances 16,384 and 16,385
+   * - ``fibonacci``
+     - A job whose first block (cut at 64 KiB) uses all 286 literal/length
+       symbols: 251 literals once, five literals and matches of 4, 5 and 6
+       bytes on a Fibonacci-like chain of counts from 332 to about 10,300, one
+       match of every other length code, and the one match of 3 bytes that
+       lane 5 of the last group of a cut block allows. The data is built from
+       fixed seeds and accepted only when the model's block is dynamic, holds
+       all 286 symbols and has a tree deeper than 15 levels. The test prints
+       the tree depth before the limit, and for each engine stream (zlib and
+       raw) the used symbols, longest length and Kraft sum of every code that
+       the stream checker checked. The first literal/length code must have
+       286 symbols, a longest code of 15 bits and a Kraft sum of exactly 1
+   * - ``sg_walk``
+     - SG walks cut short: SLVERR and DECERR on the third and fourth piece of
+       64-entry source lists, a bad zlib header and a reserved block type
+       behind 64 and 48-entry source lists, a stream followed by 2,000 spare
+       bytes, destination lists with 5 and 7 leading empty entries, and lists
+       shorter than the buffer (source 500 and 9 bytes short, destination 1
+       byte short of a roomy ``dst_len`` and 3,000 bytes short), each failing
+       with ``SG_SHORT``. Good SG jobs follow on all four queues
+   * - ``random_long``
+     - 400 jobs (``+RANDOM_JOBS``) in the manner of ``random``, up to 32 KiB
+       with a few of 100 KiB, with 50 to 85% ready and valid on every
+       channel. About 6% of the jobs draw SLVERR or DECERR on their source, an
+       SG list or their output and must fail with ``SRC_READ``, ``SG_READ`` or
+       ``DST_WRITE``. A single-bit injection into a random memory other than
+       the decode table is armed every 16 jobs. Every other job must pass
+       against zlib and the model, and every ``UNCORRECTABLE`` field must read
+       0 at the end
+   * - ``fuzz_wide``
+     - 250 damaged streams per seed, from a fixed generator for each seed
+       (seeds 1 to 8 give 2,000 streams), over raw, zlib and gzip framing and
+       zlib levels 0 to 9. The damage rotates over eight kinds: random bit
+       flips, a random cut, a cut at a structure boundary found by the stream
+       checker (at its byte or the next, taking every boundary in turn), a flip
+       or cut inside a dynamic header, a flip of stored LEN or NLEN or a new
+       LEN with a matching NLEN, trailer flips and cuts, framing header flips,
+       and BFINAL or BTYPE flips. One destination in ten is one byte short.
+       Each slice must agree with zlib on at least 99% and prints every miss
+       and a count per damage kind
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while
        two verify jobs (raw and zlib) run alone. Both must complete with
        ``VERIFY``. The same jobs then pass beside decompress jobs once the force
        is released
+
+Corner cases
+^^^^^^^^^^^^
+
+The corner cases that the requirements name are covered by these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Corner case
+     - Tests
+   * - All 286 literal/length symbols with Fibonacci-like counts, which
+       forces the length limiter
+     - ``fibonacci`` at the top level. In the unit testbenches, the Fibonacci
+       case of ``huff_tree`` (all 286 and 30 symbols, a chain of 60 times
+       F(5) to F(12)) and Fibonacci counts over 30 symbols in ``model``
+   * - A block that uses no distance codes, or only one
+     - ``corpus`` compresses ``syn_skewed_32k`` (literals only) and
+       ``syn_period7_16k`` (one distance) against the model and decompresses
+       their zlib streams. The ``model`` testbench fails if neither kind of
+       dynamic block occurs, ``huff_tree`` builds both from hand-made counts
+       and ``inflate`` decodes a single distance code and a block without one
+   * - Incompressible data falling back to stored blocks at the 65,535-byte
+       boundary
+     - ``corpus`` (``syn_random_64k``, a 65,536-byte stored block written as
+       65,535 and 1, and ``syn_random_100k``) and ``sizes`` (102,400 random
+       bytes) against the model. The ``model`` testbench fails if no stored
+       block is split
+   * - A destination buffer one byte short
+     - ``dst_exact`` (compress and decompress, plain and SG destinations),
+       ``verify_errors`` (a verify job), ``sg_walk`` (a destination list one
+       byte short of ``dst_len``) and ``fuzz_wide`` (one destination in ten)
+   * - A double-bit ECC error in the history, or an SLVERR mid-burst, while
+       another queue is busy
+     - ``ecc`` (a double-bit history error in a decompress job on queue 1
+       while queue 0 compresses, and in the inflate pass of a verify job),
+       ``axi_errors`` (SLVERR on a source beat that the memory model confirms
+       is inside a burst while queue 0 runs six jobs) and ``random_long``
 
 Performance tests
 ^^^^^^^^^^^^^^^^^
@@ -610,8 +719,10 @@ target of their own.
        after it, in its encode phase, each plain and verified (reported)
      - At most 3,000
    * - ``perf_decompress``
-     - Decompressor output bytes per cycle on zlib level 6 streams of the whole
-       corpus files, and of their 4 KiB and 64 KiB pieces (reported)
+     - Decompressor output bytes per cycle over every zlib level 6 stream of
+       the corpus (whole files, 4 KiB and 64 KiB pieces), as the sum of their
+       output bytes over the sum of the cycles of the three cuts. Each cut is
+       submitted at once over the eight queues and reported on its own line
      - At least 2.5
    * - ``perf_verify``
      - Compressor input bytes per cycle over 8 jobs of 64 KiB of text, one per

@@ -1,5 +1,18 @@
 // Compressed stream parser and invariant checker
 
+// Structure of a parsed stream and a checked code
+typedef struct {
+  string           what;
+  longint unsigned bit_pos;
+} abz_stream_mark_t;
+
+typedef struct {
+  string           kind;
+  int unsigned     used;
+  int unsigned     max_len;
+  longint unsigned kraft;
+} abz_code_note_t;
+
 class abz_stream_checker;
 
   // Limits applied to the streams under test
@@ -14,6 +27,15 @@ class abz_stream_checker;
   int unsigned dynamic_blocks;
   int unsigned codes_checked;
 
+  // Bit positions where the parser met each structure of the last stream
+  abz_stream_mark_t marks[$];
+
+  // Every code checked in the last stream, for reports
+  abz_code_note_t code_notes[$];
+
+  // Matches of the last stream by distance
+  int unsigned distances[int unsigned];
+
   // Bit reader state
   protected byte unsigned src[];
   protected longint unsigned bit_index;
@@ -27,6 +49,17 @@ class abz_stream_checker;
 
   function void fail(string msg);
     errors.push_back(msg);
+  endfunction
+
+  function int unsigned distance_count(int unsigned distance);
+    return distances.exists(distance) ? distances[distance] : 0;
+  endfunction
+
+  protected function void mark(string what);
+    abz_stream_mark_t entry;
+    entry.what = what;
+    entry.bit_pos = bit_index;
+    marks.push_back(entry);
   endfunction
 
   // Read count bits, least significant first
@@ -82,6 +115,15 @@ class abz_stream_checker;
       foreach (lens[i]) if (lens[i] == len) dec.symbol.push_back(i);
     end
     codes_checked++;
+    begin
+      abz_code_note_t note;
+      note.kind = kind;
+      note.used = used;
+      note.kraft = kraft;
+      note.max_len = 0;
+      foreach (lens[i]) if (lens[i] > note.max_len) note.max_len = lens[i];
+      code_notes.push_back(note);
+    end
 
     // Two or more used symbols need a Kraft sum of exactly one
     if (kraft > (64'd1 << 15)) begin
@@ -163,6 +205,8 @@ class abz_stream_checker;
           fail($sformatf("distance %0d beyond the %0d-byte window", distance, max_distance));
           return 0;
         end
+        if (distances.exists(distance)) distances[distance]++;
+        else distances[distance] = 1;
         for (int unsigned k = 0; k < len; k++) out.push_back(out[out.size()-distance]);
       end
       if (out.size() > max_out) begin
@@ -264,6 +308,7 @@ class abz_stream_checker;
     bit final_block = 0;
     while (!final_block) begin
       int unsigned btype;
+      mark("block header");
       final_block = get_bits(1) != 0;
       btype       = get_bits(2);
       if (overrun) begin
@@ -275,8 +320,10 @@ class abz_stream_checker;
           int unsigned len;
           int unsigned nlen;
           skip_to_byte();
+          mark("stored LEN");
           len  = get_bits(16);
           nlen = get_bits(16);
+          mark("stored data");
           if (overrun) begin
             fail("truncated in a stored header");
             return 0;
@@ -291,20 +338,26 @@ class abz_stream_checker;
             return 0;
           end
           stored_blocks++;
+          mark("block end");
         end
         1: begin
           decoder_t ll;
           decoder_t dist_dec;
           fixed_codes(ll, dist_dec);
+          mark("fixed codes");
           if (!inflate_codes(ll, dist_dec, out)) return 0;
           fixed_blocks++;
+          mark("block end");
         end
         2: begin
           decoder_t ll;
           decoder_t dist_dec;
+          mark("dynamic header");
           if (!read_dynamic(ll, dist_dec)) return 0;
+          mark("dynamic codes");
           if (!inflate_codes(ll, dist_dec, out)) return 0;
           dynamic_blocks++;
+          mark("block end");
         end
         default: begin
           fail("reserved block type 3");
@@ -325,6 +378,9 @@ class abz_stream_checker;
     fixed_blocks   = 0;
     dynamic_blocks = 0;
     codes_checked  = 0;
+    marks.delete();
+    code_notes.delete();
+    distances.delete();
     out.delete();
     src       = stream;
     bit_index = 0;
@@ -372,8 +428,10 @@ class abz_stream_checker;
       end
     end
 
+    mark("framing header end");
     if (!inflate_raw(out)) return 0;
     skip_to_byte();
+    mark("trailer");
 
     // Check the trailer
     data = new[out.size()];
@@ -403,6 +461,7 @@ class abz_stream_checker;
       end
     end
     consumed = 32'(bit_index >> 3);
+    mark("stream end");
     return errors.size() == 0;
   endfunction
 

@@ -75,6 +75,7 @@ class abz_mem_model;
   // Error injection
   inject_t injects[$];
   int unsigned injected = 0;
+  int unsigned inject_beats[$];
 
   // Traffic in flight
   rd_burst_t rd_q[1 << AxiIdW][$];
@@ -486,6 +487,12 @@ class abz_mem_model;
     vif.rdata = lines.exists(beat_addr >> 5) ? lines[beat_addr>>5] : fill_line(beat_addr >> 5);
     vif.rresp = take_inject(1'b0, beat_addr, beat_addr + 32);
     vif.rlast = burst.beat == burst.len;
+
+    // Keep the place of an injected read error inside its burst
+    if (vif.rresp != RespOkay) begin
+      inject_beats.push_back(burst.beat);
+      abz_info($sformatf("mem: the error is on beat %0d of a %0d-beat burst", burst.beat, burst.len + 1));
+    end
   endfunction
 
   // Choose the next B response

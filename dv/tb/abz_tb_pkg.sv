@@ -22,6 +22,9 @@ package abz_tb_pkg;
   `include "abz_test_base.svh"
   `include "abz_tests.svh"
   `include "abz_tests_verify.svh"
+  `include "abz_fib_data.svh"
+  `include "abz_tests_corner.svh"
+  `include "abz_tests_fuzz.svh"
   `include "abz_tests_perf.svh"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

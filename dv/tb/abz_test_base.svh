@@ -5,6 +5,7 @@ class abz_test;
   abz_env env;
   abz_rng rng;
   bit     perf_failed;
+  bit     injects_integrity;
 
   function new(string name);
     this.name = name;
@@ -152,8 +153,27 @@ class abz_test;
     if (!met) perf_failed = 1;
   endfunction
 
+  // ECC and parity event counters of every memory
+  task read_integrity(output bit [31:0] counts[NumMemIds]);
+    for (int m = 0; m < NumMemIds; m++) env.axil.read(RegEccCount + 4 * m, counts[m]);
+  endtask
+
+  // Check that a test without injections saw no ECC or parity event
+  task check_integrity_zero();
+    bit [31:0] counts[NumMemIds];
+    read_integrity(counts);
+    foreach (counts[m]) begin
+      if (counts[m] != 0) begin
+        abz_error($sformatf("ECC_COUNT[%0d] (%s) reads 0x%08h with no error injected", m,
+                            mem_id_e'(m), counts[m]));
+      end
+    end
+    abz_info("integrity: every ECC and parity counter reads 0");
+  endtask
+
   task finish();
     bit failed;
+    if (!injects_integrity) check_integrity_zero();
     env.host.stop();
     env.sb.report();
     abz_info($sformatf("memory: %0d read beats, %0d write beats (%0d bytes), %0d reads in flight at most, %0d errors injected",

@@ -199,11 +199,11 @@ class abz_test_axi_errors extends abz_test;
       good.push_back(i % 2 ? decompress_job(0, plain, FrameZlib, 6) : compress_job(0, plain, FrameZlib));
     end
 
-    // Source beat
+    // Source beat, the third beat of a 128-byte block so that it falls inside a burst
     data(abz_data::DataText, 6000, plain);
     job = compress_job(1, plain, FrameRaw);
-    env.mem.inject(0, job.src_buf.addr + 2500, 1, RespSlvErr);
-    expect_error(job, ErrSrcRead, "SLVERR on a source beat");
+    env.mem.inject(0, ((job.src_buf.addr + 2500) & ~64'h7f) + 64, 1, RespSlvErr);
+    expect_error(job, ErrSrcRead, "SLVERR mid-burst on a source beat");
     bad.push_back(job);
     job = decompress_job(2, plain, FrameGzip, 6);
     env.mem.inject(0, job.src_buf.addr + job.src.size() / 2, 1, RespDecErr);
@@ -236,6 +236,9 @@ class abz_test_axi_errors extends abz_test;
     env.host.wait_all("error jobs");
     if (env.mem.injected != bad.size()) begin
       abz_error($sformatf("%0d of %0d injected errors were reached", env.mem.injected, bad.size()));
+    end
+    if (env.mem.inject_beats.size() == 0 || env.mem.inject_beats[0] == 0) begin
+      abz_error("the first source error did not fall inside a burst");
     end
 
     // The failing queues keep working
@@ -639,6 +642,7 @@ endclass
 class abz_test_ecc extends abz_test;
   function new();
     super.new("ecc");
+    injects_integrity = 1;
   endfunction
 
   virtual task run();
@@ -652,7 +656,29 @@ class abz_test_ecc extends abz_test;
     inject_case(MemRaw, 1, OpCompress);
     inject_case(MemMatch, 1, OpCompress);
     inject_case(MemHistory, 1, OpCompress, 1);
+    exact_case(MemRaw, 0);
+    exact_case(MemRaw, 1);
+    exact_case(MemMatch, 0);
+    exact_case(MemMatch, 1);
   endtask
+
+  // Counter changes of one case; memories other than the target must not move
+  function void check_deltas(string label, mem_id_e memory, bit dual, const ref bit [31:0] counts_before[NumMemIds],
+                             const ref bit [31:0] counts_after[NumMemIds], output int unsigned corrected,
+                             output int unsigned uncorrectable);
+    foreach (counts_before[m]) begin
+      if (m != memory && counts_after[m] != counts_before[m]) begin
+        abz_error($sformatf("%s: ECC_COUNT[%0d] (%s) moved from 0x%08h to 0x%08h", label, m,
+                            mem_id_e'(m), counts_before[m], counts_after[m]));
+      end
+    end
+    corrected = counts_after[memory][15:0] - counts_before[memory][15:0];
+    uncorrectable = counts_after[memory][31:16] - counts_before[memory][31:16];
+    if (memory == MemDecTab && counts_after[memory][15:0] != 0) begin
+      abz_error($sformatf("%s: CORRECTED of the decode table reads %0d", label, counts_after[memory][15:0]));
+    end
+    if (dual && corrected != 0) abz_error($sformatf("%s: %0d double-bit errors counted as corrected", label, corrected));
+  endfunction
 
   // One armed injection, one job that may use the word, background on queue 0
   // A verify job's inflate pass is the only user of the history, so it runs alone
@@ -660,8 +686,8 @@ class abz_test_ecc extends abz_test;
     abz_job background[$];
     abz_job target[$];
     bytes_t plain;
-    bit [31:0] count_before;
-    bit [31:0] count_after;
+    bit [31:0] counts_before[NumMemIds];
+    bit [31:0] counts_after[NumMemIds];
     int unsigned corrected;
     int unsigned uncorrectable;
     for (int i = 0; i < 3 && !verify; i++) begin
@@ -687,15 +713,14 @@ class abz_test_ecc extends abz_test;
       target[0].expect_err = memory == MemDecTab ? ErrParity : ErrEccUncorr;
     end
 
-    env.axil.read(RegEccCount + 4 * memory, count_before);
+    read_integrity(counts_before);
     foreach (background[i]) env.host.submit(background[i]);
     env.wait_cycles(50);
     env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(memory)});
     env.host.submit(target[0]);
     env.host.wait_all(target[0].label);
-    env.axil.read(RegEccCount + 4 * memory, count_after);
-    corrected = count_after[15:0] - count_before[15:0];
-    uncorrectable = count_after[31:16] - count_before[31:16];
+    read_integrity(counts_after);
+    check_deltas(target[0].label, memory, dual, counts_before, counts_after, corrected, uncorrectable);
     abz_info($sformatf("ecc: %s, job %s, %0d corrected, %0d uncorrectable", target[0].label,
                        abz_err_name(target[0].cqe.err), corrected, uncorrectable));
     if (target[0].cqe.err != ErrNone && uncorrectable == 0) begin
@@ -706,6 +731,65 @@ class abz_test_ecc extends abz_test;
     end
     if (!dual && memory != MemDecTab && (uncorrectable != 0 || target[0].cqe.err != ErrNone)) begin
       abz_error($sformatf("%s counted as uncorrectable", target[0].label));
+    end
+  endtask
+
+  // A ring row that the encoder reads exactly once: the first raw row of a stored block
+  // below 65,535 bytes, or the first match row of a Huffman block. Each gives one event.
+  task exact_case(mem_id_e memory, bit dual);
+    abz_job background[$];
+    abz_job target;
+    bytes_t plain;
+    bit [31:0] counts_before[NumMemIds];
+    bit [31:0] counts_after[NumMemIds];
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    int unsigned match_count;
+    bit ready;
+    string label;
+    for (int i = 0; i < 3; i++) begin
+      data(abz_data::DataText, 6000, plain);
+      background.push_back(decompress_job(0, plain, FrameZlib, 6));
+    end
+    data(memory == MemRaw ? abz_data::DataRandom : abz_data::DataText, 6000, plain);
+    target = compress_job(1, plain, FrameZlib);
+    label = $sformatf("%s %s injection, exact count", memory.name(), abz_pick(dual, "double-bit", "single-bit"));
+    target.label = label;
+
+    // Confirm the block shape with the reference model
+`ifndef ABZ_TB_NO_MODEL
+    void'(env.sb.model_stream(plain, FrameZlib, target.out));
+    target.out.delete();
+    match_count = 0;
+    foreach (env.sb.model.toks[i]) if (env.sb.model.toks[i].len != 0) match_count++;
+    if (memory == MemRaw) begin
+      ready = env.sb.model.blocks.size() == 1 && env.sb.model.blocks[0].kind == abz_model_pkg::BlockStored;
+    end else begin
+      ready = env.sb.model.blocks.size() == 1 && env.sb.model.blocks[0].kind != abz_model_pkg::BlockStored &&
+              match_count != 0;
+    end
+`else
+    ready = 0;
+`endif
+    if (!ready) abz_error($sformatf("%s: the model does not give the block this case needs", label));
+
+    if (dual) begin
+      target.expect_kind = abz_job::ExpectErr;
+      target.expect_err = ErrEccUncorr;
+    end
+    read_integrity(counts_before);
+    foreach (background[i]) env.host.submit(background[i]);
+    env.wait_cycles(50);
+    env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(memory)});
+    env.host.submit(target);
+    env.host.wait_all(label);
+    read_integrity(counts_after);
+    check_deltas(label, memory, dual, counts_before, counts_after, corrected, uncorrectable);
+    abz_info($sformatf("ecc: %s, job %s, %0d corrected, %0d uncorrectable (expected %0d and %0d)", label,
+                       abz_err_name(target.cqe.err), corrected, uncorrectable, !dual, dual));
+    if (corrected != 32'(!dual) || uncorrectable != 32'(dual)) begin
+      abz_error($sformatf("%s: %0d corrected and %0d uncorrectable, expected exactly %0d and %0d", label,
+                          corrected, uncorrectable, !dual, dual));
     end
   endtask
 endclass

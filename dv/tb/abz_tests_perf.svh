@@ -141,19 +141,42 @@ class abz_test_perf_decompress extends abz_test;
   string cuts[$];
 
   virtual task run();
+    longint unsigned total_bytes;
+    longint unsigned total_cycles;
+    int unsigned total_streams;
+    string cut_names[3] = '{"whole", "piece4k", "piece64k"};
+    string per_cut;
+    real rate;
     if (load_manifest(names, cuts) == 0) abz_fatal({"no corpus manifest in ", env.corpus_dir});
     bring_up('1);
-    measure("whole", 1);
-    measure("piece4k", 0);
-    measure("piece64k", 0);
+    total_bytes = 0;
+    total_cycles = 0;
+    total_streams = 0;
+    per_cut = "";
+    foreach (cut_names[c]) begin
+      longint unsigned out_bytes;
+      longint unsigned cycles;
+      int unsigned streams;
+      measure(cut_names[c], out_bytes, cycles, streams);
+      total_bytes += out_bytes;
+      total_cycles += cycles;
+      total_streams += streams;
+      per_cut = $sformatf("%s%s%s %.3f", per_cut, abz_pick(c == 0, "", ", "), cut_names[c],
+                          real'(out_bytes) / real'(cycles));
+    end
+
+    // Every level 6 stream of the corpus, weighted by its output bytes
+    rate = real'(total_bytes) / real'(total_cycles);
+    figure("decompress corpus, every level 6 stream", rate, "B/cycle", ">= 2.5", rate >= 2.5,
+           $sformatf("%0d streams, %0d bytes out, %0d cycles, per cut: %s, 150-cycle memory",
+                     total_streams, total_bytes, total_cycles, per_cut));
   endtask
 
   // All streams of one corpus cut, submitted at once over the eight queues
-  task measure(string cut, bit target);
+  task measure(string cut, output longint unsigned out_bytes, output longint unsigned cycles,
+               output int unsigned streams);
     abz_job jobs[$];
     bytes_t plain;
-    longint unsigned out_bytes;
-    longint unsigned cycles;
     real rate;
     out_bytes = 0;
     foreach (names[i]) begin
@@ -163,6 +186,7 @@ class abz_test_perf_decompress extends abz_test;
       jobs[$].label = names[i];
       out_bytes += plain.size();
     end
+    streams = jobs.size();
     env.wait_cycles(200);
     foreach (jobs[i]) env.host.submit(jobs[i], 0);
     env.host.first_doorbell = 0;
@@ -171,8 +195,7 @@ class abz_test_perf_decompress extends abz_test;
     env.host.wait_all({cut, " corpus streams"});
     cycles = env.host.last_record - env.host.first_doorbell;
     rate = real'(out_bytes) / real'(cycles);
-    figure($sformatf("decompress corpus %s, level 6%s", cut, abz_pick(target, "", " (reported)")), rate,
-           "B/cycle", abz_pick(target, ">= 2.5", "-"), !target || rate >= 2.5,
+    figure($sformatf("decompress corpus %s, level 6 (reported)", cut), rate, "B/cycle", "-", 1'b1,
            $sformatf("%0d streams, %0d bytes out, %0d cycles, 150-cycle memory", jobs.size(), out_bytes, cycles));
   endtask
 endclass
@@ -204,6 +227,11 @@ function automatic abz_test abz_make_test(string name);
   abz_test_perf_compress perf_compress;
   abz_test_perf_latency perf_latency;
   abz_test_perf_decompress perf_decompress;
+  abz_test_match_distance match_distance;
+  abz_test_fibonacci fibonacci;
+  abz_test_fuzz_wide fuzz_wide;
+  abz_test_random_long random_long;
+  abz_test_sg_walk sg_walk;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -233,6 +261,11 @@ function automatic abz_test abz_make_test(string name);
     "perf_compress_random": begin perf_compress = new(name, abz_data::DataRandom); return perf_compress; end
     "perf_latency": begin perf_latency = new(); return perf_latency; end
     "perf_decompress": begin perf_decompress = new(); return perf_decompress; end
+    "match_distance": begin match_distance = new(); return match_distance; end
+    "fibonacci": begin fibonacci = new(); return fibonacci; end
+    "fuzz_wide": begin fuzz_wide = new(); return fuzz_wide; end
+    "random_long": begin random_long = new(); return random_long; end
+    "sg_walk": begin sg_walk = new(); return sg_walk; end
     default: return null;
   endcase
 endfunction

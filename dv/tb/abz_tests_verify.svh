@@ -40,6 +40,7 @@ endclass
 class abz_test_verify_errors extends abz_test;
   function new();
     super.new("verify_errors");
+    injects_integrity = 1;
   endfunction
 
   virtual task run();
