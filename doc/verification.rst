@@ -608,16 +608,18 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        prints how often the engine's output uses distances 16,384 and 16,385
    * - ``fibonacci``
      - A job whose first block (cut at 64 KiB) uses all 286 literal/length
-       symbols: 251 literals once, five literals and matches of 4, 5 and 6
-       bytes on a Fibonacci-like chain of counts from 332 to about 10,300, one
-       match of every other length code, and the one match of 3 bytes that
-       lane 5 of the last group of a cut block allows. The data is built from
-       fixed seeds and accepted only when the model's block is dynamic, holds
-       all 286 symbols and has a tree deeper than 15 levels. The test prints
-       the tree depth before the limit, and for each engine stream (zlib and
-       raw) the used symbols, longest length and Kraft sum of every code that
-       the stream checker checked. The first literal/length code must have
-       286 symbols, a longest code of 15 bits and a Kraft sum of exactly 1
+       symbols with Fibonacci-like counts. The end-of-block symbol and the
+       match of 3 bytes (which only lane 5 of the last group of a cut block
+       allows) are used once, length codes 285 down to 279 are used 2, 3, 5,
+       8, 13, 21 and 34 times, and this chain hangs below about 45 matches of
+       each shorter length code and about 120 random literals of each value.
+       The data is built from fixed seeds and taken only when the model's
+       block is dynamic, holds all 286 symbols and has a tree deeper than 15
+       levels. The test prints the symbol counts and the tree depth before
+       the limit, and for each engine stream (zlib and raw) the used
+       symbols, longest length and Kraft sum of every code that the stream
+       checker checked. The first literal/length code must have 286 symbols,
+       a longest code of 15 bits and a Kraft sum of exactly 1
    * - ``sg_walk``
      - SG walks cut short: SLVERR and DECERR on the third and fourth piece of
        64-entry source lists, a bad zlib header and a reserved block type

@@ -1,12 +1,13 @@
 // Full-alphabet data with Fibonacci-like symbol counts
 
-// Builds a job whose first block (cut at 64 KiB) uses all 286 literal/length symbols with a
-// Fibonacci chain of counts on top of 277 symbols used once. Bytes are placed token by token so
-// that, under the match rules, each planned literal has no candidate and each planned match finds
-// the planned source. The plan is approximate; the reference model decides the real tokens.
+// Builds a job whose first block (cut at 64 KiB) uses all 286 literal/length symbols: a Fibonacci
+// chain of counts (1, 1, 2, 3, 5, 8, 13, 21, 34) on the end-of-block symbol and the longest length
+// codes, under 277 symbols of about 30 to 150 each. Bytes are placed token by token so that, under
+// the match rules, each planned literal has no candidate and each planned match finds its source.
+// The plan is approximate; the reference model decides the real tokens.
 class abz_fib_data;
   localparam int unsigned BlockBytes = 65536;
-  localparam int unsigned MaxSourceBack = 1024;
+  localparam int unsigned MaxSourceBack = 4096;
   localparam int unsigned Window = 16384;
 
   typedef enum {
@@ -20,6 +21,7 @@ class abz_fib_data;
   byte unsigned data[$];
   role_e role[$];
   int unsigned lazy_source[int unsigned];
+  int unsigned planned_len[int unsigned];
   int unsigned newest[int unsigned];
   bit inserted[$];
   int unsigned groups_done;
@@ -27,8 +29,10 @@ class abz_fib_data;
   int unsigned last_len;
   int unsigned skipped;
 
-  // Chain counts, smallest first; the top entry absorbs the spare bytes
-  int unsigned chain[8] = '{332, 333, 700, 1083, 1888, 3133, 5304, 10300};
+  // Counts of length codes 285 down to 279, a Fibonacci chain under the end-of-block symbol and
+  // the match of 3 (both used once). Codes 258 to 278 and the literals sit well above it.
+  int unsigned chain[7] = '{2, 3, 5, 8, 13, 21, 34};
+  localparam int unsigned SpreadMatches = 30;
 
   function new(abz_rng rng);
     this.rng = rng;
@@ -168,6 +172,7 @@ class abz_fib_data;
       if (avoid_next == int'(data[source])) continue;
       for (int k = 0; k < len; k++) bytes.push_back(data[source+k]);
       if (!fits(bytes, 1, source)) continue;
+      planned_len[pos] = len;
       commit(bytes, 1, source);
       avoid_next = data[source+len];
       last_len = len;
@@ -178,149 +183,69 @@ class abz_fib_data;
 
   // Build the job: a block of exactly 64 KiB and a short tail
   function void build(ref bytes_t out);
-    byte unsigned order[256];
-    int unsigned literal_left[256];
-    int unsigned length_left[259];
-    int unsigned singles[$];
-    int unsigned literals_total;
-    int unsigned matches_total;
-    int unsigned run;
+    int unsigned planned[$];
+    int unsigned match_bytes;
     int unsigned next_report;
     data.delete();
     role.delete();
     newest.delete();
     lazy_source.delete();
+    planned_len.delete();
     inserted.delete();
     groups_done = 0;
     avoid_next = -1;
     last_len = 0;
     skipped = 0;
 
-    // Five literal values carry chain counts, the other 251 appear once at the start
-    foreach (order[i]) order[i] = byte'(i);
-    for (int i = 255; i > 0; i--) begin
-      int j;
-      byte unsigned swap;
-      j = rng.range(0, i);
-      swap = order[i];
-      order[i] = order[j];
-      order[j] = swap;
-    end
-    for (int i = 5; i < 256; i++) begin
-      if (!put_literal(order[i])) skipped++;
-    end
-
-    // Chain entries 0, 4 and 7 are matches of 6, 5 and 4 bytes, the others literals
-    foreach (literal_left[i]) literal_left[i] = 0;
-    foreach (length_left[i]) length_left[i] = 0;
-    literal_left[order[4]] = chain[1];
-    literal_left[order[3]] = chain[2];
-    literal_left[order[2]] = chain[3];
-    literal_left[order[1]] = chain[5];
-    literal_left[order[0]] = chain[6];
-    length_left[6] = chain[0];
-    length_left[5] = chain[4];
-    length_left[4] = chain[7];
-    literals_total = chain[1] + chain[2] + chain[3] + chain[5] + chain[6];
-    matches_total = chain[0] + chain[4] + chain[7];
-
-    // One match of every other length code except 3, which comes at the block end
+    // Length codes 258 to 278 about 45 times each, 279 to 285 on the chain
     for (int code = 1; code < 29; code++) begin
-      if (abz_model_pkg::LenBase[code] >= 4 && abz_model_pkg::LenBase[code] <= 6) continue;
-      singles.push_back(abz_model_pkg::LenBase[code]);
+      int unsigned count;
+      count = code + 257 < 279 ? SpreadMatches : chain[285-code-257];
+      repeat (count) planned.push_back(abz_model_pkg::LenBase[code]);
     end
+    for (int i = planned.size() - 1; i > 0; i--) begin
+      int j;
+      int unsigned swap;
+      j = rng.range(0, i);
+      swap = planned[i];
+      planned[i] = planned[j];
+      planned[j] = swap;
+    end
+    match_bytes = 0;
+    foreach (planned[i]) match_bytes += planned[i];
 
-    // Place tokens, never three literals in a row so every literal word takes in copied
-    // bytes, and a literal after every long match so that a continuation read never takes
-    // the candidate of a match start
-    run = 0;
+    // Random literals between the matches, at least one after each match so that a
+    // continuation read never takes the candidate of a match start
+    while (data.size() < 512) void'(put_random_literal());
     next_report = 16384;
-    while (data.size() < BlockBytes - 48 && literals_total + matches_total + singles.size() != 0) begin
-      bit want_match;
-      bit placed;
-      placed = 0;
-      want_match = run >= 2 || (literals_total == 0) ||
-                   (matches_total + singles.size() != 0 &&
-                    rng.range(0, literals_total + matches_total - 1) >= literals_total);
-      if (last_len >= 9) want_match = 0;
-      for (int turn = 0; turn < 2 && !placed; turn++) begin
-        if (want_match && matches_total + singles.size() != 0) begin
-          int unsigned len;
-          int single_index;
-          single_index = -1;
-          if (singles.size() != 0 && data.size() > 400 && (rng.chance(3) || matches_total == 0)) begin
-            single_index = rng.range(0, singles.size() - 1);
-            len = singles[single_index];
-          end else if (matches_total != 0) begin
-            int unsigned pick;
-            pick = rng.range(0, matches_total - 1);
-            len = pick < length_left[4] ? 4 : pick < length_left[4] + length_left[5] ? 5 : 6;
-          end else begin
-            len = 0;
-          end
-          if (len != 0 && data.size() + len <= BlockBytes - 40 && put_match(len, 80)) begin
-            placed = 1;
-            run = 0;
-            if (single_index >= 0) singles.delete(single_index);
-            else begin
-              length_left[len]--;
-              matches_total--;
-            end
-          end
-        end else if (!want_match && literals_total != 0) begin
-          for (int t = 0; t < 6 && !placed; t++) begin
-            int unsigned pick;
-            int unsigned value;
-            pick = rng.range(0, literals_total - 1);
-            value = 0;
-            while (pick >= literal_left[value]) begin
-              pick -= literal_left[value];
-              value++;
-            end
-            if (put_literal(byte'(value))) begin
-              placed = 1;
-              run++;
-              literal_left[value]--;
-              literals_total--;
-            end
-          end
-        end
-        want_match = !want_match;
-      end
+    while (planned.size() != 0 && data.size() < BlockBytes - 300) begin
+      int unsigned gap;
+      int unsigned literal_bytes;
+      literal_bytes = BlockBytes - 300 - data.size() > match_bytes ? BlockBytes - 300 - data.size() - match_bytes : 0;
+      gap = 1 + rng.range(0, 2 * literal_bytes / planned.size());
+      repeat (gap) void'(put_random_literal());
 
-      // Neither kind fits here: spend one byte of a value used once
-      if (!placed) begin
-        for (int t = 0; t < 20 && !placed; t++) placed = put_literal(order[rng.range(5, 255)]);
-        if (!placed) begin
-          byte_q_t bytes;
-          bytes.push_back(rng.byte_val());
-          commit(bytes, 0, 0);
-          avoid_next = -1;
-          last_len = 0;
-        end
-        run++;
+      // A long match at lane 7 would lose to the next position, whose candidate length is not
+      // capped at 9, so it starts one byte later
+      if (planned[0] >= 10 && data.size() % 8 == 7) void'(put_random_literal());
+      if (put_match(planned[0], 400)) begin
+        match_bytes -= planned[0];
+        void'(planned.pop_front());
+      end else begin
+        // Try this one again later, behind the others
+        planned.push_back(planned.pop_front());
         skipped++;
+        if (skipped > 20000) break;
       end
       if (data.size() >= next_report) begin
-        abz_info($sformatf("fibonacci data: %0d bytes, %0d literals and %0d matches left, %0d fillers", data.size(),
-                           literals_total, matches_total + singles.size(), skipped));
+        abz_info($sformatf("fibonacci data: %0d bytes, %0d matches left", data.size(), planned.size()));
         next_report += 16384;
       end
     end
-    skipped += literals_total + matches_total + singles.size();
+    if (planned.size() != 0) abz_info($sformatf("fibonacci data: %0d planned matches not placed", planned.size()));
 
-    // Literals up to lane 5 of the last group, then the one match of length 3
-    while (data.size() < BlockBytes - 3) begin
-      bit placed;
-      placed = 0;
-      for (int t = 0; t < 200 && !placed; t++) placed = put_literal(t < 100 ? order[rng.range(0, 4)] : rng.byte_val());
-      if (!placed) begin
-        byte_q_t bytes;
-        bytes.push_back(rng.byte_val());
-        commit(bytes, 0, 0);
-        skipped++;
-      end
-    end
+    // Literals up to lane 5 of the last group, then the one match of 3
+    while (data.size() < BlockBytes - 3) void'(put_random_literal());
     begin
       bit placed;
       placed = 0;
@@ -335,7 +260,7 @@ class abz_fib_data;
         commit(bytes, 1, source);
         placed = 1;
       end
-      if (!placed) skipped++;
+      if (!placed) abz_info("fibonacci data: no source for the match of 3");
     end
 
     // A short second block of fresh bytes
@@ -346,5 +271,20 @@ class abz_fib_data;
     end
     out = new[data.size()];
     foreach (out[i]) out[i] = data[i];
+  endfunction
+
+  // A random literal whose word stays fresh, or any byte after many tries
+  function bit put_random_literal();
+    for (int t = 0; t < 50; t++) begin
+      if (put_literal(rng.byte_val())) return 1;
+    end
+    begin
+      byte_q_t bytes;
+      bytes.push_back(rng.byte_val());
+      commit(bytes, 0, 0);
+      avoid_next = -1;
+      last_len = 0;
+    end
+    return 0;
   endfunction
 endclass

@@ -75,7 +75,7 @@ class abz_mem_model;
   // Error injection
   inject_t injects[$];
   int unsigned injected = 0;
-  int unsigned inject_beats[$];
+  int unsigned inject_beat_at[longint unsigned];
 
   // Traffic in flight
   rd_burst_t rd_q[1 << AxiIdW][$];
@@ -490,7 +490,7 @@ class abz_mem_model;
 
     // Keep the place of an injected read error inside its burst
     if (vif.rresp != RespOkay) begin
-      inject_beats.push_back(burst.beat);
+      inject_beat_at[beat_addr] = burst.beat;
       abz_info($sformatf("mem: the error is on beat %0d of a %0d-beat burst", burst.beat, burst.len + 1));
     end
   endfunction

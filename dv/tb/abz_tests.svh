@@ -191,6 +191,7 @@ class abz_test_axi_errors extends abz_test;
     abz_job bad[$];
     abz_job job;
     bytes_t plain;
+    longint unsigned mid_burst;
     bring_up(8'h07);
 
     // Background work on queue 0
@@ -202,7 +203,8 @@ class abz_test_axi_errors extends abz_test;
     // Source beat, the third beat of a 128-byte block so that it falls inside a burst
     data(abz_data::DataText, 6000, plain);
     job = compress_job(1, plain, FrameRaw);
-    env.mem.inject(0, ((job.src_buf.addr + 2500) & ~64'h7f) + 64, 1, RespSlvErr);
+    mid_burst = ((job.src_buf.addr + 2500) & ~64'h7f) + 64;
+    env.mem.inject(0, mid_burst, 1, RespSlvErr);
     expect_error(job, ErrSrcRead, "SLVERR mid-burst on a source beat");
     bad.push_back(job);
     job = decompress_job(2, plain, FrameGzip, 6);
@@ -237,8 +239,8 @@ class abz_test_axi_errors extends abz_test;
     if (env.mem.injected != bad.size()) begin
       abz_error($sformatf("%0d of %0d injected errors were reached", env.mem.injected, bad.size()));
     end
-    if (env.mem.inject_beats.size() == 0 || env.mem.inject_beats[0] == 0) begin
-      abz_error("the first source error did not fall inside a burst");
+    if (!env.mem.inject_beat_at.exists(mid_burst) || env.mem.inject_beat_at[mid_burst] == 0) begin
+      abz_error("the SLVERR on the compress source did not fall inside a burst");
     end
 
     // The failing queues keep working

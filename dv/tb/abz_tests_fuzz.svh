@@ -56,7 +56,7 @@ class abz_test_fuzz_wide extends abz_test;
     kind = kind.first();
     forever begin
       if (kind_total.exists(int'(kind))) begin
-        abz_info($sformatf("fuzz_wide: %-22s %4d streams, %4d rejected by zlib", kind.name(), kind_total[int'(kind)],
+        abz_info($sformatf("fuzz_wide: %s, %0d streams, %0d rejected by zlib", kind.name(), kind_total[int'(kind)],
                            kind_rejected.exists(int'(kind)) ? kind_rejected[int'(kind)] : 0));
       end
       if (kind == kind.last()) break;

@@ -140,12 +140,12 @@ class abz_test_perf_decompress extends abz_test;
   string names[$];
   string cuts[$];
 
+  longint unsigned total_bytes;
+  longint unsigned total_cycles;
+  int unsigned total_streams;
+  string per_cut;
+
   virtual task run();
-    longint unsigned total_bytes;
-    longint unsigned total_cycles;
-    int unsigned total_streams;
-    string cut_names[3] = '{"whole", "piece4k", "piece64k"};
-    string per_cut;
     real rate;
     if (load_manifest(names, cuts) == 0) abz_fatal({"no corpus manifest in ", env.corpus_dir});
     bring_up('1);
@@ -153,17 +153,9 @@ class abz_test_perf_decompress extends abz_test;
     total_cycles = 0;
     total_streams = 0;
     per_cut = "";
-    foreach (cut_names[c]) begin
-      longint unsigned out_bytes;
-      longint unsigned cycles;
-      int unsigned streams;
-      measure(cut_names[c], out_bytes, cycles, streams);
-      total_bytes += out_bytes;
-      total_cycles += cycles;
-      total_streams += streams;
-      per_cut = $sformatf("%s%s%s %.3f", per_cut, abz_pick(c == 0, "", ", "), cut_names[c],
-                          real'(out_bytes) / real'(cycles));
-    end
+    measure("whole");
+    measure("piece4k");
+    measure("piece64k");
 
     // Every level 6 stream of the corpus, weighted by its output bytes
     rate = real'(total_bytes) / real'(total_cycles);
@@ -173,10 +165,11 @@ class abz_test_perf_decompress extends abz_test;
   endtask
 
   // All streams of one corpus cut, submitted at once over the eight queues
-  task measure(string cut, output longint unsigned out_bytes, output longint unsigned cycles,
-               output int unsigned streams);
+  task measure(string cut);
     abz_job jobs[$];
     bytes_t plain;
+    longint unsigned out_bytes;
+    longint unsigned cycles;
     real rate;
     out_bytes = 0;
     foreach (names[i]) begin
@@ -186,7 +179,6 @@ class abz_test_perf_decompress extends abz_test;
       jobs[$].label = names[i];
       out_bytes += plain.size();
     end
-    streams = jobs.size();
     env.wait_cycles(200);
     foreach (jobs[i]) env.host.submit(jobs[i], 0);
     env.host.first_doorbell = 0;
@@ -197,6 +189,10 @@ class abz_test_perf_decompress extends abz_test;
     rate = real'(out_bytes) / real'(cycles);
     figure($sformatf("decompress corpus %s, level 6 (reported)", cut), rate, "B/cycle", "-", 1'b1,
            $sformatf("%0d streams, %0d bytes out, %0d cycles, 150-cycle memory", jobs.size(), out_bytes, cycles));
+    total_bytes += out_bytes;
+    total_cycles += cycles;
+    total_streams += jobs.size();
+    per_cut = $sformatf("%s%s%s %.3f", per_cut, abz_pick(per_cut == "", "", ", "), cut, rate);
   endtask
 endclass
 
