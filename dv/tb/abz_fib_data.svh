@@ -200,8 +200,9 @@ class abz_fib_data;
     // Length codes 258 to 278 about 45 times each, 279 to 285 on the chain
     for (int code = 1; code < 29; code++) begin
       int unsigned count;
+      // Take the middle of each code's range, so a match that ends one byte early keeps its code
       count = code + 257 < 279 ? SpreadMatches : chain[285-code-257];
-      repeat (count) planned.push_back(abz_model_pkg::LenBase[code]);
+      repeat (count) planned.push_back(abz_model_pkg::LenBase[code] + ((1 << abz_model_pkg::LenExtra[code]) - 1) / 2);
     end
     for (int i = planned.size() - 1; i > 0; i--) begin
       int j;

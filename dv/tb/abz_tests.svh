@@ -662,6 +662,56 @@ class abz_test_ecc extends abz_test;
     exact_case(MemRaw, 1);
     exact_case(MemMatch, 0);
     exact_case(MemMatch, 1);
+    history_case(1);
+    history_case(0);
+  endtask
+
+  // A decompress job that copies its first bytes again 3,200 bytes later, so the first history
+  // word it writes is read back by a match, while queue 0 compresses
+  task history_case(bit dual);
+    abz_job background[$];
+    abz_job target;
+    bytes_t head;
+    bytes_t middle;
+    bytes_t plain;
+    bit [31:0] counts_before[NumMemIds];
+    bit [31:0] counts_after[NumMemIds];
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    string label;
+    for (int i = 0; i < 3; i++) begin
+      data(abz_data::DataText, 6000, plain);
+      background.push_back(compress_job(0, plain, FrameRaw));
+    end
+    data(abz_data::DataRandom, 200, head);
+    data(abz_data::DataText, 3000, middle);
+    plain = new[3400];
+    foreach (head[i]) plain[i] = head[i];
+    foreach (middle[i]) plain[200+i] = middle[i];
+    foreach (head[i]) plain[3200+i] = head[i];
+    target = decompress_job(1, plain, FrameZlib, 6);
+    label = $sformatf("MemHistory %s injection in a word read back", abz_pick(dual, "double-bit", "single-bit"));
+    target.label = label;
+    if (dual) begin
+      target.expect_kind = abz_job::ExpectErr;
+      target.expect_err = ErrEccUncorr;
+    end
+
+    read_integrity(counts_before);
+    foreach (background[i]) env.host.submit(background[i]);
+    env.wait_cycles(50);
+    env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(MemHistory)});
+    env.host.submit(target);
+    env.host.wait_all(label);
+    read_integrity(counts_after);
+    check_deltas(label, MemHistory, dual, counts_before, counts_after, corrected, uncorrectable);
+    abz_info($sformatf("ecc: %s, job %s, %0d corrected, %0d uncorrectable", label, abz_err_name(target.cqe.err),
+                       corrected, uncorrectable));
+    if (dual && uncorrectable == 0) abz_error($sformatf("%s: no uncorrectable error counted", label));
+    if (!dual && (corrected == 0 || uncorrectable != 0)) begin
+      abz_error($sformatf("%s: %0d corrected and %0d uncorrectable, expected at least one corrected and none uncorrectable",
+                          label, corrected, uncorrectable));
+    end
   endtask
 
   // Counter changes of one case; memories other than the target must not move
