@@ -576,7 +576,11 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        double-bit error adds exactly 1 to ``UNCORRECTABLE`` and fails the job
        with ``ECC_UNCORR``. The reference model confirms the block type first.
        The other memories count per use, and the number of uses is not fixed
-       by the specification
+       by the specification. Two more cases arm the history while a
+       decompress job copies its first 200 bytes again 3,200 bytes later, so
+       the first history word is read back by a match. A double-bit error
+       must fail that job with ``ECC_UNCORR`` and a single-bit error must be
+       counted as corrected, while queue 0 compresses
    * - ``queue_errors``
      - DECERR on a descriptor read, SLVERR on a record write and a
        ``Q_SQ_TAIL`` beyond the SQ size, on three queues while a fourth keeps
@@ -611,8 +615,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        symbols with Fibonacci-like counts. The end-of-block symbol and the
        match of 3 bytes (which only lane 5 of the last group of a cut block
        allows) are used once, length codes 285 down to 279 are used 2, 3, 5,
-       8, 13, 21 and 34 times, and this chain hangs below about 45 matches of
-       each shorter length code and about 120 random literals of each value.
+       8, 13, 21 and 34 times (lengths in the middle of each code's range),
+       and this chain hangs below about 30 matches of each shorter length
+       code and about 150 random literals of each value.
        The data is built from fixed seeds and taken only when the model's
        block is dynamic, holds all 286 symbols and has a tree deeper than 15
        levels. The test prints the symbol counts and the tree depth before
@@ -688,8 +693,9 @@ The corner cases that the requirements name are covered by these tests.
        byte short of ``dst_len``) and ``fuzz_wide`` (one destination in ten)
    * - A double-bit ECC error in the history, or an SLVERR mid-burst, while
        another queue is busy
-     - ``ecc`` (a double-bit history error in a decompress job on queue 1
-       while queue 0 compresses, and in the inflate pass of a verify job),
+     - ``ecc`` (a double-bit error in a history word that a decompress job
+       on queue 1 reads back, while queue 0 compresses, and an injection under
+       the inflate pass of a verify job),
        ``axi_errors`` (SLVERR on a source beat that the memory model confirms
        is inside a burst while queue 0 runs six jobs) and ``random_long``
 
