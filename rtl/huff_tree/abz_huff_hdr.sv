@@ -15,6 +15,7 @@ module abz_huff_hdr
     input  logic     [                 4:0]                  hlit_i,
     input  logic     [                 4:0]                  hdist_i,
     input  logic     [      SymBufPtrW-1:0]                  item_count_i,
+    output logic                                             item_rd_en_o,
     output logic     [      SymBufRowW-1:0]                  item_rd_row_o,
     input  cl_item_t [HdrItemsPerCycle-1:0]                  item_rd_i,
     // header words
@@ -54,6 +55,7 @@ module abz_huff_hdr
   logic     [                 4:0]                  hclen_d;
   logic                                             prefix_half_q;
   logic     [      SymBufPtrW-1:0]                  item_idx_q;
+  logic     [      SymBufPtrW-1:0]                  item_idx_next;
 
   // Pipeline
   logic                                             piece_valid_q;
@@ -299,14 +301,17 @@ module abz_huff_hdr
     end
   end
 
-  // Read one row of four symbols a cycle
-  assign item_rd_row_o = item_idx_q[SymBufPtrW-1:2];
+  // Read each row of four symbols the cycle before it is coded
+  assign item_idx_next = (state_q == StItems) ? item_idx_q + SymBufPtrW'(HdrItemsPerCycle)
+                                              : item_idx_q;
+  assign item_rd_en_o = (state_d == StItems);
+  assign item_rd_row_o = SymBufRowW'(item_idx_next >> 2);
 
-  assign word_valid_o  = word_valid_q;
-  assign word_addr_o   = word_addr_q;
-  assign word_o        = word_q;
-  assign done_o        = (state_q == StDone) && !word_valid_q;
-  assign hdr_bits_o    = total_q;
+  assign word_valid_o = word_valid_q;
+  assign word_addr_o = word_addr_q;
+  assign word_o = word_q;
+  assign done_o = (state_q == StDone) && !word_valid_q;
+  assign hdr_bits_o = total_q;
 
   `ABZ_ASSERT(WordsInRange_A, word_valid_q |-> word_addr_q < 6'(HdrWordsMax))
   `ABZ_ASSERT(ClLimit_A, state_q == StCodes |-> cl_rd_len_i <= CodeLenW'(MaxClCodeBits))

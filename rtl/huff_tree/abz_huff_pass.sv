@@ -29,6 +29,7 @@ module abz_huff_pass
     output code_t    [                 1:0]                  code_rd_data_o,
     // run-length symbols and their counts
     output logic     [      SymBufPtrW-1:0]                  item_count_o,
+    input  logic                                             item_rd_en_i,
     input  logic     [      SymBufRowW-1:0]                  item_rd_row_i,
     output cl_item_t [HdrItemsPerCycle-1:0]                  item_rd_o,
     output logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_o,
@@ -41,6 +42,11 @@ module abz_huff_pass
   localparam int unsigned PairAddrW = $clog2(Pairs);
   localparam int unsigned LlHalfW = $clog2(LlPairs);
   localparam int unsigned MulW = FreqW + 5;
+  localparam int unsigned ItemRowW = HdrItemsPerCycle * $bits(cl_item_t);
+  localparam int unsigned ScratchW = (ItemRowW > 2 * FreqW) ? ItemRowW : 2 * FreqW;
+  localparam int unsigned ScratchDepth = LlPairs + SymBufRows;
+  localparam int unsigned ScratchAddrW = $clog2(ScratchDepth);
+  localparam int unsigned JoinItems = 2 * HdrItemsPerCycle;
 
   typedef struct packed {
     logic                     is_dist;
@@ -57,76 +63,113 @@ module abz_huff_pass
   } run_t;
 
   // Stored counts
-  logic     [        FreqW-1:0]                  ll_even_rd;
-  logic     [        FreqW-1:0]                  ll_odd_rd;
-  logic     [      NumDist-1:0][      FreqW-1:0] dist_freq_q;
-  logic     [              1:0][      FreqW-1:0] dist_rd_q;
+  logic     [           FreqW-1:0]                  ll_even_q;
+  logic     [           FreqW-1:0]                  ll_even_rd;
+  logic     [           FreqW-1:0]                  ll_odd_rd;
+  logic     [         NumDist-1:0][      FreqW-1:0] dist_freq_q;
+  logic     [                 1:0][      FreqW-1:0] dist_rd_q;
 
   // Pass pipeline
-  logic                                          running_q;
-  logic     [        PairW-1:0]                  pair_q;
-  logic                                          issue;
-  logic                                          issue_dist;
-  logic     [        PairW-1:0]                  dist_pair;
-  logic     [   LitLenSymW-1:0]                  sym_even;
-  logic     [   LitLenSymW-1:0]                  ll_sym_even;
-  logic     [     DistSymW-1:0]                  dist_sym_even;
-  logic                                          s1_valid_q;
-  stage_t                                        s1_q;
-  stage_t                                        s1_d;
-  logic                                          s2_valid_q;
-  logic                                          s3_valid_q;
-  logic     [   BlockBitsW-1:0]                  pair_bits_q;
-  logic     [              1:0][       MulW-1:0] product_q;
-  logic                                          flush_q;
-  logic                                          finish_q;
-  logic                                          drain_q;
-  logic     [   BlockBitsW-1:0]                  body_bits_q;
-  logic     [        PairW-1:0]                  pairs_written_q;
+  logic                                             running_q;
+  logic     [           PairW-1:0]                  pair_q;
+  logic                                             issue;
+  logic                                             issue_dist;
+  logic     [           PairW-1:0]                  dist_pair;
+  logic     [      LitLenSymW-1:0]                  sym_even;
+  logic     [      LitLenSymW-1:0]                  ll_sym_even;
+  logic     [        DistSymW-1:0]                  dist_sym_even;
+  logic                                             s1_valid_q;
+  stage_t                                           s1_q;
+  stage_t                                           s1_d;
+  logic                                             s2_valid_q;
+  logic                                             s3_valid_q;
+  logic     [      BlockBitsW-1:0]                  pair_bits_q;
+  logic     [                 1:0][       MulW-1:0] product_q;
+  logic                                             flush_q;
+  logic                                             finish_q;
+  logic                                             drain_q;
+  logic     [      BlockBitsW-1:0]                  body_bits_q;
+  logic     [           PairW-1:0]                  pairs_written_q;
 
   // Canonical codes
-  logic     [    MaxCodeBits:1][MaxCodeBits-1:0] ll_next_q;
-  logic     [    MaxCodeBits:1][MaxCodeBits-1:0] next_upd;
-  code_t    [              1:0]                  code_pair;
+  logic     [       MaxCodeBits:1][MaxCodeBits-1:0] ll_next_q;
+  logic     [       MaxCodeBits:1][MaxCodeBits-1:0] next_upd;
+  code_t    [                 1:0]                  code_pair;
 
   // Run-length coding
-  run_t                                          run_q;
-  run_t                                          run_d;
-  cl_item_t [ItemsPerCycle-1:0]                  slot;
-  logic     [              2:0]                  slot_count;
-  cl_item_t [ItemsPerCycle-1:0]                  slot_q;
-  logic     [              2:0]                  slot_count_q;
-  logic     [   SymBufPtrW-1:0]                  item_wr_q;
-  cl_item_t                                      item_q          [HdrItemsPerCycle][SymBufRows];
-  logic     [   NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
-  logic     [   NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
+  run_t                                             run_q;
+  run_t                                             run_d;
+  cl_item_t [   ItemsPerCycle-1:0]                  slot;
+  logic     [                 2:0]                  slot_count;
+  cl_item_t [   ItemsPerCycle-1:0]                  slot_q;
+  logic     [                 2:0]                  slot_count_q;
+  logic     [      SymBufPtrW-1:0]                  item_wr_q;
+  cl_item_t [HdrItemsPerCycle-1:0]                  item_row_q;
+  cl_item_t [       JoinItems-1:0]                  item_join;
+  logic                                             item_row_full;
+  logic                                             item_row_wr;
 
-  // Store literal/length counts split by symbol parity
+  // Scratch RAM
+  logic                                             scratch_wr_en;
+  logic     [    ScratchAddrW-1:0]                  scratch_wr_addr;
+  logic     [        ScratchW-1:0]                  scratch_wr_data;
+  logic                                             scratch_rd_en;
+  logic     [    ScratchAddrW-1:0]                  scratch_rd_addr;
+  logic     [        ScratchW-1:0]                  scratch_rd_data;
+  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
+  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
+
+  // Share one RAM between the count pairs and the run-length symbols
+  // Rows below LlPairs hold the literal/length counts of a symbol pair, written by the histogram
+  // read and read by the pass. The rows above hold four run-length symbols each, written by the
+  // pass and read by the header. The two uses never overlap in time, because a block is read
+  // only after the previous header is out.
+  always_comb begin
+    scratch_wr_en   = 1'b0;
+    scratch_wr_addr = ScratchAddrW'(freq_sym_i[LitLenSymW-1:1]);
+    scratch_wr_data = ScratchW'({freq_ll_i, ll_even_q});
+    if (freq_wr_i && freq_sym_i[0]) begin
+      scratch_wr_en = 1'b1;
+    end else if (item_row_wr) begin
+      scratch_wr_en   = 1'b1;
+      scratch_wr_addr = ScratchAddrW'(LlPairs) + ScratchAddrW'(item_wr_q >> 2);
+      scratch_wr_data = ScratchW'(item_row_full ? item_join[HdrItemsPerCycle-1:0] : item_row_q);
+    end
+  end
+
+  always_comb begin
+    scratch_rd_en   = 1'b0;
+    scratch_rd_addr = ScratchAddrW'(pair_q);
+    if (issue && !issue_dist) begin
+      scratch_rd_en = 1'b1;
+    end else if (item_rd_en_i) begin
+      scratch_rd_en   = 1'b1;
+      scratch_rd_addr = ScratchAddrW'(LlPairs) + ScratchAddrW'(item_rd_row_i);
+    end
+  end
+
   abz_ram_1r1w #(
-      .Width(FreqW),
-      .Depth(LlPairs)
-  ) u_ll_even (
+      .Width(ScratchW),
+      .Depth(ScratchDepth)
+  ) u_scratch (
       .clk_i    (clk_i),
-      .wr_en_i  (freq_wr_i && !freq_sym_i[0]),
-      .wr_addr_i(LlHalfW'(freq_sym_i[LitLenSymW-1:1])),
-      .wr_data_i(freq_ll_i),
-      .rd_en_i  (issue && !issue_dist),
-      .rd_addr_i(LlHalfW'(pair_q)),
-      .rd_data_o(ll_even_rd)
+      .wr_en_i  (scratch_wr_en),
+      .wr_addr_i(scratch_wr_addr),
+      .wr_data_i(scratch_wr_data),
+      .rd_en_i  (scratch_rd_en),
+      .rd_addr_i(scratch_rd_addr),
+      .rd_data_o(scratch_rd_data)
   );
 
-  abz_ram_1r1w #(
-      .Width(FreqW),
-      .Depth(LlPairs)
-  ) u_ll_odd (
-      .clk_i    (clk_i),
-      .wr_en_i  (freq_wr_i && freq_sym_i[0]),
-      .wr_addr_i(LlHalfW'(freq_sym_i[LitLenSymW-1:1])),
-      .wr_data_i(freq_ll_i),
-      .rd_en_i  (issue && !issue_dist),
-      .rd_addr_i(LlHalfW'(pair_q)),
-      .rd_data_o(ll_odd_rd)
-  );
+  assign ll_even_rd = scratch_rd_data[FreqW-1:0];
+  assign ll_odd_rd  = scratch_rd_data[2*FreqW-1:FreqW];
+
+  // Hold an even count until its odd partner arrives
+  always_ff @(posedge clk_i) begin
+    if (freq_wr_i && !freq_sym_i[0]) begin
+      ll_even_q <= freq_ll_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (freq_wr_i && freq_sym_i < LitLenSymW'(NumDist)) begin
@@ -351,25 +394,37 @@ module abz_huff_pass
     end
   end
 
-  // Store the run-length symbols a cycle after they are formed
-  // The buffer has one bank per symbol read in a header cycle, so consecutive symbols sit in
-  // different banks and every bank takes at most one write and one read per cycle.
+  // Gather the run-length symbols into rows of four
+  always_comb begin
+    item_join = '0;
+    for (int k = 0; k < HdrItemsPerCycle; k++) begin
+      if (k < int'(item_wr_q[1:0])) begin
+        item_join[k] = item_row_q[k];
+      end
+    end
+    for (int k = 0; k < ItemsPerCycle; k++) begin
+      if (k < int'(slot_count_q)) begin
+        item_join[int'(item_wr_q[1:0])+k] = slot_q[k];
+      end
+    end
+  end
+
+  // Write each full row, and the last partial row as the pass finishes
+  assign item_row_full = running_q && (3'(item_wr_q[1:0]) + slot_count_q >= 3'(HdrItemsPerCycle));
+  assign item_row_wr   = !start_i && (item_row_full || (finish_q && item_wr_q[1:0] != '0));
+
   always_ff @(posedge clk_i) begin
     slot_q <= slot;
-    for (int b = 0; b < HdrItemsPerCycle; b++) begin
-      logic [           1:0] lane;
-      logic [SymBufRowW-1:0] row;
-      lane = 2'(b) - item_wr_q[1:0];
-      row  = SymBufRowW'((item_wr_q + SymBufPtrW'(lane)) >> 2);
-      if (!start_i && 3'(lane) < slot_count_q) begin
-        item_q[b][row] <= slot_q[lane];
-      end
+    if (item_row_full) begin
+      item_row_q <= item_join[JoinItems-1:HdrItemsPerCycle];
+    end else begin
+      item_row_q <= item_join[HdrItemsPerCycle-1:0];
     end
   end
 
   always_comb begin
     for (int b = 0; b < HdrItemsPerCycle; b++) begin
-      item_rd_o[b] = item_q[b][item_rd_row_i];
+      item_rd_o[b] = scratch_rd_data[b*$bits(cl_item_t)+:$bits(cl_item_t)];
     end
   end
 
@@ -386,5 +441,8 @@ module abz_huff_pass
       HdrItemsPerCycle == 4 && ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
   `ABZ_ASSERT(FlushOnce_A, flush_q |=> !flush_q)
   `ABZ_ASSERT(StartIdle_A, start_i |-> !running_q)
+  `ABZ_ASSERT(ScratchOneWrite_A, !(freq_wr_i && freq_sym_i[0] && item_row_wr))
+  `ABZ_ASSERT(ScratchOneRead_A, !(issue && !issue_dist && item_rd_en_i))
+  `ABZ_ASSERT(FlushRowAlone_A, finish_q |-> slot_count_q == '0)
 
 endmodule

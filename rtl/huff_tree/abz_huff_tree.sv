@@ -99,6 +99,7 @@ module abz_huff_tree
   logic        [              DistSymW:0]                  dist_count;
   logic        [               PairW-1:0]                  pairs_written;
   logic        [          SymBufPtrW-1:0]                  item_count;
+  logic                                                    item_rd_en;
   logic        [          SymBufRowW-1:0]                  item_rd_row;
   cl_item_t    [    HdrItemsPerCycle-1:0]                  item_rd;
   logic        [          NumCodeLen-1:0][     CountW-1:0] cl_freq;
@@ -366,6 +367,7 @@ module abz_huff_tree
       .code_rd_pair_i (drain_ptr_q),
       .code_rd_data_o (code_rd_data),
       .item_count_o   (item_count),
+      .item_rd_en_i   (item_rd_en),
       .item_rd_row_i  (item_rd_row),
       .item_rd_o      (item_rd),
       .cl_freq_o      (cl_freq),
@@ -401,6 +403,7 @@ module abz_huff_tree
       .hlit_i         (5'(ll_count - (LitLenSymW + 1)'(EobSym + 1))),
       .hdist_i        (5'(dist_count - 1'b1)),
       .item_count_i   (item_count),
+      .item_rd_en_o   (item_rd_en),
       .item_rd_row_o  (item_rd_row),
       .item_rd_i      (item_rd),
       .word_valid_o   (word_valid),
