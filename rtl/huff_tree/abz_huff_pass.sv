@@ -44,7 +44,8 @@ module abz_huff_pass
   localparam int unsigned MulW = FreqW + 5;
   localparam int unsigned ItemRowW = HdrItemsPerCycle * $bits(cl_item_t);
   localparam int unsigned ScratchW = (ItemRowW > 2 * FreqW) ? ItemRowW : 2 * FreqW;
-  localparam int unsigned ScratchDepth = LlPairs + SymBufRows;
+  localparam int unsigned ItemBase = Pairs;
+  localparam int unsigned ScratchDepth = Pairs + SymBufRows;
   localparam int unsigned ScratchAddrW = $clog2(ScratchDepth);
   localparam int unsigned JoinItems = 2 * HdrItemsPerCycle;
 
@@ -64,10 +65,11 @@ module abz_huff_pass
 
   // Stored counts
   logic     [           FreqW-1:0]                  ll_even_q;
-  logic     [           FreqW-1:0]                  ll_even_rd;
-  logic     [           FreqW-1:0]                  ll_odd_rd;
-  logic     [         NumDist-1:0][      FreqW-1:0] dist_freq_q;
-  logic     [                 1:0][      FreqW-1:0] dist_rd_q;
+  logic     [           FreqW-1:0]                  dist_even_q;
+  logic                                             dist_wr_q;
+  logic     [       PairAddrW-1:0]                  dist_wr_pair_q;
+  logic     [                 1:0][      FreqW-1:0] dist_wr_data_q;
+  logic     [                 1:0][      FreqW-1:0] count_rd;
 
   // Pass pipeline
   logic                                             running_q;
@@ -120,19 +122,23 @@ module abz_huff_pass
   logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
 
   // Share one RAM between the count pairs and the run-length symbols
-  // Rows below LlPairs hold the literal/length counts of a symbol pair, written by the histogram
-  // read and read by the pass. The rows above hold four run-length symbols each, written by the
-  // pass and read by the header. The two uses never overlap in time, because a block is read
-  // only after the previous header is out.
+  // The first Pairs rows hold the counts of a symbol pair in pass order, literal/length then
+  // distance, written by the histogram read and read by the pass. The rows above hold four
+  // run-length symbols each, written by the pass and read by the header. The two uses never
+  // overlap in time, because a block is read only after the previous header is out.
   always_comb begin
     scratch_wr_en   = 1'b0;
     scratch_wr_addr = ScratchAddrW'(freq_sym_i[LitLenSymW-1:1]);
     scratch_wr_data = ScratchW'({freq_ll_i, ll_even_q});
     if (freq_wr_i && freq_sym_i[0]) begin
       scratch_wr_en = 1'b1;
+    end else if (dist_wr_q) begin
+      scratch_wr_en   = 1'b1;
+      scratch_wr_addr = ScratchAddrW'(LlPairs) + ScratchAddrW'(dist_wr_pair_q);
+      scratch_wr_data = ScratchW'(dist_wr_data_q);
     end else if (item_row_wr) begin
       scratch_wr_en   = 1'b1;
-      scratch_wr_addr = ScratchAddrW'(LlPairs) + ScratchAddrW'(item_wr_q >> 2);
+      scratch_wr_addr = ScratchAddrW'(ItemBase) + ScratchAddrW'(item_wr_q >> 2);
       scratch_wr_data = ScratchW'(item_row_full ? item_join[HdrItemsPerCycle-1:0] : item_row_q);
     end
   end
@@ -140,11 +146,11 @@ module abz_huff_pass
   always_comb begin
     scratch_rd_en   = 1'b0;
     scratch_rd_addr = ScratchAddrW'(pair_q);
-    if (issue && !issue_dist) begin
+    if (issue) begin
       scratch_rd_en = 1'b1;
     end else if (item_rd_en_i) begin
       scratch_rd_en   = 1'b1;
-      scratch_rd_addr = ScratchAddrW'(LlPairs) + ScratchAddrW'(item_rd_row_i);
+      scratch_rd_addr = ScratchAddrW'(ItemBase) + ScratchAddrW'(item_rd_row_i);
     end
   end
 
@@ -161,23 +167,27 @@ module abz_huff_pass
       .rd_data_o(scratch_rd_data)
   );
 
-  assign ll_even_rd = scratch_rd_data[FreqW-1:0];
-  assign ll_odd_rd  = scratch_rd_data[2*FreqW-1:FreqW];
+  assign count_rd[0] = scratch_rd_data[FreqW-1:0];
+  assign count_rd[1] = scratch_rd_data[2*FreqW-1:FreqW];
 
   // Hold an even count until its odd partner arrives
+  // A distance pair is written a cycle late, in the even-symbol cycle where the port is free.
   always_ff @(posedge clk_i) begin
     if (freq_wr_i && !freq_sym_i[0]) begin
-      ll_even_q <= freq_ll_i;
+      ll_even_q   <= freq_ll_i;
+      dist_even_q <= freq_dist_i;
+    end
+    if (freq_wr_i && freq_sym_i[0]) begin
+      dist_wr_pair_q <= PairAddrW'(freq_sym_i[LitLenSymW-1:1]);
+      dist_wr_data_q <= {freq_dist_i, dist_even_q};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (freq_wr_i && freq_sym_i < LitLenSymW'(NumDist)) begin
-      dist_freq_q[DistSymW'(freq_sym_i)] <= freq_dist_i;
-    end
-    if (issue) begin
-      dist_rd_q[0] <= dist_freq_q[dist_sym_even];
-      dist_rd_q[1] <= dist_freq_q[dist_sym_even|DistSymW'(1)];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_wr_q <= 1'b0;
+    end else begin
+      dist_wr_q <= freq_wr_i && freq_sym_i[0] && (freq_sym_i < LitLenSymW'(NumDist));
     end
   end
 
@@ -303,10 +313,8 @@ module abz_huff_pass
   // Multiply each count by its coded length
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      product_q[0] <= MulW'(s1_q.is_dist ? dist_rd_q[0] : ll_even_rd) *
-                      MulW'(5'(s1_q.len[0]) + s1_q.extra[0]);
-      product_q[1] <= MulW'(s1_q.is_dist ? dist_rd_q[1] : ll_odd_rd) *
-                      MulW'(5'(s1_q.len[1]) + s1_q.extra[1]);
+      product_q[0] <= MulW'(count_rd[0]) * MulW'(5'(s1_q.len[0]) + s1_q.extra[0]);
+      product_q[1] <= MulW'(count_rd[1]) * MulW'(5'(s1_q.len[1]) + s1_q.extra[1]);
     end
   end
 
@@ -441,8 +449,10 @@ module abz_huff_pass
       HdrItemsPerCycle == 4 && ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
   `ABZ_ASSERT(FlushOnce_A, flush_q |=> !flush_q)
   `ABZ_ASSERT(StartIdle_A, start_i |-> !running_q)
-  `ABZ_ASSERT(ScratchOneWrite_A, !(freq_wr_i && freq_sym_i[0] && item_row_wr))
-  `ABZ_ASSERT(ScratchOneRead_A, !(issue && !issue_dist && item_rd_en_i))
+  `ABZ_ASSERT(
+      ScratchOneWrite_A,
+      !(freq_wr_i && freq_sym_i[0] && (dist_wr_q || item_row_wr)) && !(dist_wr_q && item_row_wr))
+  `ABZ_ASSERT(ScratchOneRead_A, !(issue && item_rd_en_i))
   `ABZ_ASSERT(FlushRowAlone_A, finish_q |-> slot_count_q == '0)
 
 endmodule
