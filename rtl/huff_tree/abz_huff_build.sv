@@ -58,7 +58,7 @@ module abz_huff_build
   logic   [    Symbols-1:0][      RankW-1:0] rank_q;
 
   // Merge
-  logic   [    WeightW-1:0]                  node_weight_q [NodeSlots];
+  logic   [    WeightW-1:0]                  node_weight_q  [NodeSlots];
   logic   [      SlotW-1:0]                  node_head_q;
   logic   [      SlotW-1:0]                  node_second_q;
   logic   [      SlotW-1:0]                  node_tail_q;
@@ -68,8 +68,11 @@ module abz_huff_build
   logic   [      RankW-1:0]                  step_q;
   logic   [      RankW-1:0]                  step_d;
   logic   [      RankW-1:0]                  next_rank_q;
-  logic   [    WeightW-1:0]                  node0_weight;
-  logic   [    WeightW-1:0]                  node1_weight;
+  logic   [    WeightW-1:0]                  node0_weight_q;
+  logic   [    WeightW-1:0]                  node1_weight_q;
+  logic   [    WeightW-1:0]                  node2_weight;
+  logic   [    WeightW-1:0]                  node3_weight;
+  logic   [        SlotW:0]                  node_left;
   logic                                      first_leaf;
   logic                                      second_leaf;
   logic   [    WeightW-1:0]                  merged_weight;
@@ -139,16 +142,13 @@ module abz_huff_build
 
   // Pick the two lightest heads
   // A leaf has merge depth 0 and a merged node at least 1, so on equal weight the leaf wins.
-  assign node0_weight     = node_weight_q[node_head_q];
-  assign node1_weight     = node_weight_q[node_second_q];
-
   always_comb begin
-    first_leaf  = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight);
+    first_leaf  = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight_q);
     second_leaf = 1'b0;
     if (first_leaf) begin
-      second_leaf = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight);
+      second_leaf = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight_q);
     end else begin
-      second_leaf = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight);
+      second_leaf = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight_q);
     end
     leaves_taken = 2'(first_leaf) + 2'(second_leaf);
     nodes_taken  = 2'd2 - leaves_taken;
@@ -159,8 +159,8 @@ module abz_huff_build
   always_comb begin
     unique case (leaves_taken)
       2'd2:    merged_weight = head[0].weight + head[1].weight;
-      2'd1:    merged_weight = head[0].weight + node0_weight;
-      default: merged_weight = node0_weight + node1_weight;
+      2'd1:    merged_weight = head[0].weight + node0_weight_q;
+      default: merged_weight = node0_weight_q + node1_weight_q;
     endcase
   end
 
@@ -172,6 +172,37 @@ module abz_huff_build
     node_count_d = node_count_q;
     if (merge_step) begin
       node_count_d = node_count_q + 1'b1 - (SlotW + 1)'(nodes_taken);
+    end
+  end
+
+  // Keep the two head weights of the node queue in registers
+  // The weights behind them are read a step ahead, so the compares never wait on the queue read.
+  // A node merged in this step becomes a head at once when fewer than two nodes remain.
+  assign node2_weight = node_weight_q[next_slot(node_second_q)];
+  assign node3_weight = node_weight_q[next_slot(next_slot(node_second_q))];
+  assign node_left    = node_count_q - (SlotW + 1)'(nodes_taken);
+
+  always_ff @(posedge clk_i) begin
+    if (merge_step) begin
+      unique case (nodes_taken)
+        2'd0: begin
+          node0_weight_q <= node0_weight_q;
+          node1_weight_q <= node1_weight_q;
+        end
+        2'd1: begin
+          node0_weight_q <= node1_weight_q;
+          node1_weight_q <= node2_weight;
+        end
+        default: begin
+          node0_weight_q <= node2_weight;
+          node1_weight_q <= node3_weight;
+        end
+      endcase
+      if (node_left == '0) begin
+        node0_weight_q <= merged_weight;
+      end else if (node_left == (SlotW + 1)'(1)) begin
+        node1_weight_q <= merged_weight;
+      end
     end
   end
 
