@@ -414,9 +414,11 @@ Structure
    * - ``abz_huff_hdr``
      - Code-length codes and header words, four run-length symbols per cycle
 
-The literal/length counts and codes are held in RAMs behind the two-port
-wrapper. The sorter cells, ranks, merge records and run-length symbols are
-flops, because they are read or written at several places per cycle.
+Two RAMs sit behind the two-port wrapper. One holds the literal/length codes.
+The other holds the literal/length and distance counts, a symbol pair per row,
+while the block is read and walked, and then the run-length symbols, four per
+row, while the header is assembled. The sorter cells, ranks and merge records
+are flops, because they are read or written at several places per cycle.
 
 Ports
 ~~~~~
@@ -595,10 +597,11 @@ exactly 2^−L and keeps the number of leaves. The limit therefore ends with a
 Kraft sum of exactly one. A depth d < L with a leaf always exists while E > 0,
 because n is below 2^L for every alphabet here.
 
-The hardware applies several repetitions per cycle where their order is forced
-(a split at depth d always leads to splits at d + 1 and so on down to L − 1,
-and repetitions at d = L − 1 only move leaves from L − 1 to L), with the same
-result as one at a time.
+The hardware applies several repetitions in one move where their order is
+forced (a split at depth d always leads to splits at d + 1 and so on down to
+L − 1, and repetitions at d = L − 1 only move leaves from L − 1 to L), with the
+same result as one at a time. Each move takes two cycles, one to find it and
+one to apply it.
 
 Code lengths
 ~~~~~~~~~~~~
@@ -756,7 +759,7 @@ these figures with a free code bank:
    * - End-of-block symbol only
      - 617
    * - 286 + 30 symbols, Fibonacci-like counts (both trees limited)
-     - 1,063
+     - 1,100
    * - 286 + 30 symbols, random counts
      - 1,035
 

@@ -97,7 +97,12 @@ module abz_huff_build
   logic   [      RankW-1:0]                  step;
 
   // Limit and canonical setup
-  logic   [     KraftW-1:0]                  limit_moved;
+  logic                                      limit_apply_q;
+  logic   [        Limit:1][     CountW-1:0] limit_delta;
+  logic   [        Limit:1][     CountW-1:0] limit_delta_q;
+  logic   [     CountW-1:0]                  limit_sub;
+  logic   [     CountW-1:0]                  limit_sub_q;
+  logic   [     CountW-1:0]                  limit_moved;
   logic   [     DepthW-1:0]                  limit_split;
   logic   [     DepthW-1:0]                  limit_steps;
   logic   [            1:0]                  limit_tail;
@@ -206,12 +211,12 @@ module abz_huff_build
     end
   end
 
-  // Find the limit move for this cycle
+  // Plan the limit move for this cycle
   // Each split of the deepest short leaf leaves two leaves one level down, which are the next
   // to split, so a chain of splits down to Limit - 1 is taken in one cycle.
   always_comb begin
-    limit_moved = (excess_q < KraftW'(bl_count_q[Limit-1])) ? excess_q
-                                                            : KraftW'(bl_count_q[Limit-1]);
+    limit_moved = (excess_q < KraftW'(bl_count_q[Limit-1])) ? CountW'(excess_q)
+                                                            : bl_count_q[Limit-1];
     limit_split = DepthW'(1);
     for (int d = 1; d < Limit - 1; d++) begin
       if (bl_count_q[d] != '0) begin
@@ -224,6 +229,55 @@ module abz_huff_build
     end
     limit_tail = (excess_q - KraftW'(limit_steps) > KraftW'(2)) ? 2'd2
                                                                 : 2'(excess_q - KraftW'(limit_steps));
+  end
+
+  // Turn the move into one signed step per depth
+  always_comb begin
+    limit_delta = '0;
+    if (bl_count_q[Limit-1] != '0) begin
+      limit_delta[Limit-1] = -limit_moved;
+      limit_delta[Limit]   = limit_moved;
+      limit_sub            = limit_moved;
+    end else begin
+      // Split the deepest short leaf and the leaves this makes, down to Limit - 1
+      for (int d = 1; d < Limit; d++) begin
+        if (DepthW'(d) == limit_split) begin
+          limit_delta[d] = '1;
+        end else if (DepthW'(d) == limit_split + limit_steps) begin
+          limit_delta[d] = CountW'(2);
+        end else if (DepthW'(d) > limit_split && DepthW'(d) < limit_split + limit_steps) begin
+          limit_delta[d] = CountW'(1);
+        end
+      end
+      limit_delta[Limit] = -CountW'(limit_steps);
+      limit_sub          = CountW'(limit_steps);
+
+      // Move the two new leaves at Limit - 1 on in the same step
+      if (limit_split + limit_steps == DepthW'(Limit - 1)) begin
+        limit_delta[Limit-1] = limit_delta[Limit-1] - CountW'(limit_tail);
+        limit_delta[Limit]   = limit_delta[Limit] + CountW'(limit_tail);
+        limit_sub            = limit_sub + CountW'(limit_tail);
+      end
+    end
+  end
+
+  // Plan a move in one cycle and apply it in the next
+  // The search for the deepest short leaf and the count updates do not fit one cycle together.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_apply_q <= 1'b0;
+    end else if (start_i) begin
+      limit_apply_q <= 1'b0;
+    end else begin
+      limit_apply_q <= (state_q == StLimit) && !limit_apply_q && (excess_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLimit && !limit_apply_q) begin
+      limit_delta_q <= limit_delta;
+      limit_sub_q   <= limit_sub;
+    end
   end
 
   // Replay two steps a cycle from the root
@@ -262,32 +316,11 @@ module abz_huff_build
         bl_count_d[Limit] = bl_count_d[Limit] + bl_count_q[d];
         bl_count_d[d]     = '0;
       end
-    end else if (state_q == StLimit && excess_q != '0) begin
-      if (bl_count_q[Limit-1] != '0) begin
-        bl_count_d[Limit-1] = bl_count_q[Limit-1] - CountW'(limit_moved);
-        bl_count_d[Limit]   = bl_count_q[Limit] + CountW'(limit_moved);
-        excess_d            = excess_q - limit_moved;
-      end else begin
-        // Split the deepest short leaf and the leaves this makes, down to Limit - 1
-        for (int d = 1; d < Limit; d++) begin
-          if (DepthW'(d) == limit_split) begin
-            bl_count_d[d] = bl_count_q[d] - 1'b1;
-          end else if (DepthW'(d) == limit_split + limit_steps) begin
-            bl_count_d[d] = bl_count_q[d] + CountW'(2);
-          end else if (DepthW'(d) > limit_split && DepthW'(d) < limit_split + limit_steps) begin
-            bl_count_d[d] = bl_count_q[d] + 1'b1;
-          end
-        end
-        bl_count_d[Limit] = bl_count_q[Limit] - CountW'(limit_steps);
-        excess_d          = excess_q - KraftW'(limit_steps);
-
-        // Move the two new leaves at Limit - 1 on in the same cycle
-        if (limit_split + limit_steps == DepthW'(Limit - 1)) begin
-          bl_count_d[Limit-1] = bl_count_d[Limit-1] - CountW'(limit_tail);
-          bl_count_d[Limit]   = bl_count_d[Limit] + CountW'(limit_tail);
-          excess_d            = excess_d - KraftW'(limit_tail);
-        end
+    end else if (state_q == StLimit && limit_apply_q) begin
+      for (int d = 1; d <= Limit; d++) begin
+        bl_count_d[d] = bl_count_q[d] + limit_delta_q[d];
       end
+      excess_d = excess_q - KraftW'(limit_sub_q);
     end else if (state_q == StExcess) begin
       excess_d = kraft_lo_q + kraft_hi_q - (KraftW'(1) << Limit);
     end
@@ -321,7 +354,7 @@ module abz_huff_build
       StKraft:  state_d = StExcess;
       StExcess: state_d = StLimit;
       StLimit: begin
-        if (excess_q == '0) begin
+        if (!limit_apply_q && excess_q == '0) begin
           state_d = StSetup;
         end
       end

@@ -180,11 +180,13 @@ module tb_huff_tree;
       if (int'(u_dut.u_cl_build.state_q) == BuildExcess && u_dut.u_cl_build.excess_d != 0) begin
         cl_limited++;
       end
-      if (int'(u_dut.u_ll_build.state_q) == BuildLimit && u_dut.u_ll_build.excess_q != 0) begin
+      if (int'(u_dut.u_ll_build.state_q) == BuildLimit && !u_dut.u_ll_build.limit_apply_q &&
+          u_dut.u_ll_build.excess_q != 0) begin
         if (u_dut.u_ll_build.bl_count_q[14] != 0) bulk_moves++;
         else split_moves++;
       end
-      if (int'(u_dut.u_cl_build.state_q) == BuildLimit && u_dut.u_cl_build.excess_q != 0) begin
+      if (int'(u_dut.u_cl_build.state_q) == BuildLimit && !u_dut.u_cl_build.limit_apply_q &&
+          u_dut.u_cl_build.excess_q != 0) begin
         if (u_dut.u_cl_build.bl_count_q[6] != 0) bulk_moves++;
         else split_moves++;
       end
