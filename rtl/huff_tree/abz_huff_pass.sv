@@ -159,6 +159,7 @@ module abz_huff_pass
       .Depth(ScratchDepth)
   ) u_scratch (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (scratch_wr_en),
       .wr_addr_i(scratch_wr_addr),
       .wr_data_i(scratch_wr_data),
@@ -239,6 +240,7 @@ module abz_huff_pass
       .Depth(LlPairs)
   ) u_codes (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (s1_valid_q && !s1_q.is_dist),
       .wr_addr_i(LlHalfW'(s1_q.pair)),
       .wr_data_i(code_pair),
