@@ -69,9 +69,11 @@ module abz_tok_buf
   logic                 init_done;
 
   logic [  RawPtrW-1:0] raw_wr_ptr_q;
+  logic [  RawPtrW-1:0] raw_free_q;
   logic [  RawPtrW-1:0] raw_used;
   logic [          1:0] raw_slot_q;
   logic [MatchPtrW-1:0] match_wr_ptr_q;
+  logic [MatchPtrW-1:0] match_free_q;
   logic [MatchPtrW-1:0] match_used;
 
   logic                 cnt_bank_q;
@@ -81,8 +83,8 @@ module abz_tok_buf
   assign job_end     = grp_i.job_last || (grp_i.err != ErrNone);
   assign blk_end     = grp_i.block_last || job_end;
   assign has_bytes   = (grp_i.nbytes != '0);
-  assign raw_used    = raw_wr_ptr_q - raw_free_ptr_i;
-  assign match_used  = match_wr_ptr_q - match_free_ptr_i;
+  assign raw_used    = raw_wr_ptr_q - raw_free_q;
+  assign match_used  = match_wr_ptr_q - match_free_q;
 
   // Take a new raw row only while the encoder has freed one
   assign raw_ok      = (raw_slot_q != '0) || !has_bytes || (raw_used < RawPtrW'(RawRows));
@@ -92,6 +94,19 @@ module abz_tok_buf
   assign grp_ready_o = init_done && job_valid_i && raw_ok && match_ok && bank_ok && !pend_valid_q;
   assign accept      = grp_valid_i && grp_ready_o;
   assign job_ready_o = accept && job_end;
+
+  // Register the free pointers before the ring checks
+  // The checks then see rows freed a cycle late, which only delays a group, and grp_ready_o no
+  // longer waits on a subtract behind the encoder's pointers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_free_q   <= '0;
+      match_free_q <= '0;
+    end else begin
+      raw_free_q   <= raw_free_ptr_i;
+      match_free_q <= match_free_ptr_i;
+    end
+  end
 
   // Block position counters
   logic [     GroupIdxW-1:0] grp_idx_q;
