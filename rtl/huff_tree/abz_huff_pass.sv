@@ -110,6 +110,8 @@ module abz_huff_pass
   cl_item_t [       JoinItems-1:0]                  item_join;
   logic                                             item_row_full;
   logic                                             item_row_wr;
+  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
+  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
 
   // Scratch RAM
   logic                                             scratch_wr_en;
@@ -118,8 +120,6 @@ module abz_huff_pass
   logic                                             scratch_rd_en;
   logic     [    ScratchAddrW-1:0]                  scratch_rd_addr;
   logic     [        ScratchW-1:0]                  scratch_rd_data;
-  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
-  logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
 
   // Share one RAM between the count pairs and the run-length symbols
   // The first Pairs rows hold the counts of a symbol pair in pass order, literal/length then
