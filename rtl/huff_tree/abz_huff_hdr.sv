@@ -304,6 +304,7 @@ module abz_huff_hdr
   // Read each row of four symbols the cycle before it is coded
   assign item_idx_next = (state_q == StItems) ? item_idx_q + SymBufPtrW'(HdrItemsPerCycle)
                                               : item_idx_q;
+
   assign item_rd_en_o = (state_d == StItems);
   assign item_rd_row_o = SymBufRowW'(item_idx_next >> 2);
 
