@@ -58,7 +58,7 @@ module abz_huff_build
   logic   [    Symbols-1:0][      RankW-1:0] rank_q;
 
   // Merge
-  logic   [    WeightW-1:0]                  node_weight_q [NodeSlots];
+  logic   [    WeightW-1:0]                  node_weight_q  [NodeSlots];
   logic   [      SlotW-1:0]                  node_head_q;
   logic   [      SlotW-1:0]                  node_second_q;
   logic   [      SlotW-1:0]                  node_tail_q;
@@ -68,8 +68,11 @@ module abz_huff_build
   logic   [      RankW-1:0]                  step_q;
   logic   [      RankW-1:0]                  step_d;
   logic   [      RankW-1:0]                  next_rank_q;
-  logic   [    WeightW-1:0]                  node0_weight;
-  logic   [    WeightW-1:0]                  node1_weight;
+  logic   [    WeightW-1:0]                  node0_weight_q;
+  logic   [    WeightW-1:0]                  node1_weight_q;
+  logic   [    WeightW-1:0]                  node2_weight;
+  logic   [    WeightW-1:0]                  node3_weight;
+  logic   [        SlotW:0]                  node_left;
   logic                                      first_leaf;
   logic                                      second_leaf;
   logic   [    WeightW-1:0]                  merged_weight;
@@ -94,7 +97,12 @@ module abz_huff_build
   logic   [      RankW-1:0]                  step;
 
   // Limit and canonical setup
-  logic   [     KraftW-1:0]                  limit_moved;
+  logic                                      limit_apply_q;
+  logic   [        Limit:1][     CountW-1:0] limit_delta;
+  logic   [        Limit:1][     CountW-1:0] limit_delta_q;
+  logic   [     CountW-1:0]                  limit_sub;
+  logic   [     CountW-1:0]                  limit_sub_q;
+  logic   [     CountW-1:0]                  limit_moved;
   logic   [     DepthW-1:0]                  limit_split;
   logic   [     DepthW-1:0]                  limit_steps;
   logic   [            1:0]                  limit_tail;
@@ -139,16 +147,13 @@ module abz_huff_build
 
   // Pick the two lightest heads
   // A leaf has merge depth 0 and a merged node at least 1, so on equal weight the leaf wins.
-  assign node0_weight     = node_weight_q[node_head_q];
-  assign node1_weight     = node_weight_q[node_second_q];
-
   always_comb begin
-    first_leaf  = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight);
+    first_leaf  = head_valid[0] && (node_count_q == '0 || head[0].weight <= node0_weight_q);
     second_leaf = 1'b0;
     if (first_leaf) begin
-      second_leaf = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight);
+      second_leaf = head_valid[1] && (node_count_q == '0 || head[1].weight <= node0_weight_q);
     end else begin
-      second_leaf = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight);
+      second_leaf = head_valid[0] && (node_count_q < 2 || head[0].weight <= node1_weight_q);
     end
     leaves_taken = 2'(first_leaf) + 2'(second_leaf);
     nodes_taken  = 2'd2 - leaves_taken;
@@ -159,8 +164,8 @@ module abz_huff_build
   always_comb begin
     unique case (leaves_taken)
       2'd2:    merged_weight = head[0].weight + head[1].weight;
-      2'd1:    merged_weight = head[0].weight + node0_weight;
-      default: merged_weight = node0_weight + node1_weight;
+      2'd1:    merged_weight = head[0].weight + node0_weight_q;
+      default: merged_weight = node0_weight_q + node1_weight_q;
     endcase
   end
 
@@ -175,12 +180,43 @@ module abz_huff_build
     end
   end
 
-  // Find the limit move for this cycle
+  // Keep the two head weights of the node queue in registers
+  // The weights behind them are read a step ahead, so the compares never wait on the queue read.
+  // A node merged in this step becomes a head at once when fewer than two nodes remain.
+  assign node2_weight = node_weight_q[next_slot(node_second_q)];
+  assign node3_weight = node_weight_q[next_slot(next_slot(node_second_q))];
+  assign node_left    = node_count_q - (SlotW + 1)'(nodes_taken);
+
+  always_ff @(posedge clk_i) begin
+    if (merge_step) begin
+      unique case (nodes_taken)
+        2'd0: begin
+          node0_weight_q <= node0_weight_q;
+          node1_weight_q <= node1_weight_q;
+        end
+        2'd1: begin
+          node0_weight_q <= node1_weight_q;
+          node1_weight_q <= node2_weight;
+        end
+        default: begin
+          node0_weight_q <= node2_weight;
+          node1_weight_q <= node3_weight;
+        end
+      endcase
+      if (node_left == '0) begin
+        node0_weight_q <= merged_weight;
+      end else if (node_left == (SlotW + 1)'(1)) begin
+        node1_weight_q <= merged_weight;
+      end
+    end
+  end
+
+  // Plan the limit move for this cycle
   // Each split of the deepest short leaf leaves two leaves one level down, which are the next
   // to split, so a chain of splits down to Limit - 1 is taken in one cycle.
   always_comb begin
-    limit_moved = (excess_q < KraftW'(bl_count_q[Limit-1])) ? excess_q
-                                                            : KraftW'(bl_count_q[Limit-1]);
+    limit_moved = (excess_q < KraftW'(bl_count_q[Limit-1])) ? CountW'(excess_q)
+                                                            : bl_count_q[Limit-1];
     limit_split = DepthW'(1);
     for (int d = 1; d < Limit - 1; d++) begin
       if (bl_count_q[d] != '0) begin
@@ -193,6 +229,55 @@ module abz_huff_build
     end
     limit_tail = (excess_q - KraftW'(limit_steps) > KraftW'(2)) ? 2'd2
                                                                 : 2'(excess_q - KraftW'(limit_steps));
+  end
+
+  // Turn the move into one signed step per depth
+  always_comb begin
+    limit_delta = '0;
+    if (bl_count_q[Limit-1] != '0) begin
+      limit_delta[Limit-1] = -limit_moved;
+      limit_delta[Limit]   = limit_moved;
+      limit_sub            = limit_moved;
+    end else begin
+      // Split the deepest short leaf and the leaves this makes, down to Limit - 1
+      for (int d = 1; d < Limit; d++) begin
+        if (DepthW'(d) == limit_split) begin
+          limit_delta[d] = '1;
+        end else if (DepthW'(d) == limit_split + limit_steps) begin
+          limit_delta[d] = CountW'(2);
+        end else if (DepthW'(d) > limit_split && DepthW'(d) < limit_split + limit_steps) begin
+          limit_delta[d] = CountW'(1);
+        end
+      end
+      limit_delta[Limit] = -CountW'(limit_steps);
+      limit_sub          = CountW'(limit_steps);
+
+      // Move the two new leaves at Limit - 1 on in the same step
+      if (limit_split + limit_steps == DepthW'(Limit - 1)) begin
+        limit_delta[Limit-1] = limit_delta[Limit-1] - CountW'(limit_tail);
+        limit_delta[Limit]   = limit_delta[Limit] + CountW'(limit_tail);
+        limit_sub            = limit_sub + CountW'(limit_tail);
+      end
+    end
+  end
+
+  // Plan a move in one cycle and apply it in the next
+  // The search for the deepest short leaf and the count updates do not fit one cycle together.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_apply_q <= 1'b0;
+    end else if (start_i) begin
+      limit_apply_q <= 1'b0;
+    end else begin
+      limit_apply_q <= (state_q == StLimit) && !limit_apply_q && (excess_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StLimit && !limit_apply_q) begin
+      limit_delta_q <= limit_delta;
+      limit_sub_q   <= limit_sub;
+    end
   end
 
   // Replay two steps a cycle from the root
@@ -231,32 +316,11 @@ module abz_huff_build
         bl_count_d[Limit] = bl_count_d[Limit] + bl_count_q[d];
         bl_count_d[d]     = '0;
       end
-    end else if (state_q == StLimit && excess_q != '0) begin
-      if (bl_count_q[Limit-1] != '0) begin
-        bl_count_d[Limit-1] = bl_count_q[Limit-1] - CountW'(limit_moved);
-        bl_count_d[Limit]   = bl_count_q[Limit] + CountW'(limit_moved);
-        excess_d            = excess_q - limit_moved;
-      end else begin
-        // Split the deepest short leaf and the leaves this makes, down to Limit - 1
-        for (int d = 1; d < Limit; d++) begin
-          if (DepthW'(d) == limit_split) begin
-            bl_count_d[d] = bl_count_q[d] - 1'b1;
-          end else if (DepthW'(d) == limit_split + limit_steps) begin
-            bl_count_d[d] = bl_count_q[d] + CountW'(2);
-          end else if (DepthW'(d) > limit_split && DepthW'(d) < limit_split + limit_steps) begin
-            bl_count_d[d] = bl_count_q[d] + 1'b1;
-          end
-        end
-        bl_count_d[Limit] = bl_count_q[Limit] - CountW'(limit_steps);
-        excess_d          = excess_q - KraftW'(limit_steps);
-
-        // Move the two new leaves at Limit - 1 on in the same cycle
-        if (limit_split + limit_steps == DepthW'(Limit - 1)) begin
-          bl_count_d[Limit-1] = bl_count_d[Limit-1] - CountW'(limit_tail);
-          bl_count_d[Limit]   = bl_count_d[Limit] + CountW'(limit_tail);
-          excess_d            = excess_d - KraftW'(limit_tail);
-        end
+    end else if (state_q == StLimit && limit_apply_q) begin
+      for (int d = 1; d <= Limit; d++) begin
+        bl_count_d[d] = bl_count_q[d] + limit_delta_q[d];
       end
+      excess_d = excess_q - KraftW'(limit_sub_q);
     end else if (state_q == StExcess) begin
       excess_d = kraft_lo_q + kraft_hi_q - (KraftW'(1) << Limit);
     end
@@ -290,7 +354,7 @@ module abz_huff_build
       StKraft:  state_d = StExcess;
       StExcess: state_d = StLimit;
       StLimit: begin
-        if (excess_q == '0) begin
+        if (!limit_apply_q && excess_q == '0) begin
           state_d = StSetup;
         end
       end
