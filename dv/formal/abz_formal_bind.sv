@@ -65,15 +65,29 @@ bind abz_dma_wr abz_dma_wr_sva u_dma_wr_sva (
     .m_axi_wlast_o   (m_axi_wlast_o)
 );
 
-bind abz_dma_rd abz_dma_rd_sva u_dma_rd_sva (
+bind abz_dma_rd abz_dma_rd_sva #(
+    .ProgressBound(100)
+) u_dma_rd_sva (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .sqe_req_valid_i (sqe_req_valid_i),
+    .sqe_req_ready_o (sqe_req_ready_o),
+    .sqe_req_i       (sqe_req_i),
+    .sqe_valid_o     (sqe_valid_o),
+    .sqe_ready_i     (sqe_ready_i),
+    .sqe_o           (sqe_o),
     .csrc_req_valid_i(csrc_req_valid_i),
     .csrc_req_ready_o(csrc_req_ready_o),
     .csrc_req_i      (csrc_req_i),
+    .csrc_valid_o    (csrc_valid_o),
+    .csrc_ready_i    (csrc_ready_i),
+    .csrc_o          (csrc_o),
     .dsrc_req_valid_i(dsrc_req_valid_i),
     .dsrc_req_ready_o(dsrc_req_ready_o),
     .dsrc_req_i      (dsrc_req_i),
+    .dsrc_valid_o    (dsrc_valid_o),
+    .dsrc_ready_i    (dsrc_ready_i),
+    .dsrc_o          (dsrc_o),
     .m_axi_arvalid_o (m_axi_arvalid_o),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_arid_o    (m_axi_arid_o),
@@ -83,5 +97,7 @@ bind abz_dma_rd abz_dma_rd_sva u_dma_rd_sva (
     .m_axi_arburst_o (m_axi_arburst_o),
     .m_axi_rvalid_i  (m_axi_rvalid_i),
     .m_axi_rready_o  (m_axi_rready_o),
+    .m_axi_rid_i     (m_axi_rid_i),
+    .m_axi_rresp_i   (m_axi_rresp_i),
     .m_axi_rlast_i   (m_axi_rlast_i)
 );

@@ -12,13 +12,14 @@ rtl/dma/abz_dma_rd_pack.sv
 rtl/dma/abz_dma_rd_src.sv
 rtl/dma/abz_dma_sg_walk.sv
 rtl/dma/abz_dma_rd.sv
+dv/formal/abz_formal_pkg.sv
 dv/formal/abz_track_word.sv
 dv/formal/abz_fifo_sva.sv
 dv/formal/abz_skid_sva.sv
 dv/formal/abz_rr_arb_sva.sv
 dv/formal/abz_dma_wr_track.sv
 dv/formal/abz_dma_wr_sva.sv
-dv/formal/abz_dma_rd_track.sv
+dv/formal/abz_dma_rd_job_track.sv
 dv/formal/abz_dma_rd_sva.sv
 dv/formal/abz_formal_bind.sv
 dv/unit/formal_sva/tb_formal_sva.sv

@@ -452,7 +452,9 @@ module tb_formal_sva;
   int unsigned               rd_bursts;
   logic        [ AxiIdW-1:0] ar_id_q    [$];
   logic        [AxiLenW-1:0] ar_len_q   [$];
+  addr_t                     ar_addr_q  [$];
   logic        [AxiLenW-1:0] r_beat;
+  logic                      rd_fail_on;
 
   // Request one buffer at a time per client and drain the streams. Alternate the address
   // region between jobs, so that a read left over from a failed job never falls in the next one.
@@ -487,7 +489,8 @@ module tb_formal_sva;
     end
   end
 
-  // Answer bursts in AR order at most every other cycle, failing a few beats
+  // Answer bursts in AR order at most every other cycle with data made from the address, and
+  // fail a few beats once failures are switched on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arready   <= 1'b0;
@@ -500,11 +503,13 @@ module tb_formal_sva;
       r_beat    <= '0;
       ar_id_q.delete();
       ar_len_q.delete();
+      ar_addr_q.delete();
     end else begin
       arready <= ($urandom_range(0, 3) != 0);
       if (arvalid && arready) begin
         ar_id_q.push_back(arid);
         ar_len_q.push_back(arlen);
+        ar_addr_q.push_back(araddr);
         rd_bursts <= rd_bursts + 1;
       end
       if (rvalid && rready) begin
@@ -512,6 +517,7 @@ module tb_formal_sva;
         if (rlast) begin
           void'(ar_id_q.pop_front());
           void'(ar_len_q.pop_front());
+          void'(ar_addr_q.pop_front());
           r_beat <= '0;
         end else begin
           r_beat <= r_beat + 1'b1;
@@ -521,21 +527,23 @@ module tb_formal_sva;
         rvalid <= 1'b1;
         rid    <= ar_id_q[0];
         rlast  <= (r_beat == ar_len_q[0]);
-        rdata  <= {8{$urandom}};
-        rresp  <= ($urandom_range(0, 63) == 0) ? 2'b10 : 2'b00;
+        rdata  <= abz_formal_pkg::rd_beat(ar_addr_q[0] + addr_t'({r_beat, 5'd0}), ar_id_q[0], 1'b0);
+        rresp  <= (rd_fail_on && ($urandom_range(0, 63) == 0)) ? 2'b10 : 2'b00;
       end
     end
   end
 
   // Run, then reset in mid-traffic and run again
   initial begin
-    rst_n = 1'b0;
+    rst_n      = 1'b0;
+    rd_fail_on = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     $display("formal_sva: running %0d cycles of random traffic", Cycles);
     repeat (Cycles / 2) @(posedge clk);
-    $display("formal_sva: reset in mid-traffic after %0d fifo pops", fifo_pops);
+    $display("formal_sva: reset in mid-traffic after %0d fifo pops, read failures on", fifo_pops);
     #1 rst_n = 1'b0;
+    rd_fail_on = 1'b1;
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
