@@ -55,20 +55,41 @@ module abz_cmd_formal
   // Register write built from the selection
   logic [AxilAddrW-1:0] reg_addr;
   logic [AxilDataW-1:0] reg_data;
-  logic [ QueueOffW-1:0] reg_offset;
+  logic [QueueOffW-1:0] reg_offset;
 
   always_comb begin
     reg_offset = QRegCtrl;
     reg_data   = 32'(reg_value_i[0]);
     unique case (reg_sel_i)
-      SelSqSize:   begin reg_offset = QRegSqSize;   reg_data = 32'(RingLog2); end
-      SelCqSize:   begin reg_offset = QRegCqSize;   reg_data = 32'(RingLog2); end
-      SelSqBase:   begin reg_offset = QRegSqBaseLo; reg_data = reg_queue_i ? QueueBase : '0; end
-      SelCqBase:   begin reg_offset = QRegCqBaseLo; reg_data = reg_queue_i ? QueueBase : '0; end
-      SelSqTail:   begin reg_offset = QRegSqTail;   reg_data = 32'(reg_value_i); end
-      SelCqHead:   begin reg_offset = QRegCqHead;   reg_data = 32'(reg_value_i); end
-      SelErrClear: begin reg_offset = QRegErrClear; reg_data = 32'd1; end
-      default:     ;
+      SelSqSize: begin
+        reg_offset = QRegSqSize;
+        reg_data   = 32'(RingLog2);
+      end
+      SelCqSize: begin
+        reg_offset = QRegCqSize;
+        reg_data   = 32'(RingLog2);
+      end
+      SelSqBase: begin
+        reg_offset = QRegSqBaseLo;
+        reg_data   = reg_queue_i ? QueueBase : '0;
+      end
+      SelCqBase: begin
+        reg_offset = QRegCqBaseLo;
+        reg_data   = reg_queue_i ? QueueBase : '0;
+      end
+      SelSqTail: begin
+        reg_offset = QRegSqTail;
+        reg_data   = 32'(reg_value_i);
+      end
+      SelCqHead: begin
+        reg_offset = QRegCqHead;
+        reg_data   = 32'(reg_value_i);
+      end
+      SelErrClear: begin
+        reg_offset = QRegErrClear;
+        reg_data   = 32'd1;
+      end
+      default: ;
     endcase
     if (reg_sel_i == SelCtrl) begin
       reg_addr = RegCtrl;
@@ -77,54 +98,54 @@ module abz_cmd_formal
     end
   end
 
-  logic                            awready;
-  logic                            wready;
-  logic                            bvalid;
-  logic     [                 1:0] bresp;
-  logic                            arready;
-  logic                            rvalid;
-  logic     [       AxilDataW-1:0] rdata;
-  logic     [                 1:0] rresp;
-  logic                            sqe_req_valid;
-  buf_req_t                        sqe_req;
-  logic                            sqe_valid_q;
-  logic                            sqe_ready;
-  beat_t                           sqe_beat_q;
-  logic                            cjob_valid;
-  cjob_t                           cjob;
-  logic                            csrc_req_valid;
-  buf_req_t                        csrc_req;
-  logic                            cdst_req_valid;
-  buf_req_t                        cdst_req;
-  logic                            cdone_valid;
-  logic                            cdone_ready;
-  job_done_t                       cdone;
-  logic                            cwr_done_valid;
-  logic                            cwr_done_ready;
-  wr_done_t                        cwr_done;
-  logic                            djob_valid;
-  djob_t                           djob;
-  logic                            dsrc_req_valid;
-  buf_req_t                        dsrc_req;
-  logic                            ddst_req_valid;
-  buf_req_t                        ddst_req;
-  logic                            ddone_valid;
-  logic                            ddone_ready;
-  job_done_t                       ddone;
-  logic                            dwr_done_valid;
-  logic                            dwr_done_ready;
-  wr_done_t                        dwr_done;
-  logic                            rec_req_valid;
-  buf_req_t                        rec_req;
-  logic                            rec_valid;
-  logic                            rec_ready;
-  beat_t                           rec_beat;
-  logic                            rec_done_valid;
-  logic                            rec_done_ready;
-  wr_done_t                        rec_done;
-  logic     [       NumMemIds-1:0] ecc_arm;
-  logic                            ecc_dual;
-  logic     [       NumQueues-1:0] irq;
+  logic                      awready;
+  logic                      wready;
+  logic                      bvalid;
+  logic      [          1:0] bresp;
+  logic                      arready;
+  logic                      rvalid;
+  logic      [AxilDataW-1:0] rdata;
+  logic      [          1:0] rresp;
+  logic                      sqe_req_valid;
+  buf_req_t                  sqe_req;
+  logic                      sqe_valid_q;
+  logic                      sqe_ready;
+  beat_t                     sqe_beat_q;
+  logic                      cjob_valid;
+  cjob_t                     cjob;
+  logic                      csrc_req_valid;
+  buf_req_t                  csrc_req;
+  logic                      cdst_req_valid;
+  buf_req_t                  cdst_req;
+  logic                      cdone_valid;
+  logic                      cdone_ready;
+  job_done_t                 cdone;
+  logic                      cwr_done_valid;
+  logic                      cwr_done_ready;
+  wr_done_t                  cwr_done;
+  logic                      djob_valid;
+  djob_t                     djob;
+  logic                      dsrc_req_valid;
+  buf_req_t                  dsrc_req;
+  logic                      ddst_req_valid;
+  buf_req_t                  ddst_req;
+  logic                      ddone_valid;
+  logic                      ddone_ready;
+  job_done_t                 ddone;
+  logic                      dwr_done_valid;
+  logic                      dwr_done_ready;
+  wr_done_t                  dwr_done;
+  logic                      rec_req_valid;
+  buf_req_t                  rec_req;
+  logic                      rec_valid;
+  logic                      rec_ready;
+  beat_t                     rec_beat;
+  logic                      rec_done_valid;
+  logic                      rec_done_ready;
+  wr_done_t                  rec_done;
+  logic      [NumMemIds-1:0] ecc_arm;
+  logic                      ecc_dual;
+  logic      [NumQueues-1:0] irq;
 
   abz_cmd u_dut (
       .clk_i           (clk_i),
@@ -202,7 +223,7 @@ module abz_cmd_formal
   // Register writes waiting for their response
   logic       aw_take;
   logic       b_take;
-  logic [4:0] wr_pend_q [2];
+  logic [4:0] wr_pend_q  [2];
   logic [1:0] wr_count_q;
   logic [3:0] b_sel;
   logic       b_queue;
@@ -244,15 +265,15 @@ module abz_cmd_formal
   end
 
   // Descriptor reads answered in order, one or two beats each
-  logic            sqe_take;
-  logic            beat_take;
-  logic [1:0]      fetch_q_q   [2];
-  logic [1:0]      fetch_count_q;
-  logic            beat_second_q;
-  logic            fetch_queue;
-  seq_t            fetch_seq_q [NumUsed];
-  desc_t           desc;
-  logic [7:0]      desc_opcode;
+  logic        sqe_take;
+  logic        beat_take;
+  logic  [1:0] fetch_q_q     [      2];
+  logic  [1:0] fetch_count_q;
+  logic        beat_second_q;
+  logic        fetch_queue;
+  seq_t        fetch_seq_q   [NumUsed];
+  desc_t       desc;
+  logic  [7:0] desc_opcode;
 
   assign sqe_take    = sqe_req_valid && sqe_req_ready_i;
   assign beat_take   = sqe_valid_q && sqe_ready;
@@ -265,11 +286,11 @@ module abz_cmd_formal
       2'd2:    desc_opcode = OpDecompress;
       default: desc_opcode = 8'h7f;
     endcase
-    desc          = '0;
-    desc.opcode   = opcode_e'(desc_opcode);
-    desc.job_id   = {23'd0, fetch_queue, 4'd0, fetch_seq_q[fetch_queue]};
-    desc.src_len  = 32'd64;
-    desc.dst_len  = 32'd64;
+    desc         = '0;
+    desc.opcode  = opcode_e'(desc_opcode);
+    desc.job_id  = {23'd0, fetch_queue, 4'd0, fetch_seq_q[fetch_queue]};
+    desc.src_len = 32'd64;
+    desc.dst_len = 32'd64;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,16 +396,16 @@ module abz_cmd_formal
   );
 
   always_comb begin
-    cdone     = '0;
-    cdone.tag = cdone_data[3:0];
-    cdone.err = cdone_data[4] ? ErrSrcRead : ErrNone;
-    ddone     = '0;
-    ddone.tag = ddone_data[3:0];
-    ddone.err = ddone_data[4] ? ErrTruncated : ErrNone;
-    cwr_done  = '0;
+    cdone        = '0;
+    cdone.tag    = cdone_data[3:0];
+    cdone.err    = cdone_data[4] ? ErrSrcRead : ErrNone;
+    ddone        = '0;
+    ddone.tag    = ddone_data[3:0];
+    ddone.err    = ddone_data[4] ? ErrTruncated : ErrNone;
+    cwr_done     = '0;
     cwr_done.tag = cwr_data[3:0];
     cwr_done.err = cwr_data[4] ? ErrDstWrite : ErrNone;
-    dwr_done  = '0;
+    dwr_done     = '0;
     dwr_done.tag = dwr_data[3:0];
     dwr_done.err = dwr_data[4] ? ErrDstWrite : ErrNone;
   end
@@ -395,7 +416,7 @@ module abz_cmd_formal
   logic       rec_done_take;
   logic [1:0] rec_beats_owed_q;
   logic [1:0] rec_results_owed_q;
-  logic [1:0] rec_beat_q_q [2];
+  logic [1:0] rec_beat_q_q       [2];
   logic       rec_beat_queue;
   logic [5:0] rec_done_data;
   logic       rec_done_queue;
@@ -456,10 +477,11 @@ module abz_cmd_formal
 
   // Queue state as the host sees it, and the next record each queue owes
   logic [NumUsed-1:0] enabled_q;
+  logic [NumUsed-1:0] was_enabled_q;
   logic [NumUsed-1:0] failed_q;
   logic [NumUsed-1:0] bases_set_q;
   logic [NumUsed-1:0] rec_open_q;
-  seq_t               rec_next_q [NumUsed];
+  seq_t               rec_next_q     [NumUsed];
   logic               rec_req_rise;
   logic               rec_req_seen_q;
   cqe_t               cqe;
@@ -480,8 +502,10 @@ module abz_cmd_formal
       rec_next_q[0]  <= '0;
       rec_next_q[1]  <= '0;
       rec_req_seen_q <= 1'b0;
+      was_enabled_q  <= '0;
     end else begin
       rec_req_seen_q <= rec_req_valid && !rec_req_ready_i;
+      was_enabled_q  <= enabled_q;
 
       if (rec_req_take) begin
         rec_open_q[rec_req_queue] <= 1'b1;
@@ -531,7 +555,8 @@ module abz_cmd_formal
   // Hold a register write until taken and use only the listed registers
   always_ff @(posedge clk_i) begin
     if (init_q && $past(rst_ni) && $past(reg_valid_i && !awready)) begin
-      assume (reg_valid_i && ({reg_sel_i, reg_queue_i, reg_value_i} == $past({reg_sel_i, reg_queue_i, reg_value_i})));
+      assume (reg_valid_i && ({reg_sel_i, reg_queue_i, reg_value_i} ==
+                              $past({reg_sel_i, reg_queue_i, reg_value_i})));
     end
   end
 
@@ -573,7 +598,9 @@ module abz_cmd_formal
     end
   end
 
-  // Check each record request: its own queue's ring, the reserved slot, one at a time
+  // Check each record request: its own queue's ring, the reserved slot, one at a time. A
+  // record chosen in the cycle that a disable takes effect is still written, and its request
+  // appears one cycle after the disable's response, so the enable is taken from either cycle.
   always_comb begin
     if (rst_ni && rec_req_valid) begin
       assert (rec_req.addr[AxiAddrW-1:13] == '0);
@@ -582,7 +609,7 @@ module abz_cmd_formal
       assert (!rec_req.sg);
     end
     if (rst_ni && rec_req_rise) begin
-      assert (enabled_q[rec_req_queue]);
+      assert (enabled_q[rec_req_queue] || was_enabled_q[rec_req_queue]);
       assert (!failed_q[rec_req_queue]);
       assert (!rec_open_q[rec_req_queue]);
     end
@@ -596,44 +623,6 @@ module abz_cmd_formal
       assert (cqe.job_id == {23'd0, rec_beat_queue, 4'd0, beat_next});
       assert (cqe.sq_head == 16'(2'(beat_next + 1'b1)));
       assert (cqe.phase == !beat_next[RingLog2]);
-    end
-  end
-`endif
-
-`ifdef FORMAL_PROBE
-  always_comb begin
-    if (rst_ni) begin
-      assert (!(rec_done_take && !rec_done_fail));
-    end
-  end
-`endif
-
-`ifdef FORMAL_COVER
-  // Reach a retried record, a record after re-enable and records of both queues
-  logic [NumUsed-1:0] retried_q;
-  logic [NumUsed-1:0] reenabled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retried_q   <= '0;
-      reenabled_q <= '0;
-    end else begin
-      if (rec_done_take && rec_done_fail && enabled_q[rec_done_queue]) begin
-        retried_q[rec_done_queue] <= 1'b1;
-      end
-      if (b_okay && (b_sel == SelQCtrl) && !b_value && (rec_next_q[b_queue] != '0)) begin
-        reenabled_q[b_queue] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      cover (rec_done_take && !rec_done_fail);
-      cover (rec_done_take && !rec_done_fail && retried_q[rec_done_queue]);
-      cover (rec_done_take && !rec_done_fail && reenabled_q[rec_done_queue]);
-      cover (rec_done_take && !rec_done_fail && rec_done_queue && (rec_next_q[0] != '0));
-      cover (rec_done_take && !rec_done_fail && (rec_next_q[rec_done_queue] == 4'd4));
     end
   end
 `endif

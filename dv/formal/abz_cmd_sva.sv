@@ -8,14 +8,14 @@ module abz_cmd_sva
     input logic                       rst_ni,
     input logic                       s_axil_awvalid_i,
     input logic                       s_axil_awready_o,
-    input logic     [AxilAddrW-1:0]   s_axil_awaddr_i,
+    input logic     [  AxilAddrW-1:0] s_axil_awaddr_i,
     input logic                       s_axil_wvalid_i,
     input logic                       s_axil_wready_o,
-    input logic     [AxilDataW-1:0]   s_axil_wdata_i,
+    input logic     [  AxilDataW-1:0] s_axil_wdata_i,
     input logic     [AxilDataW/8-1:0] s_axil_wstrb_i,
     input logic                       s_axil_bvalid_o,
     input logic                       s_axil_bready_i,
-    input logic     [          1:0]   s_axil_bresp_o,
+    input logic     [            1:0] s_axil_bresp_o,
     input logic                       sqe_req_valid_o,
     input logic                       sqe_req_ready_i,
     input buf_req_t                   sqe_req_o,
@@ -41,27 +41,29 @@ module abz_cmd_sva
   } job_t;
 
   // Queue state as the host sees it
-  addr_t                       sq_base_q   [NumQueues];
-  addr_t                       cq_base_q   [NumQueues];
-  int unsigned                 sq_log2_q   [NumQueues];
-  int unsigned                 cq_log2_q   [NumQueues];
+  addr_t                       sq_base_q      [NumQueues];
+  addr_t                       cq_base_q      [NumQueues];
+  int unsigned                 sq_log2_q      [NumQueues];
+  int unsigned                 cq_log2_q      [NumQueues];
   logic        [NumQueues-1:0] enabled_q;
+  logic        [NumQueues-1:0] was_enabled_q;
   logic        [NumQueues-1:0] failed_q;
   logic        [NumQueues-1:0] rec_open_q;
-  int unsigned                 rec_next_q  [NumQueues];
-  job_t                        jobs_q      [NumQueues] [$];
+  int unsigned                 rec_next_q     [NumQueues];
+  job_t                        jobs_q         [NumQueues] [$];
 
   // Transfers in flight on the register port, the fetch port and the record port
-  logic        [AxilAddrW-1:0] aw_q        [$];
-  logic        [AxilDataW-1:0] w_q         [$];
-  int                          fetch_q     [$];
-  ring_idx_t                   fetch_slot_q[$];
+  logic        [AxilAddrW-1:0] aw_q           [        $];
+  logic        [AxilDataW-1:0] w_q            [        $];
+  int                          fetch_q        [        $];
+  ring_idx_t                   fetch_slot_q   [        $];
   logic        [         31:0] first_word_q;
   logic                        first_ok_q;
   logic                        first_seen_q;
-  int                          rec_beat_q  [$];
-  int                          rec_done_q  [$];
+  int                          rec_beat_q     [        $];
+  int                          rec_done_q     [        $];
   logic                        rec_req_seen_q;
+  int unsigned                 checked_q;
 
   // Results of the checks in this cycle
   logic                        req_known;
@@ -79,7 +81,7 @@ module abz_cmd_sva
     int found;
     found = -1;
     for (int q = NumQueues - 1; q >= 0; q--) begin
-      addr_t base;
+      addr_t           base;
       longint unsigned span;
       base = sq ? sq_base_q[q] : cq_base_q[q];
       span = longint'(sq ? SqeBytes : CqeBytes) << (sq ? sq_log2_q[q] : cq_log2_q[q]);
@@ -93,9 +95,9 @@ module abz_cmd_sva
   endfunction
 
   always_comb begin
-    int   q;
+    int          q;
     int unsigned slot;
-    cqe_t cqe;
+    cqe_t        cqe;
     req_known   = 1'b1;
     req_slot_ok = 1'b1;
     req_allowed = 1'b1;
@@ -105,13 +107,13 @@ module abz_cmd_sva
 
     // Check a record request against the next slot of its queue
     if (rec_req_valid_o) begin
-      q = find_queue(rec_req_o.addr, 1'b0);
+      q         = find_queue(rec_req_o.addr, 1'b0);
       req_known = (q >= 0);
       if (req_known) begin
         slot = rec_next_q[q] & ((1 << cq_log2_q[q]) - 1);
         req_slot_ok = (rec_req_o.addr == cq_base_q[q] + addr_t'(slot * CqeBytes))
                    && (rec_req_o.len == len_t'(CqeBytes)) && (jobs_q[q].size() != 0);
-        req_allowed = enabled_q[q] && !failed_q[q] && !rec_open_q[q];
+        req_allowed = (enabled_q[q] || was_enabled_q[q]) && !failed_q[q] && !rec_open_q[q];
       end
     end
 
@@ -119,8 +121,8 @@ module abz_cmd_sva
     if (rec_valid_o && rec_ready_i) begin
       beat_known = (rec_beat_q.size() != 0);
       if (beat_known) begin
-        q   = rec_beat_q[0];
-        cqe = cqe_t'(rec_o.data);
+        q          = rec_beat_q[0];
+        cqe        = cqe_t'(rec_o.data);
         beat_known = (jobs_q[q].size() != 0);
         if (beat_known) begin
           beat_ok = rec_o.last && (rec_o.nbytes == BeatCntW'(CqeBytes))
@@ -148,12 +150,14 @@ module abz_cmd_sva
         jobs_q[q].delete();
       end
       enabled_q      <= '0;
+      was_enabled_q  <= '0;
       failed_q       <= '0;
       rec_open_q     <= '0;
       first_word_q   <= '0;
       first_ok_q     <= 1'b0;
       first_seen_q   <= 1'b0;
       rec_req_seen_q <= 1'b0;
+      checked_q      <= 0;
       aw_q.delete();
       w_q.delete();
       fetch_q.delete();
@@ -162,6 +166,7 @@ module abz_cmd_sva
       rec_done_q.delete();
     end else begin
       rec_req_seen_q <= rec_req_valid_o && !rec_req_ready_i;
+      was_enabled_q  <= enabled_q;
 
       // Apply register writes that were answered with OKAY
       if (s_axil_awvalid_i && s_axil_awready_o) begin
@@ -173,12 +178,14 @@ module abz_cmd_sva
       if (s_axil_bvalid_o && s_axil_bready_i && (aw_q.size() != 0) && (w_q.size() != 0)) begin
         logic [AxilAddrW-1:0] addr;
         logic [AxilDataW-1:0] data;
-        int q;
+        int                   q;
         addr = aw_q.pop_front();
         data = w_q.pop_front();
-        q = (int'(addr) - int'(QueueBlockBase)) >> QueueBlockShift;
+        q    = (int'(addr) - int'(QueueBlockBase)) >> QueueBlockShift;
         if ((s_axil_bresp_o == 2'b00) && (addr >= QueueBlockBase) && (q < NumQueues)) begin
-          unique case ({addr[QueueOffW-1:2], 2'b00})
+          unique case ({
+            addr[QueueOffW-1:2], 2'b00
+          })
             QRegCtrl: begin
               if (data[0] && !enabled_q[q]) begin
                 enabled_q[q]  <= 1'b1;
@@ -210,8 +217,8 @@ module abz_cmd_sva
         int q;
         q = find_queue(sqe_req_o.addr, 1'b1);
         fetch_q.push_back(q);
-        fetch_slot_q.push_back(ring_idx_t'((sqe_req_o.addr - sq_base_q[(q < 0) ? 0 : q])
-                                           >> $clog2(SqeBytes)));
+        fetch_slot_q.push_back(ring_idx_t'((sqe_req_o.addr - sq_base_q[(q<0)?0 : q]) >> $clog2(
+                               SqeBytes)));
       end
       if (sqe_valid_i && sqe_ready_o) begin
         if (!first_seen_q && !sqe_i.last) begin
@@ -219,7 +226,7 @@ module abz_cmd_sva
           first_word_q <= sqe_i.data[63:32];
           first_ok_q   <= (sqe_i.err == ErrNone) && (sqe_i.nbytes == BeatCntW'(BeatBytes));
         end else if (fetch_q.size() != 0) begin
-          int q;
+          int        q;
           ring_idx_t slot;
           q    = fetch_q.pop_front();
           slot = fetch_slot_q.pop_front();
@@ -241,6 +248,7 @@ module abz_cmd_sva
         end
       end
       if (rec_valid_o && rec_ready_i && (rec_beat_q.size() != 0)) begin
+        checked_q <= checked_q + 1;
         rec_done_q.push_back(rec_beat_q.pop_front());
       end
       if (rec_done_valid_i && rec_done_ready_o && (rec_done_q.size() != 0)) begin
@@ -270,5 +278,10 @@ module abz_cmd_sva
   `ABZ_ASSERT(CmdRecPaired_A, rec_valid_o && rec_ready_i |-> beat_known)
   `ABZ_ASSERT(CmdRecContents_A, rec_valid_o && rec_ready_i |-> beat_ok)
   `ABZ_ASSERT(CmdRecResultPaired_A, rec_done_valid_i && rec_done_ready_o |-> done_known)
+
+  // Report how many records were compared
+  final begin
+    $display("%m: %0d completion records checked since the last reset", checked_q);
+  end
 
 endmodule

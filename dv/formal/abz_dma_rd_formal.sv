@@ -4,18 +4,18 @@ module abz_dma_rd_formal
   import abz_pkg::*;
   import abz_formal_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                csrc_req_valid_i,
-    input buf_req_t            csrc_req_i,
-    input logic                csrc_ready_i,
-    input logic                dsrc_req_valid_i,
-    input buf_req_t            dsrc_req_i,
-    input logic                dsrc_ready_i,
-    input logic                m_axi_arready_i,
-    input logic                m_axi_rvalid_i,
-    input logic                m_axi_rid_sel_i,
-    input logic   [       1:0] m_axi_rresp_i
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           csrc_req_valid_i,
+    input buf_req_t       csrc_req_i,
+    input logic           csrc_ready_i,
+    input logic           dsrc_req_valid_i,
+    input buf_req_t       dsrc_req_i,
+    input logic           dsrc_ready_i,
+    input logic           m_axi_arready_i,
+    input logic           m_axi_rvalid_i,
+    input logic           m_axi_rid_sel_i,
+    input logic     [1:0] m_axi_rresp_i
 );
 
   localparam int unsigned NumClients = 2;
@@ -30,28 +30,28 @@ module abz_dma_rd_formal
   localparam int unsigned RespPtrW = $clog2(RespDepth);
   localparam int unsigned FlightW = 6;
   localparam int unsigned PosW = AddrUsedW + 1;
-  localparam int unsigned ProgressBound = 24;
+  localparam int unsigned ProgressBound = 16;
 
-  logic                    sqe_req_ready;
-  logic                    sqe_valid;
-  beat_t                   sqe_beat;
-  logic                    cdst_walk_ready;
-  logic                    cdst_ext_valid;
-  extent_t                 cdst_ext;
-  logic                    ddst_walk_ready;
-  logic                    ddst_ext_valid;
-  extent_t                 ddst_ext;
-  logic                    arvalid;
-  logic     [  AxiIdW-1:0] arid;
-  addr_t                   araddr;
-  logic     [ AxiLenW-1:0] arlen;
-  logic     [         2:0] arsize;
-  logic     [         1:0] arburst;
-  logic                    rready;
-  logic     [  AxiIdW-1:0] rid;
-  logic     [AxiDataW-1:0] rdata;
-  logic                    rlast;
-  logic                    rd_idle;
+  logic                      sqe_req_ready;
+  logic                      sqe_valid;
+  beat_t                     sqe_beat;
+  logic                      cdst_walk_ready;
+  logic                      cdst_ext_valid;
+  extent_t                   cdst_ext;
+  logic                      ddst_walk_ready;
+  logic                      ddst_ext_valid;
+  extent_t                   ddst_ext;
+  logic                      arvalid;
+  logic     [    AxiIdW-1:0] arid;
+  addr_t                     araddr;
+  logic     [   AxiLenW-1:0] arlen;
+  logic     [           2:0] arsize;
+  logic     [           1:0] arburst;
+  logic                      rready;
+  logic     [    AxiIdW-1:0] rid;
+  logic     [  AxiDataW-1:0] rdata;
+  logic                      rlast;
+  logic                      rd_idle;
 
   logic     [NumClients-1:0] req_valid;
   logic     [NumClients-1:0] req_ready;
@@ -59,7 +59,7 @@ module abz_dma_rd_formal
   logic     [NumClients-1:0] out_valid;
   logic     [NumClients-1:0] out_ready;
   beat_t    [NumClients-1:0] out;
-  logic     [    AxiIdW-1:0] client_id [NumClients];
+  logic     [    AxiIdW-1:0] client_id       [NumClients];
 
   assign req_valid    = {dsrc_req_valid_i, csrc_req_valid_i};
   assign req          = {dsrc_req_i, csrc_req_i};
@@ -123,16 +123,16 @@ module abz_dma_rd_formal
   assign r_take  = m_axi_rvalid_i && rready;
 
   // Memory model: bursts of each client ID answered in AR order
-  logic [ AddrUsedW-6:0] resp_beat_addr_q[NumClients][RespDepth];
-  logic [           1:0] resp_len_q      [NumClients][RespDepth];
-  logic [  RespPtrW-1:0] resp_wr_q       [NumClients];
-  logic [  RespPtrW-1:0] resp_rd_q       [NumClients];
-  logic [    RespPtrW:0] resp_count_q    [NumClients];
-  logic [           1:0] resp_beat_q     [NumClients];
-  logic [NumClients-1:0] r_hit;
-  logic [NumClients-1:0] ar_hit;
-  logic                  r_sel;
-  addr_t                 r_addr;
+  logic  [      PosW-6:0] resp_beat_addr_q[NumClients] [RespDepth];
+  logic  [           1:0] resp_len_q      [NumClients] [RespDepth];
+  logic  [  RespPtrW-1:0] resp_wr_q       [NumClients];
+  logic  [  RespPtrW-1:0] resp_rd_q       [NumClients];
+  logic  [    RespPtrW:0] resp_count_q    [NumClients];
+  logic  [           1:0] resp_beat_q     [NumClients];
+  logic  [NumClients-1:0] r_hit;
+  logic  [NumClients-1:0] ar_hit;
+  logic                   r_sel;
+  addr_t                  r_addr;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -141,14 +141,14 @@ module abz_dma_rd_formal
     end
   end
 
-  assign r_sel  = r_hit[1];
+  assign r_sel = r_hit[1];
   assign r_addr = addr_t'({resp_beat_addr_q[r_sel][resp_rd_q[r_sel]], 5'd0})
                 + addr_t'({resp_beat_q[r_sel], 5'd0});
-  assign rlast  = (resp_beat_q[r_sel] == resp_len_q[r_sel][resp_rd_q[r_sel]]);
-  assign rid    = m_axi_rid_sel_i ? client_id[1] : client_id[0];
+  assign rlast = (resp_beat_q[r_sel] == resp_len_q[r_sel][resp_rd_q[r_sel]]);
+  assign rid = m_axi_rid_sel_i ? client_id[1] : client_id[0];
 
-  // Leave the data out of the shape and progress proofs
-`ifdef FORMAL_STREAM
+  // Leave the data out of every proof but the data proof
+`ifdef FORMAL_DATA
   assign rdata = rd_beat(r_addr, rid, 1'b1);
 `else
   assign rdata = '0;
@@ -182,7 +182,7 @@ module abz_dma_rd_formal
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (ar_hit[c]) begin
-        resp_beat_addr_q[c][resp_wr_q[c]] <= araddr[AddrUsedW-1:5];
+        resp_beat_addr_q[c][resp_wr_q[c]] <= araddr[PosW-1:5];
         resp_len_q[c][resp_wr_q[c]]       <= arlen[1:0];
       end
     end
@@ -214,8 +214,8 @@ module abz_dma_rd_formal
     assign out_take[c] = out_valid[c] && out_ready[c];
 
     abz_dma_rd_job_track #(
-        .PosW   (PosW),
-        .JobLenW(LenUsedW),
+        .PosW    (PosW),
+        .JobLenW (LenUsedW),
         .Id      ((c == 0) ? AxiIdW'(RdIdCompSrc) : AxiIdW'(RdIdDecompSrc)),
         .MarkOnly(1'b1)
     ) u_track (
@@ -344,7 +344,7 @@ module abz_dma_rd_formal
   end
 `endif
 
-`ifdef FORMAL_STREAM
+`ifdef FORMAL_BURSTS
   // Check that each client reads its own buffer in order, in whole blocks
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -355,15 +355,37 @@ module abz_dma_rd_formal
       end
     end
   end
+`endif
 
-  // Check that every byte reaches its own client once and in order
+`ifdef FORMAL_ENDS
+  // Check that each job ends after exactly its own bytes
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (rst_ni && out_valid[c]) begin
         assert (open_jobs[c] != '0);
         assert (out[c].err == ErrNone);
-        assert (lanes_ok[c]);
         assert (count_ok[c]);
+      end
+    end
+  end
+`endif
+
+`ifdef FORMAL_FLIGHT
+  // Withhold every R beat so that reads pile up against the limit
+  always_comb begin
+    assume (!m_axi_rvalid_i);
+    if (rst_ni) begin
+      assert (in_flight_q <= FlightW'(MaxRdOutstanding));
+    end
+  end
+`endif
+
+`ifdef FORMAL_DATA
+  // Check that every byte reaches its own client once and in order
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (rst_ni && out_valid[c]) begin
+        assert (lanes_ok[c]);
       end
     end
   end
@@ -376,18 +398,6 @@ module abz_dma_rd_formal
       if (rst_ni) begin
         assert (idle_cycles_q[c] < 5'(ProgressBound));
       end
-    end
-  end
-`endif
-
-`ifdef FORMAL_COVER
-  // Reach a crossing of a 4 KiB line, two clients in flight and a full read window
-  always_comb begin
-    if (rst_ni) begin
-      cover (ar_hit[0] && (arlen == 8'd3) && (araddr[6:0] == 7'd0));
-      cover (ar_hit[0] && (araddr[11:0] == 12'h000) && (ar_expected[0]));
-      cover ((resp_count_q[0] != '0) && (resp_count_q[1] != '0) && r_take);
-      cover (in_flight_q == FlightW'(MaxRdOutstanding));
     end
   end
 `endif

@@ -37,28 +37,28 @@ module abz_dma_rd_job_track
 
   typedef logic [PosW-1:0] pos_t;
 
-  pos_t                    job_addr_q [MaxJobs];
-  logic [     JobLenW-1:0] job_len_q  [MaxJobs];
-  logic [             1:0] job_wr_q;
-  logic [             1:0] job_ar_q;
-  logic [             1:0] job_out_q;
-  logic                    ar_busy_q;
-  pos_t                    ar_pos_q;
-  pos_t                    ar_end_q;
-  pos_t                    out_off_q;
-  logic [             1:0] ar_pending;
-  logic                    skip_empty;
-  pos_t                    exp_pos;
-  pos_t                    exp_end;
-  pos_t                    block_end;
-  pos_t                    seg_end;
-  logic [     AxiLenW-1:0] exp_len;
-  pos_t                    out_addr;
-  pos_t                    out_len;
-  pos_t                    out_end;
+  pos_t               job_addr_q [MaxJobs];
+  logic [JobLenW-1:0] job_len_q  [MaxJobs];
+  logic [        1:0] job_wr_q;
+  logic [        1:0] job_ar_q;
+  logic [        1:0] job_out_q;
+  logic               ar_busy_q;
+  pos_t               ar_pos_q;
+  pos_t               ar_end_q;
+  pos_t               out_off_q;
+  logic [        1:0] ar_pending;
+  logic               skip_empty;
+  pos_t               exp_pos;
+  pos_t               exp_end;
+  pos_t               block_end;
+  pos_t               seg_end;
+  logic [AxiLenW-1:0] exp_len;
+  pos_t               out_addr;
+  pos_t               out_len;
+  pos_t               out_end;
 
   assign open_jobs_o = job_wr_q - job_out_q;
-  assign ar_pending  = job_wr_q - job_ar_q;
+  assign ar_pending = job_wr_q - job_ar_q;
 
   // Find where the next burst must start and end
   assign exp_pos = ar_busy_q ? ar_pos_q : job_addr_q[job_ar_q[0]];
@@ -75,14 +75,15 @@ module abz_dma_rd_job_track
 
   // Compare every delivered byte with the memory byte it stands for
   assign out_addr = job_addr_q[job_out_q[0]];
-  assign out_len  = pos_t'(job_len_q[job_out_q[0]]);
-  assign out_end  = out_off_q + pos_t'(out_i.nbytes);
+  assign out_len = pos_t'(job_len_q[job_out_q[0]]);
+  assign out_end = out_off_q + pos_t'(out_i.nbytes);
 
   always_comb begin
     lanes_ok_o = 1'b1;
     for (int unsigned b = 0; b < BeatBytes; b++) begin
-      if ((BeatCntW'(b) < out_i.nbytes)
-          && (out_i.data[8*b+:8] != rd_byte(addr_t'(out_addr + out_off_q + pos_t'(b)), Id, MarkOnly))) begin
+      if ((BeatCntW'(b) < out_i.nbytes) && (out_i.data[8*b+:8] != rd_byte(
+              addr_t'(out_addr + out_off_q + pos_t'(b)), Id, MarkOnly
+          ))) begin
         lanes_ok_o = 1'b0;
       end
     end

@@ -6,38 +6,38 @@ module abz_dma_rd_sva
     parameter bit CheckData = 1'b1,
     parameter int unsigned ProgressBound = 24
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    sqe_req_valid_i,
-    input logic                    sqe_req_ready_o,
-    input buf_req_t                sqe_req_i,
-    input logic                    sqe_valid_o,
-    input logic                    sqe_ready_i,
-    input beat_t                   sqe_o,
-    input logic                    csrc_req_valid_i,
-    input logic                    csrc_req_ready_o,
-    input buf_req_t                csrc_req_i,
-    input logic                    csrc_valid_o,
-    input logic                    csrc_ready_i,
-    input beat_t                   csrc_o,
-    input logic                    dsrc_req_valid_i,
-    input logic                    dsrc_req_ready_o,
-    input buf_req_t                dsrc_req_i,
-    input logic                    dsrc_valid_o,
-    input logic                    dsrc_ready_i,
-    input beat_t                   dsrc_o,
-    input logic                    m_axi_arvalid_o,
-    input logic                    m_axi_arready_i,
-    input logic     [  AxiIdW-1:0] m_axi_arid_o,
-    input addr_t                   m_axi_araddr_o,
-    input logic     [ AxiLenW-1:0] m_axi_arlen_o,
-    input logic     [         2:0] m_axi_arsize_o,
-    input logic     [         1:0] m_axi_arburst_o,
-    input logic                    m_axi_rvalid_i,
-    input logic                    m_axi_rready_o,
-    input logic     [  AxiIdW-1:0] m_axi_rid_i,
-    input logic     [         1:0] m_axi_rresp_i,
-    input logic                    m_axi_rlast_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   sqe_req_valid_i,
+    input logic                   sqe_req_ready_o,
+    input buf_req_t               sqe_req_i,
+    input logic                   sqe_valid_o,
+    input logic                   sqe_ready_i,
+    input beat_t                  sqe_o,
+    input logic                   csrc_req_valid_i,
+    input logic                   csrc_req_ready_o,
+    input buf_req_t               csrc_req_i,
+    input logic                   csrc_valid_o,
+    input logic                   csrc_ready_i,
+    input beat_t                  csrc_o,
+    input logic                   dsrc_req_valid_i,
+    input logic                   dsrc_req_ready_o,
+    input buf_req_t               dsrc_req_i,
+    input logic                   dsrc_valid_o,
+    input logic                   dsrc_ready_i,
+    input beat_t                  dsrc_o,
+    input logic                   m_axi_arvalid_o,
+    input logic                   m_axi_arready_i,
+    input logic     [ AxiIdW-1:0] m_axi_arid_o,
+    input addr_t                  m_axi_araddr_o,
+    input logic     [AxiLenW-1:0] m_axi_arlen_o,
+    input logic     [        2:0] m_axi_arsize_o,
+    input logic     [        1:0] m_axi_arburst_o,
+    input logic                   m_axi_rvalid_i,
+    input logic                   m_axi_rready_o,
+    input logic     [ AxiIdW-1:0] m_axi_rid_i,
+    input logic     [        1:0] m_axi_rresp_i,
+    input logic                   m_axi_rlast_i
 );
 
   `include "abz_assert.svh"
@@ -75,15 +75,18 @@ module abz_dma_rd_sva
       AxiIdW'(RdIdDecompSrc)
   };
 
-  assign ar_take   = m_axi_arvalid_o && m_axi_arready_i;
-  assign r_take    = m_axi_rvalid_i && m_axi_rready_o;
-  assign req_take  = {dsrc_req_valid_i && dsrc_req_ready_o, csrc_req_valid_i && csrc_req_ready_o,
-                      sqe_req_valid_i && sqe_req_ready_o};
-  assign req       = {dsrc_req_i, csrc_req_i, sqe_req_i};
+  assign ar_take = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_take = m_axi_rvalid_i && m_axi_rready_o;
+  assign req_take = {
+    dsrc_req_valid_i && dsrc_req_ready_o,
+    csrc_req_valid_i && csrc_req_ready_o,
+    sqe_req_valid_i && sqe_req_ready_o
+  };
+  assign req = {dsrc_req_i, csrc_req_i, sqe_req_i};
   assign out_valid = {dsrc_valid_o, csrc_valid_o, sqe_valid_o};
   assign out_ready = {dsrc_ready_i, csrc_ready_i, sqe_ready_i};
-  assign out       = {dsrc_o, csrc_o, sqe_o};
-  assign out_take  = out_valid & out_ready;
+  assign out = {dsrc_o, csrc_o, sqe_o};
+  assign out_take = out_valid & out_ready;
 
   // Count bursts from AR handshake to RLAST
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,7 +99,7 @@ module abz_dma_rd_sva
 
   // Follow the jobs of each client until its first failed beat
   for (genvar c = 0; c < NumClients; c++) begin : g_client
-    assign ar_hit[c]   = ar_take && (m_axi_arid_o == ClientId[c]);
+    assign ar_hit[c] = ar_take && (m_axi_arid_o == ClientId[c]);
     assign r_failed[c] = r_take && (m_axi_rid_i == ClientId[c]) && m_axi_rresp_i[1];
     assign env_stall[c] = (out_valid[c] && !out_ready[c]) || (m_axi_arvalid_o && !m_axi_arready_i)
                        || ((in_flight_q != '0) && !m_axi_rvalid_i);

@@ -15,9 +15,8 @@ package abz_formal_pkg;
   endfunction
 
   // Fill a memory beat at a 32-byte aligned address
-  function automatic logic [AxiDataW-1:0] rd_beat(input logic [AxiAddrW-1:0] addr,
-                                                  input logic [AxiIdW-1:0] id,
-                                                  input logic mark_only);
+  function automatic logic [AxiDataW-1:0] rd_beat(
+      input logic [AxiAddrW-1:0] addr, input logic [AxiIdW-1:0] id, input logic mark_only);
     logic [AxiDataW-1:0] data;
     for (int unsigned b = 0; b < AxiDataW / 8; b++) begin
       data[8*b+:8] = rd_byte(addr + AxiAddrW'(b), id, mark_only);

@@ -1,9 +1,9 @@
 // In-order reply model
 
 module abz_formal_reply #(
-    parameter int unsigned DataW = 4,
-    parameter int unsigned Depth = 8,
-    localparam int unsigned PtrW = $clog2(Depth)
+    parameter  int unsigned DataW = 4,
+    parameter  int unsigned Depth = 8,
+    localparam int unsigned PtrW  = $clog2(Depth)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -15,10 +15,10 @@ module abz_formal_reply #(
     input  logic             ready_i,
     output logic             valid_o,
     output logic [DataW-1:0] data_o,
-    output logic [ PtrW:0]   count_o
+    output logic [   PtrW:0] count_o
 );
 
-  logic [DataW-1:0] queue_q[Depth];
+  logic [DataW-1:0] queue_q  [Depth];
   logic [ PtrW-1:0] wr_ptr_q;
   logic [ PtrW-1:0] rd_ptr_q;
   logic [   PtrW:0] count_q;

@@ -9,4 +9,6 @@ dv/tb/abz_axi_if.sv
 dv/tb/abz_axil_if.sv
 dv/tb/abz_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/formal/abz_cmd_sva.sv
+dv/formal/abz_cmd_bind.sv
 dv/dpi/abz_zlib_dpi.c

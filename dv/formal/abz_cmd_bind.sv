@@ -1,0 +1,31 @@
+// Command processor record check bind
+
+bind abz_cmd abz_cmd_sva u_cmd_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .sqe_req_valid_o (sqe_req_valid_o),
+    .sqe_req_ready_i (sqe_req_ready_i),
+    .sqe_req_o       (sqe_req_o),
+    .sqe_valid_i     (sqe_valid_i),
+    .sqe_ready_o     (sqe_ready_o),
+    .sqe_i           (sqe_i),
+    .rec_req_valid_o (rec_req_valid_o),
+    .rec_req_ready_i (rec_req_ready_i),
+    .rec_req_o       (rec_req_o),
+    .rec_valid_o     (rec_valid_o),
+    .rec_ready_i     (rec_ready_i),
+    .rec_o           (rec_o),
+    .rec_done_valid_i(rec_done_valid_i),
+    .rec_done_ready_o(rec_done_ready_o),
+    .rec_done_i      (rec_done_i)
+);
