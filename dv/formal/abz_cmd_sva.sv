@@ -98,6 +98,9 @@ module abz_cmd_sva
     int          q;
     int unsigned slot;
     cqe_t        cqe;
+    q           = -1;
+    slot        = 0;
+    cqe         = '0;
     req_known   = 1'b1;
     req_slot_ok = 1'b1;
     req_allowed = 1'b1;

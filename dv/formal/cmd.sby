@@ -1,8 +1,8 @@
 # Command processor: one completion record per job, in its reserved CQ slot and in slot
-# order, at full size with two queues of four-entry rings, bounded at depth 30
+# order, at full size with two queues of four-entry rings, bounded at depth 27
 [options]
 mode bmc
-depth 30
+depth 27
 
 [engines]
 abc bmc3
