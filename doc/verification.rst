@@ -780,16 +780,12 @@ unnoticed in these proofs.
 Results
 ~~~~~~~
 
-The rows for the FIFO, skid buffer, arbiter and write engine come from one
-earlier ``make formal`` run with four parallel jobs, which took 150 s (146 s
-of CPU time). The read engine rows come from running their two ``.sby`` files
-directly with ``sby -j 3``, both at once, on the same machine while it was
-shared with other work at a load average of about 40 on 8 cores. The command
-processor row comes from a later run of ``cmd.sby`` alone at a load average of
-about 35. The wall-clock times are therefore several times what an idle
-machine needs, so the CPU time is given beside each. The depths were chosen
-from these runs, and each extra cycle of depth roughly doubles the solver
-time.
+The times below are wall-clock times of one ``make formal`` run with four
+parallel jobs, on a machine shared with other work whose load average fell
+from about 45 to about 24 (8 cores) during the run. The whole run took 600 s
+and about 1,400 s of CPU time, most of it in the six read engine tasks. On an
+idle machine it takes less. The depths were chosen from this and earlier runs,
+and each extra cycle of depth roughly doubles the solver time.
 
 .. list-table::
    :header-rows: 1
@@ -806,7 +802,7 @@ time.
        ``out_valid_o``
      - Unbounded, abc pdr
      - Proved
-     - 3 s, 6 s
+     - 1 s, 2 s
    * - ``abz_skid`` (8-bit words)
      - Tracked word leaves intact and in order. At most two words held, a
        slice holding fewer than two accepts, output holds while stalled
@@ -819,61 +815,61 @@ time.
        advances to others
      - Unbounded, abc pdr
      - Proved
-     - 1 s, 3 s
+     - 0 s, 1 s
    * - ``abz_dma_wr``
      - AW is aligned, INCR, 32-byte beats, at most 4 beats, inside one 128-byte
        block and so never across 4 KiB. W follows its AW, ``WLAST`` is set
        exactly on the last beat. AW and W hold while stalled
      - Bounded, abc bmc3, depth 14
      - Proved to depth 14
-     - 119 s
+     - 98 s
    * - ``abz_dma_wr``
      - Every strobed byte lies inside the destination, and each beat address
        is above the previous one (no byte written twice)
      - Bounded, abc bmc3, depth 11
      - Proved to depth 11
-     - 129 s
+     - 103 s
    * - ``abz_dma_wr``
      - Cover: a partly strobed W beat and a four-beat burst
      - Cover, smtbmc yices, depth 10
      - Reached
-     - 134 s
+     - 106 s
    * - ``abz_dma_rd`` (two source clients, lengths below 4 KiB, failed beats)
      - AR is aligned, INCR, 32-byte beats, at most 4 beats, inside one
        128-byte block and so never across 4 KiB, and carries the ID of a
        client in use. AR holds while stalled
      - Bounded, abc bmc3, depth 14
      - Proved to depth 14
-     - 485 s (157 s CPU)
+     - 162 s
    * - ``abz_dma_rd`` (as above, R withheld)
      - At most 16 bursts in flight from AR handshake to ``RLAST``
      - Bounded, abc bmc3, depth 22
      - Proved to depth 22
-     - 449 s (151 s CPU)
+     - 150 s
    * - ``abz_dma_rd`` (compressor source alone, lengths below 256 bytes)
      - A client with an open job takes a request or delivers a beat within
        16 cycles in which its environment does not stall it
      - Bounded, abc bmc3, depth 24
      - Proved to depth 24
-     - 559 s (174 s CPU)
+     - 173 s
    * - ``abz_dma_rd`` (two source clients, lengths below 256 bytes)
      - Each AR of a client starts at the next beat of its oldest unread job
        and ends at the end of the block or of the buffer
      - Bounded, abc bmc3, depth 10
      - Proved to depth 10
-     - 841 s (250 s CPU)
+     - 216 s
    * - ``abz_dma_rd`` (as above)
      - Each delivered beat belongs to an open job, carries no error, is full
        unless last, and the last beat ends the job at exactly its length
      - Bounded, abc bmc3, depth 12
      - Proved to depth 12
-     - 593 s (189 s CPU)
+     - 182 s
    * - ``abz_dma_rd`` (as above)
      - Every delivered byte equals the mark of the buffer byte at its stream
        offset, read with the client's own ID
      - Bounded, abc bmc3, depth 12
      - Proved to depth 12
-     - 958 s (323 s CPU)
+     - 232 s
    * - ``abz_cmd`` (full size, queues 0 and 1 with four-entry rings)
      - A record request addresses the CQ slot of the next record its queue
        owes, only while the queue is enabled, not in its error state and
@@ -882,7 +878,7 @@ time.
        successful write
      - Bounded, abc bmc3, depth 27
      - Proved to depth 27
-     - 104 s (80 s CPU)
+     - 77 s
 
 Open result
 ~~~~~~~~~~~
