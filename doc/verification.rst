@@ -660,9 +660,10 @@ The concurrent versions run in two places:
   completion record checks run in every top-level test. The checker learns the
   rings from the register writes, takes each job's ``job_id`` from its
   descriptor read and prints the number of records it compared when the test
-  ends. The tests ``queue_errors``, ``queue_disable``, ``ring_wrap`` and
-  ``axi_errors`` passed with it, in a version that required the queue to be
-  enabled in the cycle of the record request itself.
+  ends. The tests ``queue_errors`` (seed 17) and ``queue_disable`` (seed 15)
+  passed with it and compared 15 and 5 records after their last reset.
+  ``ring_wrap`` and ``axi_errors`` passed with an earlier version that
+  required the queue to be enabled in the cycle of the record request itself.
 
 Method
 ~~~~~~
