@@ -736,8 +736,10 @@ most of the weight for long traffic:
   earliest, because the registers must be written first. Depth 27 reaches the
   first record of a queue and a disable in the same cycle as a record is
   chosen (see `Open result`_), but not a parked record written again after
-  ``Q_ERR_CLEAR``. Parked records, disables and record write errors are
-  checked by the concurrent version in the top-level tests.
+  ``Q_ERR_CLEAR``. A separate run of the same harness to depth 34, outside
+  ``make formal``, also passed (544 s), but no cover run shows that it reaches
+  a written-again record. Parked records, disables and record write errors
+  are checked by the concurrent version in the top-level tests.
 
 Environment
 ~~~~~~~~~~~
