@@ -485,7 +485,10 @@ Writing 0 to ``Q_CTRL.ENABLE`` stops the queue at once:
 
 Each record dropped this way adds one to ``Q_DISCARD``. A record whose write had
 already been issued before the disable is written normally, unless its write fails,
-in which case it is counted in ``Q_DISCARD`` and no error state is entered.
+in which case it is counted in ``Q_DISCARD`` and no error state is entered. A
+record that the command processor chooses in the cycle in which the ``Q_CTRL``
+write takes effect counts as issued, so it is written too, and its write request
+can reach the AXI port one cycle after the ``Q_CTRL`` write response.
 ``Q_STATUS.BUSY`` stays set until no job, descriptor read or record write of the
 queue remains. Only then may you reuse the queue's buffers or rings, change its
 ring registers or enable it again. Enabling clears ``Q_DISCARD``, ``Q_ERR_CAUSE``

@@ -854,7 +854,7 @@ most of the weight for long traffic:
 * Command processor: the first record write ends 25 cycles after reset at the
   earliest, because the registers must be written first. Depth 27 reaches the
   first record of a queue and a disable in the same cycle as a record is
-  chosen (see `Open result`_), but not a parked record written again after
+  chosen (see `Same-cycle disable`_), but not a parked record written again after
   ``Q_ERR_CLEAR``. A separate run of the same harness to depth 34, outside
   ``make formal``, also passed (544 s), but no cover run shows that it reaches
   a written-again record. Parked records, disables and record write errors
@@ -1002,19 +1002,15 @@ and each extra cycle of depth roughly doubles the solver time.
      - Proved to depth 27
      - 77 s
 
-Open result
-~~~~~~~~~~~
+Same-cycle disable
+~~~~~~~~~~~~~~~~~~
 
-A record that the command processor chooses in the same cycle as
-``Q_CTRL.ENABLE`` is cleared is still written. The bounded run of ``abz_cmd``
-found it: queue 1 is enabled, a no-operation job completes, and its record
-request reaches the write engine one cycle after the write response of the
-disable. The interface specification says that a disable stops the queue at
-once and that a record whose write was issued before the disable is written,
-but it does not say how a record chosen in the same cycle is treated. Both
-checkers accept this case, because they take the enable from the cycle of the
-request or the one before. The specification should state which outcome
-applies.
+The bounded run of ``abz_cmd`` found that a record chosen in the cycle in which
+``Q_CTRL.ENABLE`` is cleared is still written, and that its request reaches the
+write engine one cycle after the write response of the disable. The interface
+specification (Disabling a queue) now states this outcome, and both checkers
+accept it because they take the enable from the cycle of the request or the one
+before.
 
 Coverage
 --------
