@@ -275,7 +275,9 @@ The window copies and hash banks are protected by SECDED. A check result counts 
 word is used, because a speculative read can return a word that this job never wrote. A hash row
 is used when it is valid in the current job and was not written by one of the two groups before
 (those inserts are forwarded from flops and bypass the RAM). A window word is used when it holds a
-byte that a candidate or continuation compare covers.
+byte that a candidate or continuation compare covers. A group is written to the window in the cycle
+in which it reads its candidates, so the bytes of the group being compared and of the group after it
+are taken from the pipeline, and no window word is checked for them.
 
 .. list-table::
    :header-rows: 1

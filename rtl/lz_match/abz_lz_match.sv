@@ -126,7 +126,6 @@ module abz_lz_match
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .adv_i    (adv),
-      .wr_ctl_i (ctl_q[StRam]),
       .wrd_ctl_i(ctl_q[StWrd]),
       .cmp_ctl_i(ctl_q[StCmp]),
       .cand_i   (cand),

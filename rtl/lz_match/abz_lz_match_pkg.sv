@@ -20,7 +20,7 @@ package abz_lz_match_pkg;
   localparam int unsigned WinBankDepth = WindowBytes / (WinBanks * WinWordBytes);
   localparam int unsigned WinBankAddrW = $clog2(WinBankDepth);
   localparam int unsigned SlotW = $clog2(WindowBytes / Lanes);
-  localparam int unsigned MaxDistance = 16368;
+  localparam int unsigned MaxDistance = WindowBytes;
 
   // Compare geometry
   localparam int unsigned CmpBytes = 16;
@@ -118,6 +118,7 @@ package abz_lz_match_pkg;
     logic [WinAddrW-1:0]     addr;
     logic [WinBankAddrW-1:0] row_inc;
     logic [MatchLenW-1:0]    rem;
+    logic [MatchDistW-1:0]   distance;
   } cont_req_t;
 
 endpackage

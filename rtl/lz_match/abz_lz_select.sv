@@ -175,6 +175,7 @@ module abz_lz_select
             cont_d.addr     = len_i[0].next_addr;
             cont_d.row_inc  = len_i[0].next_row_inc;
             cont_d.rem      = MatchLenW'(MaxMatch) - grown;
+            cont_d.distance = open_q.distance;
           end else begin
             len_push_o   = 1'b1;
             len_o        = grown;
@@ -202,6 +203,7 @@ module abz_lz_select
             cont_d.addr = len_i[0].next_addr;
             cont_d.row_inc = len_i[0].next_row_inc;
             cont_d.rem = MatchLenW'(MaxMatch - CmpBytes);
+            cont_d.distance = len_i[0].distance;
           end else begin
             out_d.start[0]    = 1'b1;
             out_d.len[0]      = MatchLenW'(own_len[0]);
@@ -262,10 +264,11 @@ module abz_lz_select
               distance: len_i[lane].distance
           };
           if (out_d.defer.full) begin
-            cont_d.valid   = 1'b1;
-            cont_d.addr    = len_i[lane].next_addr;
-            cont_d.row_inc = len_i[lane].next_row_inc;
-            cont_d.rem     = MatchLenW'(MaxMatch - CmpBytes + lane);
+            cont_d.valid    = 1'b1;
+            cont_d.addr     = len_i[lane].next_addr;
+            cont_d.row_inc  = len_i[lane].next_row_inc;
+            cont_d.rem      = MatchLenW'(MaxMatch - CmpBytes + lane);
+            cont_d.distance = len_i[lane].distance;
           end
         end else begin
           at   = take[lane];
@@ -287,6 +290,7 @@ module abz_lz_select
             cont_d.addr = len_i[at].next_addr;
             cont_d.row_inc = len_i[at].next_row_inc;
             cont_d.rem = MatchLenW'(MaxMatch - CmpBytes) + MatchLenW'(at);
+            cont_d.distance = len_i[at].distance;
           end else begin
             out_d.len[at] = MatchLenW'(own_len[at]);
             if (next_pos[lane] >= CmpLenW'(Lanes)) begin

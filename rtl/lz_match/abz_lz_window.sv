@@ -9,7 +9,6 @@ module abz_lz_window
     input  logic                   adv_i,
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lz_ctl_t                wr_ctl_i,
     input  lz_ctl_t                wrd_ctl_i,
     input  lz_ctl_t                cmp_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,6 +28,8 @@ module abz_lz_window
     logic                  valid;
     logic [WinAddrW-1:0]   addr;
     logic [MatchDistW-1:0] distance;
+    logic [FetchWords-1:0] fwd_cur;
+    logic [FetchWords-1:0] fwd_next;
   } lane_rd_t;
 
   typedef struct packed {
@@ -62,14 +63,28 @@ module abz_lz_window
       assign rd_d[lane].valid = wrd_ctl_i.valid && (cont_i.valid || cand_i[lane].valid);
       assign rd_d[lane].addr  = cont_i.valid ? cont_i.addr
                               : {wrd_ctl_i.base, {LaneW{1'b0}}} + cand_i[lane].pos;
+      assign rd_d[lane].distance = cont_i.valid ? cont_i.distance : cand_i[lane].distance;
     end else begin : g_own
-      assign rd_d[lane].valid = wrd_ctl_i.valid && cand_i[lane].valid;
-      assign rd_d[lane].addr  = {wrd_ctl_i.base, {LaneW{1'b0}}} + cand_i[lane].pos;
+      assign rd_d[lane].valid    = wrd_ctl_i.valid && cand_i[lane].valid;
+      assign rd_d[lane].addr     = {wrd_ctl_i.base, {LaneW{1'b0}}} + cand_i[lane].pos;
+      assign rd_d[lane].distance = cand_i[lane].distance;
     end
-    assign rd_d[lane].distance = cand_i[lane].distance;
+
+    // Mark the fetched words that hold this group or the next, which are not in the RAM yet
+    logic [      MatchDistW:0] back;
+    logic [MatchDistW-LaneW:0] back_words;
+
+    assign back = (MatchDistW + 1)'(rd_d[lane].distance) + (MatchDistW + 1)'(Lanes - 1 - lane);
+    assign back_words = (MatchDistW - LaneW + 1)'(back >> LaneW);
+    for (genvar word = 0; word < FetchWords; word++) begin : g_fwd
+      assign rd_d[lane].fwd_cur[word]  = (back_words == (MatchDistW - LaneW + 1)'(word));
+      assign rd_d[lane].fwd_next[word] = (back_words + 1'b1 == (MatchDistW - LaneW + 1)'(word));
+    end
   end
 
-  assign wr_en = adv_i && wr_ctl_i.valid;
+  // Write each group in the cycle of its own reads. A read of the slot being written returns the
+  // old word, which is the oldest group of the window.
+  assign wr_en = adv_i && wrd_ctl_i.valid;
 
   // One copy per lane, each split in four word banks so three consecutive words come back
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_copy
@@ -97,7 +112,7 @@ module abz_lz_window
       end else begin : g_wrap
         assign rd_addr = (WinBankSelW'(bank) < word[WinBankSelW-1:0]) ? row_inc : row;
       end
-      assign bank_wr = wr_en && (wr_ctl_i.slot[WinBankSelW-1:0] == WinBankSelW'(bank));
+      assign bank_wr = wr_en && (wrd_ctl_i.slot[WinBankSelW-1:0] == WinBankSelW'(bank));
 
       abz_ram_1r1w_ecc #(
           .DataW(WinWordW),
@@ -106,8 +121,8 @@ module abz_lz_window
           .clk_i             (clk_i),
           .rst_ni            (rst_ni),
           .wr_en_i           (bank_wr),
-          .wr_addr_i         (wr_ctl_i.slot[SlotW-1:WinBankSelW]),
-          .wr_data_i         (wr_ctl_i.bytes),
+          .wr_addr_i         (wrd_ctl_i.slot[SlotW-1:WinBankSelW]),
+          .wr_data_i         (wrd_ctl_i.bytes),
           .inj_i             ((bank_wr && inj_armed_q) ? inj_kind_q : '0),
           .rd_en_i           (adv_i),
           .rd_addr_i         (rd_addr),
@@ -157,7 +172,13 @@ module abz_lz_window
       first_bank = cmp_rd_q[lane].addr[LaneW+:WinBankSelW];
       offset     = cmp_rd_q[lane].addr[LaneW-1:0];
       for (int word = 0; word < FetchWords; word++) begin
-        fetch[word*WinWordW+:WinWordW] = rd_data[lane][first_bank+WinBankSelW'(word)];
+        if (cmp_rd_q[lane].fwd_cur[word]) begin
+          fetch[word*WinWordW+:WinWordW] = cmp_ctl_i.bytes;
+        end else if (cmp_rd_q[lane].fwd_next[word]) begin
+          fetch[word*WinWordW+:WinWordW] = wrd_ctl_i.bytes;
+        end else begin
+          fetch[word*WinWordW+:WinWordW] = rd_data[lane][first_bank+WinBankSelW'(word)];
+        end
       end
       cand  = fetch[offset*8+:CmpBytes*8];
 
@@ -186,7 +207,8 @@ module abz_lz_window
       for (int word = 0; word < FetchWords; word++) begin
         logic                   used;
         logic [WinBankSelW-1:0] bank;
-        used = (limit != '0) && (reach > (CmpLenW + 1)'(word * WinWordBytes));
+        used = (limit != '0) && (reach > (CmpLenW + 1)'(word * WinWordBytes))
+             && !cmp_rd_q[lane].fwd_cur[word] && !cmp_rd_q[lane].fwd_next[word];
         bank = first_bank + WinBankSelW'(word);
         if (used && rd_uncorrectable[lane][bank]) begin
           res_dbe = 1'b1;

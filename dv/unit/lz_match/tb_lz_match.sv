@@ -20,6 +20,8 @@ module tb_lz_match;
     bit           inj_dual;
     int unsigned  inj_group;
     bit           check_model;
+    int unsigned  far_matches;
+    int unsigned  edge_matches;
     lz_group_t    expect_groups[$ ];
     abz_lz_tok_t  toks         [$ ];
     int unsigned  block_ends   [$ ];
@@ -473,6 +475,8 @@ module tb_lz_match;
         end
         covered = p + m.len;
         block_matches++;
+        if (m.distance > WindowBytes - Lanes) cur.far_matches++;
+        if (m.distance == WindowBytes) cur.edge_matches++;
         if (m.distance <= 8) short_dist_seen[m.distance] = 1;
         if (m.len == MaxMatch) max_len_matches++;
         if (i + m.len > Lanes) crossing_matches++;
@@ -609,6 +613,24 @@ module tb_lz_match;
     if (blocks < 3) fail("cut test: too few blocks");
   endtask
 
+  // Copy short pieces from a fixed distance back, so matches at that distance start in every lane
+  function automatic lz_job far_repeat_job(string name, int unsigned distance);
+    lz_job       j;
+    int unsigned at;
+    j  = new_job(name, distance + 12000);
+    fill_random(j.data, 0, j.data.size());
+    at = distance;
+    while (at < j.data.size()) begin
+      int unsigned len;
+      len = $urandom_range(40, 4);
+      for (int unsigned k = 0; k < len && at + k < j.data.size(); k++) begin
+        j.data[at+k] = j.data[at+k-distance];
+      end
+      at += len + $urandom_range(30, 1);
+    end
+    return j;
+  endfunction
+
   task automatic wait_idle();
     while (sent.size() != 0 || cur != null) @(posedge clk);
     repeat (5) @(posedge clk);
@@ -724,6 +746,25 @@ module tb_lz_match;
     pending.push_back(j);
     drive_all();
     wait_idle();
+
+    // Repeats at the window edge: 16,384 bytes back is found, 16,385 is not
+    $display("Window edge");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    begin
+      lz_job edge_in;
+      lz_job edge_out;
+      edge_in  = far_repeat_job("repeat16384", WindowBytes);
+      edge_out = far_repeat_job("repeat16385", WindowBytes + 1);
+      pending.push_back(edge_in);
+      pending.push_back(edge_out);
+      drive_all();
+      wait_idle();
+      $display("  repeat at 16,384: %0d matches at distance 16,384", edge_in.edge_matches);
+      $display("  repeat at 16,385: %0d matches beyond distance 16,376", edge_out.far_matches);
+      if (edge_in.edge_matches == 0) fail("no match 16,384 bytes back");
+      if (edge_out.far_matches != 0) fail("matches near the window edge in the 16,385-byte repeat");
+    end
 
     // ECC injection
     $display("ECC injection");
