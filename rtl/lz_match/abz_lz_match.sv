@@ -114,6 +114,7 @@ module abz_lz_match
       .rst_ni    (rst_ni),
       .adv_i     (adv),
       .arb_ctl_i (ctl_q[StArb]),
+      .ram_ctl_i (ctl_q[StRam]),
       .cand_ctl_i(ctl_q[StCand]),
       .lane_req_i(lane_req),
       .bank_req_i(bank_req),

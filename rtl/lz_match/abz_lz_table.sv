@@ -10,6 +10,7 @@ module abz_lz_table
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
     input  lz_ctl_t                    arb_ctl_i,
+    input  lz_ctl_t                    ram_ctl_i,
     input  lz_ctl_t                    cand_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lane_req_t  [    Lanes-1:0] lane_req_i,
@@ -34,7 +35,6 @@ module abz_lz_table
 
   lane_req_t  [    Lanes-1:0] ram_lane_q;
   bank_req_t  [HashBanks-1:0] ram_bank_q;
-  logic       [HashBanks-1:0] ram_flag_q;
   lane_req_t  [    Lanes-1:0] cand_lane_q;
   bank_req_t  [HashBanks-1:0] cand_bank_q;
   logic       [HashBanks-1:0] cand_flag_q;
@@ -65,8 +65,10 @@ module abz_lz_table
   // Clear every row-valid flag when the first group of a job looks up
   assign clear = adv_i && arb_ctl_i.valid && arb_ctl_i.first;
 
+  // Read the flags a stage after the arbiter, from its registered row. The two inserts that this
+  // read may miss are forwarded.
   for (genvar bank = 0; bank < HashBanks; bank++) begin : g_flag_read
-    assign flag_read[bank] = !arb_ctl_i.first && row_valid_q[bank][bank_req_i[bank].row];
+    assign flag_read[bank] = !ram_ctl_i.first && row_valid_q[bank][ram_bank_q[bank].row];
   end
 
   // Stage the lookup while the rows are read
@@ -74,7 +76,6 @@ module abz_lz_table
     if (!rst_ni) begin
       ram_lane_q  <= '0;
       ram_bank_q  <= '0;
-      ram_flag_q  <= '0;
       cand_lane_q <= '0;
       cand_bank_q <= '0;
       cand_flag_q <= '0;
@@ -84,10 +85,9 @@ module abz_lz_table
     end else if (adv_i) begin
       ram_lane_q  <= lane_req_i;
       ram_bank_q  <= bank_req_i;
-      ram_flag_q  <= flag_read;
       cand_lane_q <= ram_lane_q;
       cand_bank_q <= ram_bank_q;
-      cand_flag_q <= ram_flag_q;
+      cand_flag_q <= flag_read;
       cand_row_q  <= rd_data;
       cand_dbe_q  <= rd_uncorrectable;
       cand_sbe_q  <= rd_corrected;
