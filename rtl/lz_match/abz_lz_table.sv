@@ -38,6 +38,10 @@ module abz_lz_table
   lane_req_t  [    Lanes-1:0] cand_lane_q;
   bank_req_t  [HashBanks-1:0] cand_bank_q;
   logic       [HashBanks-1:0] cand_flag_q;
+  logic       [HashBanks-1:0] cand_hit1_q;
+  logic       [HashBanks-1:0] cand_hit2_q;
+  logic       [HashBanks-1:0] hit1_d;
+  logic       [HashBanks-1:0] hit2_d;
   hash_row_t  [HashBanks-1:0] cand_row_q;
   logic       [HashBanks-1:0] cand_dbe_q;
   logic       [HashBanks-1:0] cand_sbe_q;
@@ -79,6 +83,8 @@ module abz_lz_table
       cand_lane_q <= '0;
       cand_bank_q <= '0;
       cand_flag_q <= '0;
+      cand_hit1_q <= '0;
+      cand_hit2_q <= '0;
       cand_row_q  <= '0;
       cand_dbe_q  <= '0;
       cand_sbe_q  <= '0;
@@ -88,6 +94,8 @@ module abz_lz_table
       cand_lane_q <= ram_lane_q;
       cand_bank_q <= ram_bank_q;
       cand_flag_q <= flag_read;
+      cand_hit1_q <= hit1_d;
+      cand_hit2_q <= hit2_d;
       cand_row_q  <= rd_data;
       cand_dbe_q  <= rd_uncorrectable;
       cand_sbe_q  <= rd_corrected;
@@ -118,18 +126,27 @@ module abz_lz_table
     );
   end
 
-  // Forward the two inserts that the RAM read missed
+  // Match the rows read at the RAM stage against the two inserts it will miss, a cycle early
   assign write_ok  = adv_i && cand_ctl_i.valid && (cand_ctl_i.job == epoch_q);
   assign group_pos = {cand_ctl_i.gidx[PosW-LaneW-1:0], {LaneW{1'b0}}};
 
   always_comb begin
     for (int bank = 0; bank < HashBanks; bank++) begin
+      hit1_d[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used
+                   && (cand_ctl_i.job == ram_ctl_i.job)
+                   && (cand_bank_q[bank].row == ram_bank_q[bank].row);
+      hit2_d[bank] = fwd1_q[bank].valid && (fwd1_q[bank].job == ram_ctl_i.job)
+                   && (fwd1_q[bank].row == ram_bank_q[bank].row);
+    end
+  end
+
+  // Forward the two inserts that the RAM read missed
+  always_comb begin
+    for (int bank = 0; bank < HashBanks; bank++) begin
       logic hit1;
       logic hit2;
-      hit1 = fwd1_q[bank].valid && (fwd1_q[bank].job == cand_ctl_i.job)
-           && (fwd1_q[bank].row == cand_bank_q[bank].row);
-      hit2 = fwd2_q[bank].valid && (fwd2_q[bank].job == cand_ctl_i.job)
-           && (fwd2_q[bank].row == cand_bank_q[bank].row);
+      hit1 = cand_hit1_q[bank];
+      hit2 = cand_hit2_q[bank];
       ram_used[bank] = cand_bank_q[bank].used && !hit1 && !hit2 && cand_flag_q[bank];
       eff_row[bank] = hit1 ? fwd1_q[bank].data : hit2 ? fwd2_q[bank].data : cand_row_q[bank];
       eff_valid[bank] = hit1 || hit2 || (cand_flag_q[bank] && !cand_dbe_q[bank]);
@@ -253,6 +270,16 @@ module abz_lz_table
       CandDistance_A,
       cand_q[0].valid |-> cand_q[0].distance != '0 && cand_q[0].distance <= MatchDistW'(MaxDistance))
   `ABZ_ASSERT(WriteOneJob_A, |wr_en |-> cand_ctl_i.valid)
+  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_hit_checks
+    `ABZ_ASSERT(EarlyHit1_A,
+                cand_ctl_i.valid |-> cand_hit1_q[bank] == (fwd1_q[bank].valid
+                    && (fwd1_q[bank].job == cand_ctl_i.job)
+                    && (fwd1_q[bank].row == cand_bank_q[bank].row)))
+    `ABZ_ASSERT(EarlyHit2_A,
+                cand_ctl_i.valid |-> cand_hit2_q[bank] == (fwd2_q[bank].valid
+                    && (fwd2_q[bank].job == cand_ctl_i.job)
+                    && (fwd2_q[bank].row == cand_bank_q[bank].row)))
+  end
   `ABZ_ASSERT_KNOWN(WriteKnown_A, wr_en)
 
 endmodule
