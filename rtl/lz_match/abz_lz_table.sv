@@ -32,6 +32,7 @@ module abz_lz_table
   logic       [ HashRows-1:0] row_valid_q      [HashBanks];
   logic       [  JobSeqW-1:0] epoch_q;
   logic                       clear;
+  logic       [HashBanks-1:0] flag_set;
 
   lane_req_t  [    Lanes-1:0] ram_lane_q;
   bank_req_t  [HashBanks-1:0] ram_bank_q;
@@ -66,8 +67,9 @@ module abz_lz_table
   logic                       any_write;
   logic       [     PosW-1:0] group_pos;
 
-  // Clear every row-valid flag when the first group of a job looks up
-  assign clear = adv_i && arb_ctl_i.valid && arb_ctl_i.first;
+  // Clear every row-valid flag while the first group of a job reads its rows. That group ignores
+  // the flags and nothing of its job is written yet, so the clear does not wait for adv_i.
+  assign clear = ram_ctl_i.valid && ram_ctl_i.first;
 
   // Read the flags a stage after the arbiter, from its registered row. The two inserts that this
   // read may miss are forwarded.
@@ -176,21 +178,35 @@ module abz_lz_table
     end
   end
 
-  // Set the flag of every written row; a job start clears them all
+  // Take the job of the first group as it looks up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (adv_i && arb_ctl_i.valid && arb_ctl_i.first) begin
+      epoch_q <= arb_ctl_i.job;
+    end
+  end
+
+  // Set the flag of every row written. A flag may be set while stalled, before its row is
+  // written, because the next two lookups take that row from the forwarded insert.
+  always_comb begin
+    for (int bank = 0; bank < HashBanks; bank++) begin
+      flag_set[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int bank = 0; bank < HashBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
-      epoch_q <= '0;
     end else if (clear) begin
       for (int bank = 0; bank < HashBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
-      epoch_q <= arb_ctl_i.job;
     end else begin
       for (int bank = 0; bank < HashBanks; bank++) begin
-        if (wr_en[bank]) begin
+        if (flag_set[bank]) begin
           row_valid_q[bank][cand_bank_q[bank].row] <= 1'b1;
         end
       end
