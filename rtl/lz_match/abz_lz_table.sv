@@ -10,6 +10,7 @@ module abz_lz_table
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
     input  lz_ctl_t                    arb_ctl_i,
+    input  lz_ctl_t                    ram_ctl_i,
     input  lz_ctl_t                    cand_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lane_req_t  [    Lanes-1:0] lane_req_i,
@@ -31,13 +32,17 @@ module abz_lz_table
   logic       [ HashRows-1:0] row_valid_q      [HashBanks];
   logic       [  JobSeqW-1:0] epoch_q;
   logic                       clear;
+  logic       [HashBanks-1:0] flag_set;
 
   lane_req_t  [    Lanes-1:0] ram_lane_q;
   bank_req_t  [HashBanks-1:0] ram_bank_q;
-  logic       [HashBanks-1:0] ram_flag_q;
   lane_req_t  [    Lanes-1:0] cand_lane_q;
   bank_req_t  [HashBanks-1:0] cand_bank_q;
   logic       [HashBanks-1:0] cand_flag_q;
+  logic       [HashBanks-1:0] cand_hit1_q;
+  logic       [HashBanks-1:0] cand_hit2_q;
+  logic       [HashBanks-1:0] hit1_d;
+  logic       [HashBanks-1:0] hit2_d;
   hash_row_t  [HashBanks-1:0] cand_row_q;
   logic       [HashBanks-1:0] cand_dbe_q;
   logic       [HashBanks-1:0] cand_sbe_q;
@@ -62,11 +67,14 @@ module abz_lz_table
   logic                       any_write;
   logic       [     PosW-1:0] group_pos;
 
-  // Clear every row-valid flag when the first group of a job looks up
-  assign clear = adv_i && arb_ctl_i.valid && arb_ctl_i.first;
+  // Clear every row-valid flag while the first group of a job reads its rows. That group ignores
+  // the flags and nothing of its job is written yet, so the clear does not wait for adv_i.
+  assign clear = ram_ctl_i.valid && ram_ctl_i.first;
 
+  // Read the flags a stage after the arbiter, from its registered row. The two inserts that this
+  // read may miss are forwarded.
   for (genvar bank = 0; bank < HashBanks; bank++) begin : g_flag_read
-    assign flag_read[bank] = !arb_ctl_i.first && row_valid_q[bank][bank_req_i[bank].row];
+    assign flag_read[bank] = !ram_ctl_i.first && row_valid_q[bank][ram_bank_q[bank].row];
   end
 
   // Stage the lookup while the rows are read
@@ -74,20 +82,22 @@ module abz_lz_table
     if (!rst_ni) begin
       ram_lane_q  <= '0;
       ram_bank_q  <= '0;
-      ram_flag_q  <= '0;
       cand_lane_q <= '0;
       cand_bank_q <= '0;
       cand_flag_q <= '0;
+      cand_hit1_q <= '0;
+      cand_hit2_q <= '0;
       cand_row_q  <= '0;
       cand_dbe_q  <= '0;
       cand_sbe_q  <= '0;
     end else if (adv_i) begin
       ram_lane_q  <= lane_req_i;
       ram_bank_q  <= bank_req_i;
-      ram_flag_q  <= flag_read;
       cand_lane_q <= ram_lane_q;
       cand_bank_q <= ram_bank_q;
-      cand_flag_q <= ram_flag_q;
+      cand_flag_q <= flag_read;
+      cand_hit1_q <= hit1_d;
+      cand_hit2_q <= hit2_d;
       cand_row_q  <= rd_data;
       cand_dbe_q  <= rd_uncorrectable;
       cand_sbe_q  <= rd_corrected;
@@ -118,18 +128,27 @@ module abz_lz_table
     );
   end
 
-  // Forward the two inserts that the RAM read missed
+  // Match the rows read at the RAM stage against the two inserts it will miss, a cycle early
   assign write_ok  = adv_i && cand_ctl_i.valid && (cand_ctl_i.job == epoch_q);
   assign group_pos = {cand_ctl_i.gidx[PosW-LaneW-1:0], {LaneW{1'b0}}};
 
   always_comb begin
     for (int bank = 0; bank < HashBanks; bank++) begin
+      hit1_d[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used
+                   && (cand_ctl_i.job == ram_ctl_i.job)
+                   && (cand_bank_q[bank].row == ram_bank_q[bank].row);
+      hit2_d[bank] = fwd1_q[bank].valid && (fwd1_q[bank].job == ram_ctl_i.job)
+                   && (fwd1_q[bank].row == ram_bank_q[bank].row);
+    end
+  end
+
+  // Forward the two inserts that the RAM read missed
+  always_comb begin
+    for (int bank = 0; bank < HashBanks; bank++) begin
       logic hit1;
       logic hit2;
-      hit1 = fwd1_q[bank].valid && (fwd1_q[bank].job == cand_ctl_i.job)
-           && (fwd1_q[bank].row == cand_bank_q[bank].row);
-      hit2 = fwd2_q[bank].valid && (fwd2_q[bank].job == cand_ctl_i.job)
-           && (fwd2_q[bank].row == cand_bank_q[bank].row);
+      hit1 = cand_hit1_q[bank];
+      hit2 = cand_hit2_q[bank];
       ram_used[bank] = cand_bank_q[bank].used && !hit1 && !hit2 && cand_flag_q[bank];
       eff_row[bank] = hit1 ? fwd1_q[bank].data : hit2 ? fwd2_q[bank].data : cand_row_q[bank];
       eff_valid[bank] = hit1 || hit2 || (cand_flag_q[bank] && !cand_dbe_q[bank]);
@@ -159,21 +178,35 @@ module abz_lz_table
     end
   end
 
-  // Set the flag of every written row; a job start clears them all
+  // Take the job of the first group as it looks up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (adv_i && arb_ctl_i.valid && arb_ctl_i.first) begin
+      epoch_q <= arb_ctl_i.job;
+    end
+  end
+
+  // Set the flag of every row written. A flag may be set while stalled, before its row is
+  // written, because the next two lookups take that row from the forwarded insert.
+  always_comb begin
+    for (int bank = 0; bank < HashBanks; bank++) begin
+      flag_set[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int bank = 0; bank < HashBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
-      epoch_q <= '0;
     end else if (clear) begin
       for (int bank = 0; bank < HashBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
-      epoch_q <= arb_ctl_i.job;
     end else begin
       for (int bank = 0; bank < HashBanks; bank++) begin
-        if (wr_en[bank]) begin
+        if (flag_set[bank]) begin
           row_valid_q[bank][cand_bank_q[bank].row] <= 1'b1;
         end
       end
@@ -253,6 +286,16 @@ module abz_lz_table
       CandDistance_A,
       cand_q[0].valid |-> cand_q[0].distance != '0 && cand_q[0].distance <= MatchDistW'(MaxDistance))
   `ABZ_ASSERT(WriteOneJob_A, |wr_en |-> cand_ctl_i.valid)
+  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_hit_checks
+    `ABZ_ASSERT(EarlyHit1_A,
+                cand_ctl_i.valid |-> cand_hit1_q[bank] == (fwd1_q[bank].valid
+                    && (fwd1_q[bank].job == cand_ctl_i.job)
+                    && (fwd1_q[bank].row == cand_bank_q[bank].row)))
+    `ABZ_ASSERT(EarlyHit2_A,
+                cand_ctl_i.valid |-> cand_hit2_q[bank] == (fwd2_q[bank].valid
+                    && (fwd2_q[bank].job == cand_ctl_i.job)
+                    && (fwd2_q[bank].row == cand_bank_q[bank].row)))
+  end
   `ABZ_ASSERT_KNOWN(WriteKnown_A, wr_en)
 
 endmodule
