@@ -40,6 +40,7 @@ rtl/deflate/abz_deflate.sv
 rtl/inflate/abz_inf_canon.sv
 rtl/inflate/abz_inf_cl.sv
 rtl/inflate/abz_inf_copy.sv
+rtl/inflate/abz_inf_hdr.sv
 rtl/inflate/abz_inf_dec.sv
 rtl/inflate/abz_inf_dtab.sv
 rtl/inflate/abz_inf_frame.sv

@@ -21,46 +21,18 @@ module abz_inf_dec
     output logic   tab_par_evt_o
 );
 
-  localparam int unsigned ConsumeW = 7;
-
   typedef enum logic [4:0] {
     DecIdle,
     DecFrame,
     DecBlkHdr,
     DecStoredLen,
     DecStored,
-    DecDynCounts,
-    DecDynCl,
-    DecClBuild,
-    DecDynLens,
+    DecDynHdr,
     DecDynWait,
     DecDecode,
     DecTrailer,
     DecDrain
   } dec_state_e;
-
-  // Code-length code order
-  localparam logic [NumCodeLen-1:0][4:0] ClOrder = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
 
   dec_state_e                                        state_q;
   dec_state_e                                        state_d;
@@ -120,39 +92,25 @@ module abz_inf_dec
   logic       [                  15:0]               stored_rem_q;
   logic       [                  15:0]               stored_rem_d;
 
-  // Dynamic header
-  logic       [                   8:0]               nlen_q;
-  logic       [                   5:0]               ndist_q;
-  logic       [                   4:0]               ncl_q;
-  logic       [                   9:0]               have_q;
-  logic       [                   9:0]               have_d;
-  logic       [                   3:0]               prev_len_q;
-  logic       [                   3:0]               prev_len_d;
-  logic       [        NumCodeLen-1:0][         2:0] cl_len_q;
-  logic                                              cl_build;
-  err_e                                              cl_err;
-  logic       [        ClPerCycle-1:0][         4:0] cl_sym;
-  logic       [        ClPerCycle-1:0][         4:0] cl_nbits;
-  logic       [        ClPerCycle-1:0][         7:0] cl_count;
-
-  logic                                              cl_go;
-  logic       [          ConsumeW-1:0]               cl_used;
-
-  // Code lengths and counts
+  // Dynamic header and code lengths
+  logic                                              hdr_start;
+  logic                                              hdr_abort;
+  logic       [          ConsumeW-1:0]               hdr_consume;
+  logic                                              hdr_clear;
+  logic                                              hdr_ll_known;
+  logic                                              hdr_done;
+  logic                                              hdr_stall;
+  err_e                                              hdr_err;
+  logic       [                   8:0]               hdr_nlen;
   logic       [    NumLitLenFixed-1:0][         3:0] ll_len_q;
   logic       [      NumDistFixed-1:0][         3:0] d_len_q;
   logic       [         MaxCodeBits:1][  LlCntW-1:0] ll_cnt_q;
   logic       [         MaxCodeBits:1][DistCntW-1:0] d_cnt_q;
-  logic                                              lens_clear;
   logic                                              lens_fixed;
-  logic       [        ClPerCycle-1:0]               lw_valid;
-  logic       [        ClPerCycle-1:0][         9:0] lw_start;
-  logic       [        ClPerCycle-1:0][         7:0] lw_count;
-  logic       [        ClPerCycle-1:0][         3:0] lw_value;
 
   // Tables
   logic                                              tab_start;
-  logic       [                   8:0]               tab_nsyms_q;
+  logic       [                   8:0]               tab_nsyms;
   logic                                              tab_done;
   err_e                                              tab_err;
   logic                                              tab_rd_en;
@@ -203,23 +161,36 @@ module abz_inf_dec
       .err_o    (frame_err)
   );
 
-  abz_inf_cl u_cl (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .build_i(cl_build),
-      .lens_i (cl_len_q),
-      .err_o  (cl_err),
-      .bits_i (win_q[ClWinW-1:0]),
-      .sym_o  (cl_sym),
-      .nbits_o(cl_nbits),
-      .count_o(cl_count)
+  abz_inf_hdr u_hdr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (hdr_start),
+      .abort_i    (hdr_abort),
+      .fixed_i    (lens_fixed),
+      .bits_i     (win_q[63:0]),
+      .nbits_i    (nbits_q),
+      .exhausted_i(src_exhausted),
+      .consume_o  (hdr_consume),
+      .clear_o    (hdr_clear),
+      .ll_known_o (hdr_ll_known),
+      .done_o     (hdr_done),
+      .stall_o    (hdr_stall),
+      .err_o      (hdr_err),
+      .nlen_o     (hdr_nlen),
+      .ll_len_o   (ll_len_q),
+      .d_len_o    (d_len_q),
+      .ll_cnt_o   (ll_cnt_q),
+      .d_cnt_o    (d_cnt_q)
   );
+
+  // The fixed table has all 288 symbols, a dynamic one HLIT + 257
+  assign tab_nsyms = fixed_tab_q ? 9'(NumLitLenFixed) : hdr_nlen;
 
   abz_inf_tab u_tab (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (tab_start),
-      .nsyms_i     (tab_nsyms_q),
+      .nsyms_i     (tab_nsyms),
       .lens_i      (ll_len_q),
       .counts_i    (ll_cnt_q),
       .par_inj_i   (tab_par_inj_i),
@@ -275,7 +246,6 @@ module abz_inf_dec
   logic [        31:0] peek;
   logic [         2:0] pad;
   logic [         3:0] take_bytes;
-  logic [         9:0] lens_total;
   logic                primary_next;
   logic                sub_read;
   logic [TabAddrW-1:0] sub_addr;
@@ -296,17 +266,8 @@ module abz_inf_dec
     src_start     = 1'b0;
     job_ready_o   = 1'b0;
     stored_rem_d  = stored_rem_q;
-    have_d        = have_q;
-    prev_len_d    = prev_len_q;
-    cl_build      = 1'b0;
-    lens_clear    = 1'b0;
+    hdr_start     = 1'b0;
     lens_fixed    = 1'b0;
-    lw_valid      = '0;
-    cl_go         = 1'b0;
-    cl_used       = '0;
-    lw_start      = '0;
-    lw_count      = '0;
-    lw_value      = '0;
     tab_start     = 1'b0;
     dtab_start    = 1'b0;
     ll_started_d  = ll_started_q;
@@ -319,7 +280,6 @@ module abz_inf_dec
     peek          = bits_at(win_q, '0);
     pad           = 3'd0 - phase_q;
     take_bytes    = '0;
-    lens_total    = 10'(nlen_q) + 10'(ndist_q);
     match_len     = '0;
     len_extra     = '0;
     dist_off      = '0;
@@ -376,7 +336,10 @@ module abz_inf_dec
               end
               state_d = DecDynWait;
             end
-            2'd2: state_d = DecDynCounts;
+            2'd2: begin
+              hdr_start = 1'b1;
+              state_d   = DecDynHdr;
+            end
             default: begin
               err_d   = ErrBlockType;
               state_d = DecDrain;
@@ -415,72 +378,18 @@ module abz_inf_dec
         end
       end
 
-      DecDynCounts: begin
-        if (nbits_q >= WinCntW'(14)) begin
-          consume     = 7'd14;
-          lens_clear  = 1'b1;
-          // The cached fixed table no longer matches the lengths once they are cleared
-          fixed_tab_d = 1'b0;
-          have_d      = '0;
-          prev_len_d  = '0;
-          if (peek[4:0] > 5'd29 || peek[9:5] > 5'd29) begin
-            err_d   = ErrTooManySyms;
-            state_d = DecDrain;
-          end else begin
-            state_d = DecDynCl;
-          end
-        end
-      end
-
-      DecDynCl: begin
-        if (nbits_q >= WinCntW'(3) * WinCntW'(ncl_q)) begin
-          consume = ConsumeW'(3 * ncl_q);
-          state_d = DecClBuild;
-        end
-      end
-
-      DecClBuild: begin
-        cl_build = 1'b1;
-        state_d  = DecDynLens;
-      end
-
-      DecDynLens: begin
-        if (cl_err != ErrNone) begin
-          err_d   = cl_err;
+      DecDynHdr: begin
+        consume = hdr_consume;
+        // The cached fixed table no longer matches the lengths once they are cleared
+        if (hdr_clear) fixed_tab_d = 1'b0;
+        if (hdr_err != ErrNone) begin
+          err_d   = hdr_err;
           state_d = DecDrain;
-        end else if (nbits_q >= WinCntW'(ClWinW) || src_exhausted) begin
-          // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
-          cl_go   = 1'b1;
-          cl_used = '0;
-          for (int unsigned k = 0; k < ClPerCycle; k++) begin
-            if (cl_go && have_d < lens_total &&
-                WinCntW'(cl_used) + WinCntW'(cl_nbits[k]) <= nbits_q) begin
-              cl_used = cl_used + ConsumeW'(cl_nbits[k]);
-              if ((cl_sym[k] == 5'd16 && have_d == '0) ||
-                  (have_d + 10'(cl_count[k]) > lens_total)) begin
-                err_d   = ErrBadRepeat;
-                state_d = DecDrain;
-                cl_go   = 1'b0;
-              end else begin
-                lw_valid[k] = 1'b1;
-                lw_start[k] = have_d;
-                lw_count[k] = cl_count[k];
-                lw_value[k] = (cl_sym[k] < 5'd16) ? 4'(cl_sym[k]) :
-                              ((cl_sym[k] == 5'd16) ? prev_len_d : 4'd0);
-                have_d = have_d + 10'(cl_count[k]);
-                prev_len_d = lw_value[k];
-              end
-            end else begin
-              cl_go = 1'b0;
-            end
-          end
-          consume = cl_used;
-          if (state_d == DecDynLens && have_d == lens_total) begin
-            dtab_start = 1'b1;
-            state_d    = DecDynWait;
-          end
+        end else if (hdr_done) begin
+          dtab_start = 1'b1;
+          state_d    = DecDynWait;
         end
-        if (!ll_started_q && have_q >= 10'(nlen_q) && state_q == DecDynLens) begin
+        if (!ll_started_q && hdr_ll_known) begin
           tab_start    = 1'b1;
           ll_started_d = 1'b1;
           fixed_tab_d  = 1'b0;
@@ -601,8 +510,7 @@ module abz_inf_dec
     endcase
 
     // Stop at the end of the source
-    if (src_exhausted && state_q inside {DecBlkHdr, DecStoredLen, DecDynCounts, DecDynCl,
-                                         DecTrailer} &&
+    if (src_exhausted && state_q inside {DecBlkHdr, DecStoredLen, DecTrailer} &&
         consume == '0 && state_d == state_q) begin
       err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
       trunc_d = 1'b1;
@@ -614,8 +522,7 @@ module abz_inf_dec
       trunc_d = 1'b1;
       state_d = DecDrain;
     end
-    if (src_exhausted && state_q == DecDynLens && consume == '0 && state_d == state_q &&
-        cl_err == ErrNone) begin
+    if (src_exhausted && state_q == DecDynHdr && hdr_stall) begin
       err_d   = (src_err != ErrNone) ? src_err : ErrTruncated;
       trunc_d = 1'b1;
       state_d = DecDrain;
@@ -641,22 +548,6 @@ module abz_inf_dec
     if (tab_start) entry_valid_d = 1'b0;
   end
 
-  abz_inf_lens u_lens (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (lens_clear),
-      .fixed_i   (lens_fixed),
-      .nlen_i    (nlen_q),
-      .wr_valid_i(lw_valid),
-      .wr_start_i(lw_start),
-      .wr_count_i(lw_count),
-      .wr_value_i(lw_value),
-      .ll_len_o  (ll_len_q),
-      .d_len_o   (d_len_q),
-      .ll_cnt_o  (ll_cnt_q),
-      .d_cnt_o   (d_cnt_q)
-  );
-
   // Sequencer state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -675,13 +566,6 @@ module abz_inf_dec
       tok_stage_valid_q <= 1'b0;
       tok_stage_q       <= '0;
       stored_rem_q      <= '0;
-      nlen_q            <= '0;
-      ndist_q           <= '0;
-      ncl_q             <= '0;
-      have_q            <= '0;
-      prev_len_q        <= '0;
-      cl_len_q          <= '0;
-      tab_nsyms_q       <= '0;
       tab_rd_addr_q     <= '0;
       entry_valid_q     <= 1'b0;
       ll_started_q      <= 1'b0;
@@ -699,8 +583,6 @@ module abz_inf_dec
       bitpos_q          <= bitpos_q + PosW'(consume_q);
       consume_q         <= consume;
       stored_rem_q      <= stored_rem_d;
-      have_q            <= have_d;
-      prev_len_q        <= prev_len_d;
       tab_rd_addr_q     <= tab_rd_addr;
       entry_valid_q     <= entry_valid_d;
       ll_started_q      <= ll_started_d;
@@ -718,21 +600,7 @@ module abz_inf_dec
         bitpos_q  <= '0;
         consume_q <= '0;
       end
-      if (state_q == DecDynCounts && consume != '0) begin
-        nlen_q       <= 9'(peek[4:0]) + 9'd257;
-        ndist_q      <= 6'(peek[9:5]) + 6'd1;
-        ncl_q        <= 5'(peek[13:10]) + 5'd4;
-        tab_nsyms_q  <= 9'(peek[4:0]) + 9'd257;
-        ll_started_q <= 1'b0;
-      end
-      if (lens_fixed) begin
-        tab_nsyms_q <= 9'(NumLitLenFixed);
-      end
-      if (state_q == DecDynCl && consume != '0) begin
-        for (int unsigned i = 0; i < NumCodeLen; i++) begin
-          cl_len_q[ClOrder[i]] <= (5'(i) < ncl_q) ? win_q[3*i+:3] : 3'd0;
-        end
-      end
+      if (hdr_clear) ll_started_q <= 1'b0;
     end
   end
 
@@ -760,8 +628,9 @@ module abz_inf_dec
       .count_o    (fifo_count)
   );
 
-  // Leave the header parser when the source ends inside a header
+  // Leave the header parsers when the source ends inside a header
   assign frame_abort = (state_q == DecFrame) && (state_d != DecFrame) && !frame_done;
+  assign hdr_abort   = (state_q == DecDynHdr) && (state_d != DecDynHdr);
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
@@ -770,7 +639,6 @@ module abz_inf_dec
   `ABZ_ASSERT(DecWindowBound, nbits_q <= WinCntW'(WinBits))
   `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
   `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
-  `ABZ_ASSERT(DecHaveBound, have_q <= 10'(nlen_q) + 10'(ndist_q) || state_q != DecDynLens)
   `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
   `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
 

@@ -10,6 +10,7 @@ package abz_inflate_pkg;
   localparam int unsigned RefillBytes = 8;
   localparam int unsigned RefillLimit = WinBits - 8 * RefillBytes;
   localparam int unsigned MaxTokenBits = 48;
+  localparam int unsigned ConsumeW = 7;
   localparam int unsigned PosW = LenW + 3;
 
   // Literal/length table

@@ -16,6 +16,7 @@ rtl/inflate/abz_inf_frame.sv
 rtl/inflate/abz_inf_lens.sv
 rtl/inflate/abz_inf_tab.sv
 rtl/inflate/abz_inf_dtab.sv
+rtl/inflate/abz_inf_hdr.sv
 rtl/inflate/abz_inf_dec.sv
 rtl/inflate/abz_inf_copy.sv
 rtl/inflate/abz_inflate.sv

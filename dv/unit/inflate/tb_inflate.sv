@@ -1339,9 +1339,7 @@ module tb_inflate;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (u_dut.u_dec.state_q inside {u_dut.u_dec.DecDynCounts, u_dut.u_dec.DecDynCl,
-                                      u_dut.u_dec.DecClBuild, u_dut.u_dec.DecDynLens,
-                                      u_dut.u_dec.DecDynWait}) begin
+      if (u_dut.u_dec.state_q inside {u_dut.u_dec.DecDynHdr, u_dut.u_dec.DecDynWait}) begin
         dyn_run++;
       end else if (dyn_run != 0) begin
         dyn_blocks++;
@@ -1349,7 +1347,7 @@ module tb_inflate;
         if (dyn_run > dyn_max) dyn_max = dyn_run;
         if (dyn_run > 300) begin
           $display("long header: %0d cycles in job %0d, %0d lengths", dyn_run, job_idx - 1,
-                   int'(u_dut.u_dec.nlen_q) + int'(u_dut.u_dec.ndist_q));
+                   int'(u_dut.u_dec.u_hdr.nlen_q) + int'(u_dut.u_dec.u_hdr.ndist_q));
         end
         dyn_run = 0;
       end

@@ -1,0 +1,247 @@
+// Dynamic block header parser
+
+`include "abz_assert.svh"
+
+module abz_inf_hdr
+  import abz_pkg::*;
+  import abz_inflate_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    start_i,
+    input  logic                                    abort_i,
+    input  logic                                    fixed_i,
+    input  logic [              63:0]               bits_i,
+    input  logic [       WinCntW-1:0]               nbits_i,
+    input  logic                                    exhausted_i,
+    output logic [      ConsumeW-1:0]               consume_o,
+    output logic                                    clear_o,
+    output logic                                    ll_known_o,
+    output logic                                    done_o,
+    output logic                                    stall_o,
+    output err_e                                    err_o,
+    output logic [               8:0]               nlen_o,
+    output logic [NumLitLenFixed-1:0][         3:0] ll_len_o,
+    output logic [  NumDistFixed-1:0][         3:0] d_len_o,
+    output logic [     MaxCodeBits:1][  LlCntW-1:0] ll_cnt_o,
+    output logic [     MaxCodeBits:1][DistCntW-1:0] d_cnt_o
+);
+
+  typedef enum logic [2:0] {
+    HdrIdle,
+    HdrCounts,
+    HdrCl,
+    HdrClBuild,
+    HdrLens
+  } hdr_state_e;
+
+  // Code-length code order
+  localparam logic [NumCodeLen-1:0][4:0] ClOrder = {
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
+  };
+
+  hdr_state_e                       state_q;
+  hdr_state_e                       state_d;
+  logic       [           8:0]      nlen_q;
+  logic       [           5:0]      ndist_q;
+  logic       [           4:0]      ncl_q;
+  logic       [           9:0]      have_q;
+  logic       [           9:0]      have_d;
+  logic       [           3:0]      prev_len_q;
+  logic       [           3:0]      prev_len_d;
+  logic       [NumCodeLen-1:0][2:0] cl_len_q;
+  logic       [           9:0]      lens_total;
+  logic       [  ConsumeW-1:0]      consume;
+  err_e                             err;
+  logic                             lens_clear;
+
+  // Code-length decoder
+  logic                             cl_build;
+  err_e                             cl_err;
+  logic       [ClPerCycle-1:0][4:0] cl_sym;
+  logic       [ClPerCycle-1:0][4:0] cl_nbits;
+  logic       [ClPerCycle-1:0][7:0] cl_count;
+  logic                             cl_go;
+  logic       [  ConsumeW-1:0]      cl_used;
+
+  // Length writes
+  logic       [ClPerCycle-1:0]      lw_valid;
+  logic       [ClPerCycle-1:0][9:0] lw_start;
+  logic       [ClPerCycle-1:0][7:0] lw_count;
+  logic       [ClPerCycle-1:0][3:0] lw_value;
+
+  abz_inf_cl u_cl (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .build_i(cl_build),
+      .lens_i (cl_len_q),
+      .err_o  (cl_err),
+      .bits_i (bits_i[ClWinW-1:0]),
+      .sym_o  (cl_sym),
+      .nbits_o(cl_nbits),
+      .count_o(cl_count)
+  );
+
+  abz_inf_lens u_lens (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (lens_clear),
+      .fixed_i   (fixed_i),
+      .nlen_i    (nlen_q),
+      .wr_valid_i(lw_valid),
+      .wr_start_i(lw_start),
+      .wr_count_i(lw_count),
+      .wr_value_i(lw_value),
+      .ll_len_o  (ll_len_o),
+      .d_len_o   (d_len_o),
+      .ll_cnt_o  (ll_cnt_o),
+      .d_cnt_o   (d_cnt_o)
+  );
+
+  // Header steps
+  always_comb begin
+    state_d    = state_q;
+    consume    = '0;
+    err        = ErrNone;
+    lens_clear = 1'b0;
+    cl_build   = 1'b0;
+    have_d     = have_q;
+    prev_len_d = prev_len_q;
+    lw_valid   = '0;
+    lw_start   = '0;
+    lw_count   = '0;
+    lw_value   = '0;
+    cl_go      = 1'b0;
+    cl_used    = '0;
+    lens_total = 10'(nlen_q) + 10'(ndist_q);
+    done_o     = 1'b0;
+
+    unique case (state_q)
+      HdrIdle: ;
+
+      // Take HLIT, HDIST and HCLEN
+      HdrCounts: begin
+        if (nbits_i >= WinCntW'(14)) begin
+          consume    = ConsumeW'(14);
+          lens_clear = 1'b1;
+          have_d     = '0;
+          prev_len_d = '0;
+          if (bits_i[4:0] > 5'd29 || bits_i[9:5] > 5'd29) err = ErrTooManySyms;
+          else state_d = HdrCl;
+        end
+      end
+
+      // Take the code-length code lengths
+      HdrCl: begin
+        if (nbits_i >= WinCntW'(3) * WinCntW'(ncl_q)) begin
+          consume = ConsumeW'(3 * ncl_q);
+          state_d = HdrClBuild;
+        end
+      end
+
+      HdrClBuild: begin
+        cl_build = 1'b1;
+        state_d  = HdrLens;
+      end
+
+      HdrLens: begin
+        if (cl_err != ErrNone) begin
+          err = cl_err;
+        end else if (nbits_i >= WinCntW'(ClWinW) || exhausted_i) begin
+          // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
+          cl_go = 1'b1;
+          for (int unsigned k = 0; k < ClPerCycle; k++) begin
+            if (cl_go && have_d < lens_total &&
+                WinCntW'(cl_used) + WinCntW'(cl_nbits[k]) <= nbits_i) begin
+              cl_used = cl_used + ConsumeW'(cl_nbits[k]);
+              if ((cl_sym[k] == 5'd16 && have_d == '0) ||
+                  (have_d + 10'(cl_count[k]) > lens_total)) begin
+                err   = ErrBadRepeat;
+                cl_go = 1'b0;
+              end else begin
+                lw_valid[k] = 1'b1;
+                lw_start[k] = have_d;
+                lw_count[k] = cl_count[k];
+                lw_value[k] = (cl_sym[k] < 5'd16) ? 4'(cl_sym[k]) :
+                              ((cl_sym[k] == 5'd16) ? prev_len_d : 4'd0);
+                have_d = have_d + 10'(cl_count[k]);
+                prev_len_d = lw_value[k];
+              end
+            end else begin
+              cl_go = 1'b0;
+            end
+          end
+          consume = cl_used;
+          done_o  = (err == ErrNone) && (have_d == lens_total);
+        end
+      end
+
+      default: state_d = HdrIdle;
+    endcase
+
+    if (err != ErrNone || done_o) state_d = HdrIdle;
+  end
+
+  assign consume_o = consume;
+  assign err_o = err;
+  assign clear_o = lens_clear;
+  assign nlen_o = nlen_q;
+  assign ll_known_o = (state_q == HdrLens) && (have_q >= 10'(nlen_q));
+  assign stall_o    = (state_q inside {HdrCounts, HdrCl, HdrLens}) && (consume == '0) &&
+                      (err == ErrNone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= HdrIdle;
+      nlen_q     <= '0;
+      ndist_q    <= '0;
+      ncl_q      <= '0;
+      have_q     <= '0;
+      prev_len_q <= '0;
+      cl_len_q   <= '0;
+    end else begin
+      if (start_i) state_q <= HdrCounts;
+      else if (abort_i) state_q <= HdrIdle;
+      else state_q <= state_d;
+      have_q     <= have_d;
+      prev_len_q <= prev_len_d;
+
+      // Load the counts and the code-length code
+      if (lens_clear) begin
+        nlen_q  <= 9'(bits_i[4:0]) + 9'd257;
+        ndist_q <= 6'(bits_i[9:5]) + 6'd1;
+        ncl_q   <= 5'(bits_i[13:10]) + 5'd4;
+      end
+      if (state_q == HdrCl && consume != '0) begin
+        for (int unsigned i = 0; i < NumCodeLen; i++) begin
+          cl_len_q[ClOrder[i]] <= (5'(i) < ncl_q) ? bits_i[3*i+:3] : 3'd0;
+        end
+      end
+    end
+  end
+
+  // Checks
+  `ABZ_ASSERT(HdrHaveBound, state_q == HdrLens |-> have_q <= 10'(nlen_q) + 10'(ndist_q))
+  `ABZ_ASSERT(HdrStartIdle, start_i |-> state_q == HdrIdle)
+  `ABZ_ASSERT(HdrConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_i)
+  `ABZ_ASSERT_KNOWN(HdrStateKnown, state_q)
+
+endmodule
