@@ -326,6 +326,7 @@ module tb_inflate;
     // results
     byte unsigned out        [$ ];
     int           cycles;
+    int           phase      [13];
 
     function new(string name, int framing, byte unsigned src[], int dst_len, int expect_err);
       this.name       = name;
@@ -1354,6 +1355,75 @@ module tb_inflate;
     end
   end
 
+  // Cycles of each throughput job by decoder phase, while one job runs at a time
+  string phase_name[13] = '{
+      "job accepted",
+      "framing header",
+      "block header, stored data",
+      "dynamic header",
+      "table build after header",
+      "decode, token issued",
+      "decode, secondary read",
+      "decode, entry read",
+      "decode, window refill",
+      "decode, token FIFO full",
+      "decode, end of block",
+      "trailer and source drain",
+      "copier and completion"
+  };
+  int phase_job = -1;
+  bit phase_ended;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      phase_job = -1;
+    end else if (job_valid && job_ready) begin
+      phase_job   = job_idx - 1;
+      phase_ended = 1'b0;
+      if (cases[phase_job].perf) cases[phase_job].phase[0]++;
+    end else if (phase_job >= 0 && phase_job >= done_job && cases[phase_job].perf) begin
+      int p;
+      case (u_dut.u_dec.state_q)
+        u_dut.u_dec.DecFrame: p = 1;
+        u_dut.u_dec.DecBlkHdr, u_dut.u_dec.DecStoredLen, u_dut.u_dec.DecStored: p = 2;
+        u_dut.u_dec.DecDynHdr: p = 3;
+        u_dut.u_dec.DecDynWait: p = 4;
+        u_dut.u_dec.DecDecode: begin
+          if (u_dut.u_dec.emit) p = 5;
+          else if (u_dut.u_dec.sub_read) p = 6;
+          else if (!u_dut.u_dec.entry_valid_q) p = 7;
+          else if (u_dut.u_dec.nbits_q < 8'(abz_inflate_pkg::MaxTokenBits) &&
+                   !u_dut.u_dec.src_exhausted) p = 8;
+          else if (!u_dut.u_dec.can_emit) p = 9;
+          else p = 10;
+        end
+        u_dut.u_dec.DecTrailer, u_dut.u_dec.DecDrain: p = 11;
+        default: p = phase_ended ? 12 : 0;
+      endcase
+      cases[phase_job].phase[p]++;
+      if (u_dut.u_dec.emit && u_dut.u_dec.emit_tok.kind == abz_inflate_pkg::TokEnd) begin
+        phase_ended = 1'b1;
+      end
+    end
+  end
+
+  // Print the mean cycles per job of each phase over a set of cases
+  function automatic void print_phases(string title, int idx[$]);
+    real total;
+    total = 0.0;
+    if (idx.size() == 0) return;
+    foreach (idx[i]) total += real'(cases[idx[i]].cycles);
+    $display("phases of %s, %0d jobs, %0.1f cycles per job", title, idx.size(),
+             total / idx.size());
+    foreach (phase_name[p]) begin
+      real sum;
+      sum = 0.0;
+      foreach (idx[i]) sum += real'(cases[idx[i]].phase[p]);
+      $display("  %-28s %8.1f cycles per job %5.1f%%", phase_name[p], sum / idx.size(),
+               (total == 0.0) ? 0.0 : 100.0 * sum / total);
+    end
+  endfunction
+
   // A completion is checked once the job's last output beat is in too
   job_done_t done_q[$];
 
@@ -1612,6 +1682,12 @@ module tb_inflate;
       $display("corpus %-8s %3d files: %5.2f bytes/cycle over all bytes, %5.2f mean of files%s",
                cuts[j], count, real'(bytes) / real'(cycles), rate_sum / count,
                (cuts[j] == "whole") ? " (target 2.5)" : "");
+    end
+    foreach (cuts[j]) begin
+      int idx[$];
+      if (j > 0 && cuts[j] inside {cuts[0:j-1]}) continue;
+      foreach (cuts[i]) if (cuts[i] == cuts[j]) idx.push_back(first + i);
+      print_phases({"corpus ", cuts[j]}, idx);
     end
   endtask
 
