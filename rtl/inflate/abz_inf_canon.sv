@@ -14,6 +14,7 @@ module abz_inf_canon #(
     input  logic [NumSyms-1:0][SymW-1:0] sorted_i,
     output logic                         valid_o,
     output logic [        3:0]           len_o,
+    output logic [   IdxW-1:0]           rank_o,
     output logic [   SymW-1:0]           sym_o
 );
 
@@ -47,7 +48,8 @@ module abz_inf_canon #(
       len_o = len_o | ({4{first[l]}} & 4'(l));
       index = index | ({(MaxLen + 1) {first[l]}} & index_at[l]);
     end
-    sym_o = (index < (MaxLen + 1)'(NumSyms)) ? sorted_i[IdxW'(index)] : '0;
+    rank_o = IdxW'(index);
+    sym_o  = (index < (MaxLen + 1)'(NumSyms)) ? sorted_i[IdxW'(index)] : '0;
   end
 
   `ABZ_STATIC_ASSERT(CanonLenFits, MaxLen <= 15)

@@ -97,8 +97,12 @@ module abz_inf_cl
   for (genvar o = 0; o <= LastOffset; o++) begin : gen_offset
     logic             valid;
     logic [      3:0] code_len;
+    logic [ SymW-1:0] rank;
     logic [ SymW-1:0] sym;
     logic [ClMax-1:0] after;
+    logic             unused_rank;
+
+    assign unused_rank = ^rank;
 
     abz_inf_canon #(
         .MaxLen (ClMax),
@@ -111,6 +115,7 @@ module abz_inf_cl
         .sorted_i    (sorted_q),
         .valid_o     (valid),
         .len_o       (code_len),
+        .rank_o      (rank),
         .sym_o       (sym)
     );
 

@@ -124,7 +124,7 @@ module abz_inf_dec
   logic                                              dtab_done;
   err_e                                              dtab_err;
   logic       [       MaxDistOffset:1]               dist_ok;
-  logic       [       MaxDistOffset:1][         5:0] dist_bits;
+  logic       [       MaxDistOffset:1][ConsumeW-1:0] dist_step;
   logic       [       MaxDistOffset:1][   DistW-1:0] dist_value;
   logic                                              ll_started_q;
   logic                                              ll_started_d;
@@ -212,7 +212,7 @@ module abz_inf_dec
       .err_o   (dtab_err),
       .window_i(win_q[MaxDistOffset+DistBitsW-1:1]),
       .ok_o    (dist_ok),
-      .bits_o  (dist_bits),
+      .step_o  (dist_step),
       .dist_o  (dist_value)
   );
 
@@ -246,6 +246,9 @@ module abz_inf_dec
   logic [        31:0] peek;
   logic [         2:0] pad;
   logic [         3:0] take_bytes;
+  logic                step_ready;
+  logic [ConsumeW-1:0] step_bits;
+  logic [ConsumeW-1:0] shift;
   logic                primary_next;
   logic                sub_read;
   logic [TabAddrW-1:0] sub_addr;
@@ -272,6 +275,9 @@ module abz_inf_dec
     dtab_start    = 1'b0;
     ll_started_d  = ll_started_q;
     fixed_tab_d   = fixed_tab_q;
+    step_ready    = 1'b0;
+    step_bits     = '0;
+    shift         = '0;
     primary_next  = 1'b0;
     sub_read      = 1'b0;
     sub_addr      = '0;
@@ -418,38 +424,45 @@ module abz_inf_dec
       end
 
       DecDecode: begin
-        if (!entry_valid_q) begin
-          primary_next = 1'b1;
-        end else if (entry_par_err) begin
+        step_ready = entry_valid_q && (nbits_q >= WinCntW'(MaxTokenBits) || src_exhausted);
+
+        // Size and form the token of the entry
+        unique case (entry.kind)
+          EntLit1, EntLit2: begin
+            step_bits     = ConsumeW'(entry.nbits);
+            emit_tok.kind = TokLits;
+            emit_tok.nlit = (entry.kind == EntLit2) ? 4'd2 : 4'd1;
+            emit_tok.data = 64'(entry.payload[15:0]);
+          end
+          EntLen: begin
+            dist_off = entry.payload[16:12];
+            len_extra = 5'(bits_at(win_q, ConsumeW'(entry.nbits))) &
+                ((5'd1 << entry.payload[11:9]) - 5'd1);
+            match_len = entry.payload[8:0] + 9'(len_extra);
+            step_bits = dist_step[dist_off];
+            emit_tok.kind = TokMatch;
+            emit_tok.data = 64'({dist_value[dist_off], 7'd0, match_len});
+          end
+          EntSub:  step_bits = '0;
+          default: step_bits = ConsumeW'(entry.nbits);
+        endcase
+
+        // Move the window and read the next entry from ready and room alone, because the checks
+        // below come too late for the loop. Neither matters once the job has failed.
+        primary_next = !entry_valid_q ||
+                       (step_ready && can_emit && entry.kind inside {EntLit1, EntLit2, EntLen});
+        if (step_ready && (can_emit || !(entry.kind inside {EntLit1, EntLit2, EntLen}))) begin
+          shift = step_bits;
+        end
+
+        // Check the token
+        if (entry_valid_q && entry_par_err) begin
           tab_par_evt_o = 1'b1;
           err_d         = ErrParity;
           state_d       = DecDrain;
-        end else if (nbits_q >= WinCntW'(MaxTokenBits) || src_exhausted) begin
-          unique case (entry.kind)
-            EntLit1, EntLit2: begin
-              consume       = ConsumeW'(entry.nbits);
-              emit_tok.kind = TokLits;
-              emit_tok.nlit = (entry.kind == EntLit2) ? 4'd2 : 4'd1;
-              emit_tok.data = 64'(entry.payload[15:0]);
-            end
-            EntLen: begin
-              dist_off = entry.payload[16:12];
-              len_extra = 5'(bits_at(win_q, ConsumeW'(entry.nbits))) &
-                  ((5'd1 << entry.payload[11:9]) - 5'd1);
-              match_len = entry.payload[8:0] + 9'(len_extra);
-              consume = ConsumeW'(dist_off) + ConsumeW'(dist_bits[dist_off]);
-              emit_tok.kind = TokMatch;
-              emit_tok.data = 64'({dist_value[dist_off], 7'd0, match_len});
-            end
-            EntSub: begin
-              consume = '0;
-            end
-            default: begin
-              consume = ConsumeW'(entry.nbits);
-            end
-          endcase
-
-          if (src_exhausted && (WinCntW'(consume) > nbits_q ||
+        end else if (step_ready) begin
+          consume = step_bits;
+          if (src_exhausted && (WinCntW'(step_bits) > nbits_q ||
                                 (entry.kind == EntSub && nbits_q <= WinCntW'(PrimaryBits)))) begin
             err_d   = ErrTruncated;
             trunc_d = 1'b1;
@@ -469,8 +482,7 @@ module abz_inf_dec
           end else if (entry.kind == EntEob) begin
             state_d = bfinal_q ? DecTrailer : DecBlkHdr;
           end else if (can_emit) begin
-            emit         = 1'b1;
-            primary_next = 1'b1;
+            emit = 1'b1;
           end else begin
             consume = '0;
           end
@@ -529,11 +541,13 @@ module abz_inf_dec
     end
 
     // Consume from the refilled window
-    win_d       = win_plus >> consume;
+    if (state_q != DecDecode) shift = consume;
+    win_d       = win_plus >> shift;
     nbits_d     = nbits_plus - WinCntW'(consume);
 
-    // Next table read
-    tab_rd_en   = (state_d == DecDecode);
+    // Next table read. The read enable does not wait for the checks, because a spare read of a
+    // finished table is harmless.
+    tab_rd_en   = (state_q == DecDecode) || (state_q == DecDynWait && tab_done);
     tab_rd_addr = tab_rd_addr_q;
     if (state_q != DecDecode || primary_next) begin
       tab_rd_addr   = TabAddrW'(primary_addr(win_d[PrimaryBits-1:0]));
@@ -638,6 +652,9 @@ module abz_inf_dec
   `ABZ_ASSERT(DecTokFifoRoom, tok_stage_valid_q |-> fifo_ready)
   `ABZ_ASSERT(DecWindowBound, nbits_q <= WinCntW'(WinBits))
   `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
+  `ABZ_ASSERT(
+      DecShiftAgrees,
+      state_q == DecDecode && state_d inside {DecDecode, DecBlkHdr, DecTrailer} |-> shift == consume)
   `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
   `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
   `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)

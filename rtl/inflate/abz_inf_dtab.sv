@@ -15,7 +15,7 @@ module abz_inf_dtab
     output err_e                                             err_o,
     input  logic [MaxDistOffset+DistBitsW-1:1]               window_i,
     output logic [            MaxDistOffset:1]               ok_o,
-    output logic [            MaxDistOffset:1][         5:0] bits_o,
+    output logic [            MaxDistOffset:1][ConsumeW-1:0] step_o,
     output logic [            MaxDistOffset:1][   DistW-1:0] dist_o
 );
 
@@ -39,6 +39,7 @@ module abz_inf_dtab
   logic      [   MaxCodeBits:1][LimitW-1:0] limit_q;
   logic      [   MaxCodeBits:1][LimitW-1:0] index_base_q;
   logic      [NumDistFixed-1:0][  SymW-1:0] sorted_q;
+  logic      [NumDistFixed-1:0][       4:0] total_q;
 
   logic      [      SpaceW-1:0]             first_plus;
   logic                                     kraft_over;
@@ -66,6 +67,7 @@ module abz_inf_dtab
       limit_q      <= '0;
       index_base_q <= '0;
       sorted_q     <= '0;
+      total_q      <= '0;
     end else if (start_i) begin
       state_q    <= DtLimits;
       err_q      <= ErrNone;
@@ -92,7 +94,10 @@ module abz_inf_dtab
         DtSort: begin
           if (sym_len != 4'd0) begin
             sorted_q[next_rank_q[sym_len][SymW-1:0]] <= sym_q[SymW-1:0];
-            next_rank_q[sym_len]                     <= next_rank_q[sym_len] + 1'b1;
+            total_q[next_rank_q[sym_len][SymW-1:0]] <= 5'(sym_len) + 5'(dist_extra(
+                sym_q[SymW-1:0]
+            ));
+            next_rank_q[sym_len] <= next_rank_q[sym_len] + 1'b1;
           end
           sym_q <= sym_q + 1'b1;
           if (sym_q == (SymW + 1)'(NumDistFixed - 1)) state_q <= DtDone;
@@ -110,6 +115,7 @@ module abz_inf_dtab
     logic [DistBitsW-1:0] bits;
     logic                 valid;
     logic [          3:0] code_len;
+    logic [     SymW-1:0] rank;
     logic [     SymW-1:0] sym;
     logic [          3:0] extra;
     logic [         12:0] after_code;
@@ -128,17 +134,24 @@ module abz_inf_dtab
         .sorted_i    (sorted_q),
         .valid_o     (valid),
         .len_o       (code_len),
+        .rank_o      (rank),
         .sym_o       (sym)
     );
 
+    // The bit count takes the code length and extra bits of the rank straight from total_q,
+    // because it lies on the decoder's one-cycle loop and the symbol lookup does not
     always_comb begin
       extra       = dist_extra(sym);
       after_code  = 13'(bits >> code_len);
       extra_value = after_code & ((13'd1 << extra) - 13'd1);
       ok_o[o]     = valid && (sym < SymW'(NumDist));
-      bits_o[o]   = ok_o[o] ? (6'(code_len) + 6'(extra)) : (valid ? 6'(code_len) : 6'd1);
+      step_o[o]   = ConsumeW'(o) + (valid ? ConsumeW'(total_q[rank]) : ConsumeW'(1));
       dist_o[o]   = dist_base(sym) + DistW'(extra_value);
     end
+
+    `ABZ_ASSERT(DtabStepMatches,
+                done_o && err_q == ErrNone && valid |->
+                step_o[o] == ConsumeW'(o) + ConsumeW'(code_len) + ConsumeW'(extra))
   end
 
   // Checks

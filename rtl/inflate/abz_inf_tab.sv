@@ -243,16 +243,27 @@ module abz_inf_tab
   logic [FillLanes-1:0]               s1_pair_ok;
   pos_t [FillLanes-1:0]               s1_pair_pos;
 
+  // Secondary sizes are summed as a tree, because a chain of eight adders does not fit the cycle
+  logic [FillLanes-1:0][TabAddrW-1:0] s1_sub_size;
+  logic [FillLanes-1:0][TabAddrW-1:0] s1_before;
+
+  always_comb begin
+    for (int unsigned j = 0; j < FillLanes; j++) begin
+      s1_long[j]     = s1_primary_q && s1_cov_q[j] && (s1_len_q[j] > 4'(PrimaryBits));
+      s1_sub_size[j] = (s1_valid_q[j] && s1_long[j]) ? (TabAddrW'(1) << s1_sub_bits_q[j]) : '0;
+    end
+    s1_before = '0;
+    for (int unsigned j = 1; j < FillLanes; j++) begin
+      for (int unsigned k = 0; k < j; k++) s1_before[j] = s1_before[j] + s1_sub_size[k];
+    end
+  end
+
   always_comb begin
     window_first = window(s1_rank_q[0]);
-    s1_alloc_sum = sub_alloc_q;
+    s1_alloc_sum = sub_alloc_q + s1_before[FillLanes-1] + s1_sub_size[FillLanes-1];
     for (int unsigned j = 0; j < FillLanes; j++) begin
       s1_sym[j]      = window_first[3'(s1_rank_q[j]-s1_rank_q[0])];
-      s1_long[j]     = s1_primary_q && s1_cov_q[j] && (s1_len_q[j] > 4'(PrimaryBits));
-      s1_sub_base[j] = s1_alloc_sum;
-      if (s1_valid_q[j] && s1_long[j]) begin
-        s1_alloc_sum = s1_alloc_sum + (TabAddrW'(1) << s1_sub_bits_q[j]);
-      end
+      s1_sub_base[j] = sub_alloc_q + s1_before[j];
       s1_pair_ok[j]  = s1_primary_q && s1_cov_q[j] && (s1_len_q[j] < 4'(PrimaryBits)) &&
                        !s1_sym[j][8];
       s1_pair_pos[j] = pos_t'(PrimaryBits'(s1_pos_q[j][PosW15-2:MaxCodeBits-PrimaryBits] <<
