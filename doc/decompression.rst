@@ -147,9 +147,11 @@ of the DEFLATE format specification. Their table is built by the first fixed
 block and stays loaded for later fixed blocks until a dynamic header replaces
 it. A dynamic block carries its own codes.
 
-The decoder reads the code-length code of a dynamic block in one cycle and then
-up to four code-length symbols a cycle. The literal/length decode table has a 10-bit
-primary part and secondary tables for longer codes. It is built several
+The header of a dynamic block is read by the header parser (``abz_inf_hdr``)
+inside the decoder, which also holds the code lengths. It reads the code-length
+code in one cycle and then up to four code-length symbols a cycle. The
+literal/length decode table has a 10-bit primary part and secondary tables for
+longer codes. It is built several
 entries a cycle, and its build starts as soon as the last literal/length code
 length is known, while the distance code lengths are still being read. A
 primary entry holds two literals when both of their codes fit in its 10 bits.
@@ -163,8 +165,13 @@ In the decode loop the decoder resolves, in one cycle, a literal/length
 symbol with its extra bits and, for a length, the distance symbol with its
 extra bits. A code longer than 10 bits takes one more cycle. The distance code
 is decoded from a small register table at every offset at which it can start,
-while the literal/length entry is being read, so that the loop holds one table
-read, one add, a select and one shift.
+while the literal/length entry is being read. The table holds the code length
+plus extra bits of every rank, so each offset yields the bits that a token
+ending there consumes, and the loop holds one table read, a select and one
+shift. The window step and the next table read depend only on the entry kind,
+the window fill and the room in the token FIFO. The token checks (parity,
+truncation, unused codes) run beside them and only decide whether the token is
+sent and where the job stops.
 
 The copier writes up to 8 bytes a cycle into the history and copies matches
 from it. The history is held as two banks of 8-byte words (even and odd

@@ -13,8 +13,8 @@ module abz_inf_cl
     output err_e                       err_o,
     input  logic [    ClWinW-1:0]      bits_i,
     output logic [ClPerCycle-1:0][4:0] sym_o,
-    output logic [ClPerCycle-1:0][4:0] nbits_o,
-    output logic [ClPerCycle-1:0][7:0] count_o
+    output logic [ClPerCycle-1:0][7:0] count_o,
+    output logic [ClPerCycle-1:0][5:0] end_o
 );
 
   localparam int unsigned SymW = 5;
@@ -94,6 +94,7 @@ module abz_inf_cl
   logic [LastOffset:0][SymW-1:0] dec_sym;
   logic [LastOffset:0][     4:0] dec_nbits;
   logic [LastOffset:0][     7:0] dec_count;
+  logic [LastOffset:0][     5:0] dec_end;
   for (genvar o = 0; o <= LastOffset; o++) begin : gen_offset
     logic             valid;
     logic [      3:0] code_len;
@@ -145,30 +146,33 @@ module abz_inf_cl
           dec_count[o] = 8'd1;
         end
       endcase
+      dec_end[o] = 6'(o) + 6'(dec_nbits[o]);
     end
   end
 
-  // Each symbol starts where the one before it ends
+  // Each symbol starts where the one before it ends. The end of every offset is added up front,
+  // so that the chain from one symbol to the next is a select alone.
   always_comb begin
     logic [5:0] offset;
     offset = '0;
     for (int unsigned k = 0; k < ClPerCycle; k++) begin
       sym_o[k]   = '0;
-      nbits_o[k] = '0;
       count_o[k] = '0;
+      end_o[k]   = '0;
       for (int unsigned o = 0; o <= k * ClBitsW; o++) begin
         if (offset == 6'(o)) begin
           sym_o[k]   = dec_sym[o];
-          nbits_o[k] = dec_nbits[o];
           count_o[k] = dec_count[o];
+          end_o[k]   = dec_end[o];
         end
       end
-      offset = offset + 6'(nbits_o[k]);
+      offset = end_o[k];
     end
   end
 
   // Checks
-  `ABZ_ASSERT(ClFirstFits, nbits_o[0] <= 5'(ClBitsW))
+  `ABZ_ASSERT(ClFirstFits, end_o[0] != '0 && end_o[0] <= 6'(ClBitsW))
+  `ABZ_ASSERT(ClSecondFits, end_o[1] > end_o[0] && end_o[1] - end_o[0] <= 6'(ClBitsW))
   `ABZ_ASSERT_KNOWN(ClErrKnown, err_q)
 
 endmodule

@@ -77,8 +77,11 @@ module abz_inf_hdr
   logic                             cl_build;
   err_e                             cl_err;
   logic       [ClPerCycle-1:0][4:0] cl_sym;
-  logic       [ClPerCycle-1:0][4:0] cl_nbits;
   logic       [ClPerCycle-1:0][7:0] cl_count;
+  logic       [ClPerCycle-1:0][5:0] cl_end;
+  logic       [ClPerCycle-1:0][9:0] have_before;
+  logic       [ClPerCycle-1:0][9:0] have_after;
+  logic       [ClPerCycle-1:0][3:0] cl_value;
   logic                             cl_go;
   logic       [  ConsumeW-1:0]      cl_used;
 
@@ -96,8 +99,8 @@ module abz_inf_hdr
       .err_o  (cl_err),
       .bits_i (bits_i[ClWinW-1:0]),
       .sym_o  (cl_sym),
-      .nbits_o(cl_nbits),
-      .count_o(cl_count)
+      .count_o(cl_count),
+      .end_o  (cl_end)
   );
 
   abz_inf_lens u_lens (
@@ -115,6 +118,21 @@ module abz_inf_hdr
       .ll_cnt_o  (ll_cnt_o),
       .d_cnt_o   (d_cnt_o)
   );
+
+  // Lengths and values after each symbol, as if all were taken
+  always_comb begin
+    logic [9:0] run;
+    logic [3:0] prev;
+    run  = '0;
+    prev = prev_len_q;
+    for (int unsigned k = 0; k < ClPerCycle; k++) begin
+      have_before[k] = have_q + run;
+      run            = run + 10'(cl_count[k]);
+      have_after[k]  = have_q + run;
+      cl_value[k]    = (cl_sym[k] < 5'd16) ? 4'(cl_sym[k]) : ((cl_sym[k] == 5'd16) ? prev : 4'd0);
+      prev           = cl_value[k];
+    end
+  end
 
   // Header steps
   always_comb begin
@@ -169,21 +187,18 @@ module abz_inf_hdr
           // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
           cl_go = 1'b1;
           for (int unsigned k = 0; k < ClPerCycle; k++) begin
-            if (cl_go && have_d < lens_total &&
-                WinCntW'(cl_used) + WinCntW'(cl_nbits[k]) <= nbits_i) begin
-              cl_used = cl_used + ConsumeW'(cl_nbits[k]);
-              if ((cl_sym[k] == 5'd16 && have_d == '0) ||
-                  (have_d + 10'(cl_count[k]) > lens_total)) begin
+            if (cl_go && have_before[k] < lens_total && WinCntW'(cl_end[k]) <= nbits_i) begin
+              cl_used = ConsumeW'(cl_end[k]);
+              if ((cl_sym[k] == 5'd16 && have_before[k] == '0) || (have_after[k] > lens_total)) begin
                 err   = ErrBadRepeat;
                 cl_go = 1'b0;
               end else begin
                 lw_valid[k] = 1'b1;
-                lw_start[k] = have_d;
+                lw_start[k] = have_before[k];
                 lw_count[k] = cl_count[k];
-                lw_value[k] = (cl_sym[k] < 5'd16) ? 4'(cl_sym[k]) :
-                              ((cl_sym[k] == 5'd16) ? prev_len_d : 4'd0);
-                have_d = have_d + 10'(cl_count[k]);
-                prev_len_d = lw_value[k];
+                lw_value[k] = cl_value[k];
+                have_d      = have_after[k];
+                prev_len_d  = cl_value[k];
               end
             end else begin
               cl_go = 1'b0;
