@@ -521,10 +521,9 @@ because their literal codes are mostly too long to pair. The 4 KiB pieces
 fall below 2.5 because header parsing and table build take a larger share of
 a short stream.
 
-Timing of the whole decode loop at 3 ns has not been checked. The distance
-decoders alone, synthesized with Yosys and ABC onto the ASAP7 RVT cells at
-the slow corner with no buffering or sizing, take 2.74 ns from the window to
-the distance bit count through 22 cells, 1.25 ns of it in two small gates
-that drive a large fanout. Buffering will shorten that, but closure of the
-loop, which adds a select, an add and a shift after the decoders, has still
-to be shown by the synthesis flow.
+Timing of the decode loop at 3 ns has not been shown, because no run of the
+synthesis flow on ``abz_inflate`` (``make synth SYN_TOP=abz_inflate``) has
+completed yet. The loop from the table entry and the window back to the next
+table address holds the distance decoders (a compare per code length, the
+rank select and one lookup of the bit count), a 20-way select by the entry, the
+window shift and the address select.

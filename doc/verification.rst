@@ -618,6 +618,58 @@ target of their own.
        queue, without and with verify (both reported)
      - None
 
+Decompressor cycles of a 4 KiB job
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The decompressor testbench counts the cycles of every corpus job, from job
+acceptance to completion, by the state of the decoder. It runs one job at a
+time with no backpressure and offers the source as soon as the job. The table
+gives the mean over the 24 pieces of 4 KiB in the corpus, compressed by zlib
+at level 6 with zlib framing, as printed by ``make test-inflate`` (seed 1). A
+piece takes 1,726 cycles, which is 2.37 output bytes per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 22 22
+
+   * - Phase
+     - Cycles per job
+     - Share
+   * - Job acceptance, framing header and block header
+     - 5
+     - 0.3%
+   * - Dynamic header
+     - 47
+     - 2.7%
+   * - Table build after the header
+     - 174
+     - 10.1%
+   * - Decode, one token a cycle
+     - 1,336
+     - 77.4%
+   * - Decode, secondary table reads
+     - 9
+     - 0.5%
+   * - Decode, token FIFO full while the copier expands a long match
+     - 140
+     - 8.1%
+   * - Trailer, source drain, copier and completion
+     - 15
+     - 0.9%
+
+A piece yields about three output bytes per token, because a short stream
+finds few long matches, so the decode rate sets most of the job. Header
+parsing and table build take 13% of a piece against 2% of a whole file.
+
+The next job cannot start its header or table build any earlier than it does.
+The decoder takes the next job in the cycle after it has sent the end record
+of the current one, so the copier drains the current job while the next
+header is read. What remains after the last token of a job is the trailer,
+the source drain and the completion, about 15 cycles, which is under 1% of a
+piece. A shorter table build would pay more. Filling 16 primary entries a
+cycle instead of 8 would save 64 cycles a block (about 4% of a piece), but it
+needs twice the table write ports and was not made.
+
 Formal verification
 -------------------
 
