@@ -661,7 +661,12 @@ A piece yields about three output bytes per token, because a short stream
 finds few long matches, so the decode rate sets most of the job. Header
 parsing and table build take 13% of a piece against 2% of a whole file.
 
-The next job cannot start its header or table build any earlier than it does.
+At the top level, ``perf_decompress`` (``make perf``) submits the same pieces
+over the eight queues with a 150-cycle memory and measures 2.36 bytes per
+cycle, 1,735 cycles a piece. Descriptor fetch, source latency and the record
+write add only 9 cycles a job on average, because they overlap the job before.
+
+The next job cannot start its header or table build much earlier than it does.
 The decoder takes the next job in the cycle after it has sent the end record
 of the current one, so the copier drains the current job while the next
 header is read. What remains after the last token of a job is the trailer,
