@@ -15,26 +15,33 @@ set units {
   abz_dma_rd    u_dma_rd.
   abz_dma_wr    u_dma_wr.
   abz_cmd       u_cmd.
+  abz_verify    u_verify.
+  abz_integrity u_integrity.
+  abz_top       ""
 }
 if {$::env(DESIGN_NAME) ne "abz_top"} {
   set units [list $::env(DESIGN_NAME) ""]
 }
 
-# Count cells and macros under each prefix
+# Count cells and macros and sum their area (um2) under each prefix
 proc count_insts {prefix} {
   set cells 0
   set macros 0
+  set area 0.0
+  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
   foreach inst [[ord::get_db_block] getInsts] {
     if {$prefix ne "" && [string first $prefix [$inst getName]] != 0} {
       continue
     }
-    if {[[$inst getMaster] isBlock]} {
+    set master [$inst getMaster]
+    if {[$master isBlock]} {
       incr macros
     } else {
       incr cells
     }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   }
-  return [list $cells $macros]
+  return [list $cells $macros $area]
 }
 
 # Report the worst register path ending in each unit
@@ -57,13 +64,23 @@ proc worst_path {prefix corner delay} {
   return [list [format %.1f [get_property $path slack]] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
-puts "== cells and worst setup slack (WC) by unit"
-puts [format "%-14s %8s %7s %9s  %s" unit cells macros slack_ps "start -> end"]
-foreach {name prefix} $units {
-  lassign [count_insts $prefix] cells macros
-  lassign [worst_path $prefix WC max] slack start end
-  puts [format "%-14s %8d %7d %9s  %s -> %s" $name $cells $macros $slack $start $end]
+set run "make synth SYN_TOP=$::env(DESIGN_NAME)"
+if {[info exists ::env(ABZ_COMMIT)]} {
+  append run ", commit $::env(ABZ_COMMIT)"
 }
+puts "== cells, area and worst setup slack (WC, 3 ns) by unit, from $run"
+puts "| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) |"
+puts "|---|---:|---:|---:|---:|"
+set worst_paths [list]
+foreach {name prefix} $units {
+  lassign [count_insts $prefix] cells macros area
+  lassign [worst_path $prefix WC max] slack start end
+  puts [format "| `%s` | %d | %.1f | %d | %s |" $name $cells $area $macros $slack]
+  lappend worst_paths [format "%-14s %9s  %s -> %s" $name $slack $start $end]
+}
+
+puts "\n== worst setup path by unit (WC)"
+puts [join $worst_paths "\n"]
 
 puts "\n== ten worst setup paths (WC), one per endpoint"
 foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -group_path_count 10 \

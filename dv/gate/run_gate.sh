@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Gate-level checks of the synthesized netlist
+set -u
+dir=$1
+netlist=$2
+sim_flags=$3
+run_flags=$4
+corpus=$5
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+cells=$flow_home/platforms/asap7/verilog/stdcell
+mkdir -p "$dir"
+status=0
+
+fail() {
+  echo "== gate: FAIL ($1)"
+  exit 1
+}
+
+# Check tools and inputs
+for tool in yosys verilator iverilog vvp; do
+  command -v "$tool" > /dev/null || fail "$tool not on PATH"
+done
+[ -f "$netlist" ] || fail "no netlist at $netlist, run make synth first"
+cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v 2> /dev/null)
+[ "$(echo "$cell_models" | grep -c .)" -eq 5 ] || fail "ASAP7 RVT cell models missing in $cells"
+[ -d "$corpus" ] || fail "no corpus at $corpus"
+echo "== gate: netlist $netlist"
+
+# Flatten the cells for Verilator
+echo "== gate: flatten with yosys"
+if ! GATE_NETLIST=$netlist GATE_TOP=abz_top GATE_FLAT=$dir/abz_top_flat.v FLOW_HOME=$flow_home \
+    TMPDIR=/tmp yosys -q -l "$dir/flatten.log" -c dv/gate/flatten.tcl > /dev/null 2>&1; then
+  tail -n 20 "$dir/flatten.log"
+  fail "yosys could not flatten the netlist"
+fi
+grep -A 3 "Number of cells" "$dir/flatten.log" | head -n 4
+
+# Swap the RTL for the netlist in the top-level testbench. The CRC force is dropped, because
+# the flat netlist has no u_inflate.crc32 and the smoke test never asserts crc_corrupt.
+sed -e '/u_dut\.u_inflate\.crc32/d' dv/tb/tb_top.sv > "$dir/tb_top.sv"
+grep -q "u_dut\." "$dir/tb_top.sv" && fail "testbench still reaches into the RTL hierarchy"
+{
+  echo "+incdir+rtl/include"
+  grep '_pkg\.sv$' rtl/abz_top.f
+  echo "$dir/abz_top_flat.v"
+  ls rtl/prim/asap7/*.sv
+  grep -v -e '^-f rtl/abz_top.f' -e 'tb_top\.sv$' -e '^+incdir+rtl/include' dv/tb/files.f
+  echo "$dir/tb_top.sv"
+} > "$dir/files.f"
+
+# Run the smoke test on the netlist
+echo "== gate smoke: build"
+# shellcheck disable=SC2086
+if ! verilator $sim_flags -Wno-lint -Wno-style -f "$dir/files.f" --top-module tb_top \
+    -Mdir "$dir/smoke" > "$dir/smoke_build.log" 2>&1; then
+  tail -n 30 "$dir/smoke_build.log"
+  echo "== gate smoke: FAIL (build)"
+  status=1
+else
+  echo "== gate smoke: run"
+  # shellcheck disable=SC2086
+  timeout 3600 "$dir/smoke/Vtb_top" $run_flags +TEST=smoke +SEED=1 "+corpus=$corpus" \
+    > "$dir/smoke.log" 2>&1
+  code=$?
+  tail -n 5 "$dir/smoke.log"
+  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/smoke.log" \
+      && ! grep -qE "TEST FAILED|%Error|%Fatal" "$dir/smoke.log"; then
+    echo "== gate smoke: PASS"
+  else
+    echo "== gate smoke: FAIL (exit $code, log $dir/smoke.log)"
+    status=1
+  fi
+fi
+
+# Leave reset from X in Icarus with the PDK cell models
+echo "== gate reset_x: build"
+# shellcheck disable=SC2086
+if ! iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_reset_x rtl/pkg/abz_pkg.sv dv/gate/tb_reset_x.sv \
+    "$netlist" $cell_models "$cells/empty.v" rtl/prim/asap7/*.sv > "$dir/reset_x_build.log" 2>&1; then
+  grep -v "sorry: ifnone" "$dir/reset_x_build.log" | tail -n 30
+  echo "== gate reset_x: FAIL (build)"
+  status=1
+else
+  echo "== gate reset_x: run"
+  timeout 3600 vvp -n "$dir/reset_x.vvp" > "$dir/reset_x.log" 2>&1
+  code=$?
+  grep "^reset_x\|TEST" "$dir/reset_x.log"
+  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/reset_x.log" \
+      && ! grep -q "TEST FAILED" "$dir/reset_x.log"; then
+    echo "== gate reset_x: PASS"
+  else
+    echo "== gate reset_x: FAIL (exit $code, log $dir/reset_x.log)"
+    status=1
+  fi
+fi
+
+exit $status

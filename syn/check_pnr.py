@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Layout sign-off check"""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def fail(message):
+    print(f"pnr-check: FAIL {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def section(text, name, path):
+    match = re.search(rf"^== {name}\n(.*?)(?=^== )", text, re.M | re.S)
+    if not match:
+        fail(f"no '{name}' section in {path}")
+    return match.group(1)
+
+
+def number(text, pattern, path):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        fail(f"no line matching '{pattern}' in {path}")
+    return match.group(1)
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: check_pnr.py WORK_HOME PLATFORM/NICKNAME/VARIANT")
+    work = Path(sys.argv[1])
+    dirs = sys.argv[2]
+    logs = work / "logs" / dirs
+    reports = work / "reports" / dirs
+    failures = []
+
+    # Read the router's last violation count
+    route_log = logs / "5_2_route.log"
+    counts = re.findall(r"Number of violations = (\d+)", read(route_log))
+    if not counts:
+        fail(f"no violation count in {route_log}")
+    drc = int(counts[-1])
+    print(f"pnr-check: router DRC violations {drc}")
+    if drc != 0:
+        failures.append(f"{drc} router DRC violations")
+
+    # Read the sign-off report
+    signoff = reports / "7_signoff.rpt"
+    text = read(signoff)
+    if not re.search(r"^== end$", text, re.M):
+        fail(f"{signoff} is incomplete")
+    text += "\n== "
+
+    slack = section(text, "slack", signoff)
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            value = number(slack, rf"^{corner} {kind} (\S+)$", signoff)
+            print(f"pnr-check: {corner} {kind} slack {value} ps")
+            if value == "none":
+                failures.append(f"no constrained {kind} path at {corner}")
+            elif float(value) < 0:
+                failures.append(f"negative {kind} slack at {corner} ({value} ps)")
+
+    ports = section(text, "ports", signoff)
+    checked = int(number(ports, r"^ports checked (\d+)$", signoff))
+    missing = int(number(ports, r"^port delays missing (\d+)$", signoff))
+    print(f"pnr-check: {checked} ports, {missing} minimum or maximum delays missing")
+    if checked == 0 or missing != 0:
+        failures.append(f"{missing} port delays missing of {checked} ports")
+
+    routing = section(text, "routing", signoff)
+    nets = int(number(routing, r"^nets checked (\d+)$", signoff))
+    unrouted = int(number(routing, r"^nets unrouted (\d+)$", signoff))
+    print(f"pnr-check: {nets} nets, {unrouted} unrouted")
+    if nets == 0 or unrouted != 0:
+        failures.append(f"{unrouted} unrouted nets of {nets}")
+
+    # Sum run time and take the peak memory over every step
+    seconds = 0.0
+    peak_kb = 0
+    for log in sorted(logs.glob("[1-6]_*.log")):
+        for elapsed, peak in re.findall(
+            r"Elapsed time: ([\d:.]+).*?Peak memory: (\d+)KB", read(log)
+        ):
+            fields = [float(field) for field in elapsed.split(":")]
+            seconds += sum(value * 60**power for power, value in enumerate(reversed(fields)))
+            peak_kb = max(peak_kb, int(peak))
+    print(f"pnr-check: flow time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.2f} GB")
+
+    if failures:
+        for item in failures:
+            print(f"pnr-check: FAIL {item}")
+        sys.exit(1)
+    print(f"pnr-check: PASS {dirs}")
+
+
+if __name__ == "__main__":
+    main()

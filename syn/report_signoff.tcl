@@ -1,0 +1,101 @@
+# Sign-off report of a finished layout
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Read the extracted parasitics when the flow wrote them
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+  set parasitics "spef"
+} else {
+  estimate_parasitics -global_routing
+  set parasitics "global route estimate"
+}
+
+set out [open $::env(REPORTS_DIR)/7_signoff.rpt w]
+puts $out "parasitics: $parasitics"
+
+# Worst slack of one kind at one corner, or "none" without a constrained path
+proc worst_slack {corner delay} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+    -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+# Slack at each corner
+puts $out "\n== slack"
+foreach corner $::env(CORNERS) {
+  puts $out [format "%s setup %s" $corner [worst_slack $corner max]]
+  puts $out [format "%s hold %s" $corner [worst_slack $corner min]]
+}
+
+# Ports lacking a minimum or maximum delay, read back from the written constraints
+set sdc_copy $::env(REPORTS_DIR)/7_signoff.sdc
+write_sdc $sdc_copy
+set sdc [open $sdc_copy r]
+array set delays {}
+while {[gets $sdc line] >= 0} {
+  if {![regexp {^set_(input|output)_delay .* -(min|max) .*get_ports \{([^\}]*)\}} $line -> dir kind names]} {
+    continue
+  }
+  foreach name $names {
+    set delays($dir,$kind,$name) 1
+  }
+}
+close $sdc
+
+set clock_ports [list]
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+
+puts $out "\n== ports"
+set checked 0
+set missing 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set name [$bterm getName]
+  if {[lsearch -exact $clock_ports $name] >= 0 || [[$bterm getNet] getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set dir [expr {[$bterm getIoType] eq "OUTPUT" ? "output" : "input"}]
+  incr checked
+  foreach kind {min max} {
+    if {![info exists delays($dir,$kind,$name)]} {
+      puts $out "no $kind $dir delay: $name"
+      incr missing
+    }
+  }
+}
+puts $out "ports checked $checked"
+puts $out "port delays missing $missing"
+
+# Signal nets with more than one pin and no routed wire
+puts $out "\n== routing"
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    puts $out "unrouted: [$net getName]"
+    incr unrouted
+  }
+}
+puts $out "nets checked $nets"
+puts $out "nets unrouted $unrouted"
+
+puts $out "\n== end"
+close $out
+puts "signoff: report in $::env(REPORTS_DIR)/7_signoff.rpt"
