@@ -52,6 +52,15 @@ def main():
     if drc != 0:
         failures.append(f"{drc} router DRC violations")
 
+    # Count the placed cells other than fill and tap cells
+    report_log = logs / "6_report.log"
+    usage = re.search(r"Cell type report:.*?^\s+Total\s+(\d+)", read(report_log), re.M | re.S)
+    if not usage:
+        fail(f"no cell type report in {report_log}")
+    physical = sum(int(count) for count in re.findall(
+        r"^\s+(?:Fill|Tap) cell\s+(\d+)", usage.group(0), re.M))
+    print(f"pnr-check: {int(usage.group(1)) - physical} cells placed, not counting fill and tap")
+
     # Read the sign-off report
     signoff = reports / "7_signoff.rpt"
     text = read(signoff)
