@@ -1046,3 +1046,88 @@ gone.
 The first run killed 22 rows. The survivors are listed in the known issues of
 the README with the reason each one survived.
 
+
+Synthesis and layout
+--------------------
+
+The design is synthesized and laid out with the stock OpenROAD flow on the ASAP7
+PDK. One configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``) serve every run. ``clk_i`` has a period of 3,000 ps.
+Timing is checked at two corners, WC (slow, SS libraries) and BC (fast, FF
+libraries). The RAM wrappers map arrays of more than 4,096 bits to the PDK's
+fakeram and fakeregfile macros, and smaller arrays stay as flops.
+
+Every port other than ``clk_i`` has its own minimum and maximum delay, which
+leaves a third of the cycle to the logic outside the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Minimum (ps)
+     - Maximum (ps)
+   * - Inputs
+     - 100
+     - 1,000
+   * - Outputs
+     - 50
+     - 1,000
+
+At the top, ``test_mode_i`` is held at 0 and paths from ``rst_ni`` are cut,
+because ``rst_ni`` reaches only the asynchronous clear of the reset
+synchronizer.
+
+Running the flow
+~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes ``abz_top``, or a single unit with
+``SYN_TOP=<unit>``, and times the netlist at both corners. It ends by printing
+a table of cells, area, macros and worst setup slack (WC) for each unit and
+for the whole run, which names the command and the commit it came from. Build
+files are placed under ``build/syn``.
+
+``make pnr PNR_TOP=<unit>`` takes one unit through the whole flow to a routed
+and filled layout, with ``PNR_CORES`` threads (3 by default). The engine is
+far larger than a layout run on one machine can take, so it is laid out unit
+by unit. A unit of more than about 30,000 cells is laid out at a reduced size
+by overriding a parameter of its top module, for example::
+
+   make pnr PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
+
+Each size gets its own folder under ``build/pnr``. After the flow,
+``syn/report_signoff.tcl`` times the layout with the extracted parasitics and
+writes ``7_signoff.rpt``, and ``syn/check_pnr.py`` reads that report and the
+router's log. The check fails on a missing report or section and passes only
+when all of the following hold:
+
+* every signal net with two or more pins is routed,
+* the router ends with no DRC violation,
+* setup and hold slack are not negative at WC and at BC,
+* every port except ``clk_i`` has a minimum and a maximum delay in the written
+  constraints.
+
+It also prints the placed cells, the flow's run time and its peak memory. Run
+one layout at a time on a shared machine. A unit of 4,600 cells needed 3.6 GB
+in detailed routing.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row comes from one ``make pnr`` run with the command shown. Slack is in
+picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Cells
+     - Routed, DRC
+     - Setup WC, BC
+     - Hold WC, BC
+     - Run time, peak memory
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``)
+     - 4,727
+     - all nets, 0
+     - +408.9, +1,275.5
+     - +11.3, +46.9
+     - 61 min, 3.6 GB

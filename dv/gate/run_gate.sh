@@ -41,7 +41,7 @@ run_smoke() {
     echo "== gate smoke: FAIL (yosys could not flatten the netlist)"
     return 1
   fi
-  grep -A 3 "Number of cells" "$dir/flatten.log" | head -n 4
+  grep -E "^ +[0-9]+ cells$" "$dir/flatten.log" | tail -n 1
 
   # Swap the RTL for the netlist in the top-level testbench. The CRC force is dropped, because
   # the flat netlist has no u_inflate.crc32 and the smoke test never asserts crc_corrupt.
