@@ -1131,3 +1131,31 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +408.9, +1,275.5
      - +11.3, +46.9
      - 61 min, 3.6 GB
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gate`` runs two checks on the netlist that ``make synth`` wrote for
+``abz_top`` (``GATE_TOP`` and ``GATE_NETLIST`` choose another one). Work files
+are placed under ``build/gate``.
+
+The first check runs the top-level test ``smoke`` (seed 1) on the netlist in
+Verilator. Yosys reads the functions of the ASAP7 cells from their Liberty
+files, flattens the cells into the netlist and writes plain Verilog, because
+Verilator cannot read the PDK's cell models. The RAM macros are simulated by
+the models in ``rtl/prim/asap7``. The testbench is used unchanged except for
+the line that forces the decompressor's CRC-32, which needs the RTL hierarchy
+and is never used by ``smoke``. This check runs only on ``abz_top`` and fails
+for any other top.
+
+The second check starts the netlist from X in Icarus Verilog with the PDK's own
+cell models (``*_RVT_TT_*.v`` and ``empty.v``). ``dv/gate/make_reset_tb.py``
+writes a testbench from the netlist's ports. It holds ``rst_ni`` low for 8
+cycles with the clock running and every other input at 0, then releases it and
+checks at every falling edge for 64 cycles that every bit of every output
+named ``*ready_o``, ``*valid_o`` or ``irq_o`` is 0 or 1. It also checks once
+at the end of reset. The testbench cannot be written, and the check fails, if
+the top has no such output.
+
+The script fails when a tool, the netlist or the cell models are missing, when
+a build fails, or when a run does not end with ``TEST PASSED``.

@@ -1,20 +1,33 @@
 # Sign-off report of a finished layout
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+set stage 6_final
+if {[info exists ::env(SIGNOFF_STAGE)] && $::env(SIGNOFF_STAGE) ne ""} {
+  set stage $::env(SIGNOFF_STAGE)
+}
+load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 
-# Read the extracted parasitics when the flow wrote them
+# Read the extracted parasitics of a finished layout. An earlier stage is timed on estimates
+# only to give the best figures of a run that did not finish.
 set spef $::env(RESULTS_DIR)/6_final.spef
-if {[file exists $spef]} {
+if {$stage eq "6_final" && [file exists $spef]} {
   read_spef $spef
   set parasitics "spef"
-} else {
+} elseif {[string match 5_* $stage]} {
   estimate_parasitics -global_routing
   set parasitics "global route estimate"
+} else {
+  estimate_parasitics -placement
+  set parasitics "placement estimate"
 }
 
-set out [open $::env(REPORTS_DIR)/7_signoff.rpt w]
+set report $::env(REPORTS_DIR)/7_signoff.rpt
+if {$stage ne "6_final"} {
+  set report $::env(REPORTS_DIR)/7_signoff_$stage.rpt
+}
+set out [open $report w]
+puts $out "stage: $stage"
 puts $out "parasitics: $parasitics"
 
 # Worst slack of one kind at one corner, or "none" without a constrained path
@@ -35,7 +48,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # Ports lacking a minimum or maximum delay, read back from the written constraints
-set sdc_copy $::env(REPORTS_DIR)/7_signoff.sdc
+set sdc_copy [file rootname $report].sdc
 write_sdc $sdc_copy
 set sdc [open $sdc_copy r]
 array set delays {}
@@ -98,4 +111,4 @@ puts $out "nets unrouted $unrouted"
 
 puts $out "\n== end"
 close $out
-puts "signoff: report in $::env(REPORTS_DIR)/7_signoff.rpt"
+puts "signoff: report in $report"
