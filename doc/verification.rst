@@ -1110,6 +1110,38 @@ It also prints the placed cells, the flow's run time and its peak memory. Run
 one layout at a time on a shared machine. A unit of 4,600 cells needed 3.6 GB
 in detailed routing.
 
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+Each row comes from its own ``make synth SYN_TOP=<unit>`` run. Slack is the
+worst register-to-register or port path of ``clk_i`` at WC before placement,
+in picoseconds. Reset recovery is not in it, because the reset net is not
+buffered until placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``abz_cksum``
+     - 4,643
+     - 582.1
+     - 0
+     - +616.9
+   * - ``abz_dma_rd``
+     - 162,570
+     - 24,124.2
+     - 8
+     - +657.4
+
+A full-design run of ``make synth`` was stopped by the operating system
+(signal 9) after 34 minutes in technology mapping, at a peak of 7.5 GB, while
+other runs shared the machine. The table has no row for ``abz_top`` and the
+other units until that run completes.
+
 Layout results
 ~~~~~~~~~~~~~~
 
@@ -1159,3 +1191,20 @@ the top has no such output.
 
 The script fails when a tool, the netlist or the cell models are missing, when
 a build fails, or when a run does not end with ``TEST PASSED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Check
+     - Result
+   * - ``abz_dma_rd``, 162,570 cells (``make gate GATE_TOP=abz_dma_rd``)
+     - Reset from X
+     - Passed. All 12 ready and valid bits were known in reset and in each of
+       the 64 cycles after it
+   * - ``abz_dma_rd``
+     - ``smoke``
+     - Not run, because the top-level test needs ``abz_top``
+   * - ``abz_top`` (``make gate``)
+     - ``smoke`` and reset from X
+     - Not run, because no netlist of ``abz_top`` exists yet

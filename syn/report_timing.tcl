@@ -1,4 +1,4 @@
-# Post-synthesis timing and cell count by unit
+# Post-synthesis timing, cells and area by unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
