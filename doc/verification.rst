@@ -1163,6 +1163,28 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +408.9, +1,275.5
      - +11.3, +46.9
      - 61 min, 3.6 GB
+   * - ``abz_huff_build``, distance build (``Symbols`` 30, ``NumRd`` 3)
+     - 25,878 after synthesis
+     - not finished
+     - −169.0, +434.3 after clock tree synthesis
+     - +1.5, +0.8 after clock tree synthesis
+     - 56 min to the clock tree, 0.74 GB
+
+The distance build is the instance that ``abz_huff_tree`` itself uses, so it is
+laid out at its own size. The literal/length build (``Symbols`` 286) is about
+117,000 cells. Its figures after clock tree synthesis come from
+``make pnr-report PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
+PNR_STAGE=4_cts`` with parasitics estimated from placement. Every failing
+path runs from ``rd_sym_i`` to ``rd_len_o`` through the code length lookup,
+which is combinational inside the block. With the port delays above it has
+1,000 ps and takes about 1,170 ps at WC. Paths into flops have at least
++905 ps.
+
+The match finder (``abz_lz_match``) and the decoder (``abz_inflate``) have not
+been laid out. Their sizes are set by package constants (hash rows, window
+bytes, table entries), not by parameters of the unit, so ``PNR_PARAMS`` cannot
+reduce them. Either those sizes become parameters of the unit's top module,
+or the units are laid out sub-block by sub-block.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
