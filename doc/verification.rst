@@ -1174,9 +1174,9 @@ The distance build is the instance that ``abz_huff_tree`` itself uses, so it is
 laid out at its own size. The literal/length build (``Symbols`` 286) is about
 117,000 cells. Its figures after clock tree synthesis come from
 ``make pnr-report PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
-PNR_STAGE=4_cts`` with parasitics estimated from placement. Every failing
-path runs from ``rd_sym_i`` to ``rd_len_o`` through the code length lookup,
-which is combinational inside the block. With the port delays above it has
+PNR_STAGE=4_cts`` with parasitics estimated from placement. The 12 failing
+endpoints are all bits of ``rd_len_o``, reached from ``rd_sym_i`` through the
+code length lookup, which is combinational inside the block. With the port delays above it has
 1,000 ps and takes about 1,170 ps at WC. Paths into flops have at least
 +905 ps.
 
