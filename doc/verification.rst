@@ -1166,25 +1166,32 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
    * - ``abz_huff_build``, distance build (``Symbols`` 30, ``NumRd`` 3)
      - 25,878 after synthesis
      - not finished
-     - −169.0, +434.3 after clock tree synthesis
-     - +1.5, +0.8 after clock tree synthesis
-     - 56 min to the clock tree, 0.74 GB
+     - -200.0, +421.2 after global routing
+     - +34.9, +36.6 after global routing
+     - 73 min to global routing, 0.94 GB
 
 The distance build is the instance that ``abz_huff_tree`` itself uses, so it is
 laid out at its own size. The literal/length build (``Symbols`` 286) is about
-117,000 cells. Its figures after clock tree synthesis come from
+117,000 cells. Its figures after global routing come from
 ``make pnr-report PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
-PNR_STAGE=4_cts`` with parasitics estimated from placement. The 12 failing
-endpoints are all bits of ``rd_len_o``, reached from ``rd_sym_i`` through the
-code length lookup, which is combinational inside the block. With the port delays above it has
-1,000 ps and takes about 1,170 ps at WC. Paths into flops have at least
-+905 ps.
+PNR_STAGE=5_1_grt`` with parasitics estimated from the global routes. The run
+was stopped during detailed routing, before the first pass ended. After clock
+tree synthesis the same command with ``PNR_STAGE=4_cts`` gave -169.0 ps setup
+at WC. The 12 failing endpoints are all bits of ``rd_len_o``, reached from
+``rd_sym_i`` through the code length lookup, which is combinational inside the
+block. With the port delays above this path has 1,000 ps, and it takes about
+1,200 ps at WC. Paths into flops had at least +905 ps after clock tree
+synthesis. Whether the path also fails inside ``abz_huff_tree`` depends on the
+logic around the block there, which this run does not time.
 
-The match finder (``abz_lz_match``) and the decoder (``abz_inflate``) have not
-been laid out. Their sizes are set by package constants (hash rows, window
-bytes, table entries), not by parameters of the unit, so ``PNR_PARAMS`` cannot
-reduce them. Either those sizes become parameters of the unit's top module,
-or the units are laid out sub-block by sub-block.
+No other unit has been laid out. The match finder (``abz_lz_match``), the
+decoder (``abz_inflate``) and the read engine (``abz_dma_rd``, 162,570 cells)
+are far above 30,000 cells. Their sizes are set by package constants (hash
+rows, window bytes, table entries) or fixed inside the unit, not by parameters
+of the unit's top module, so ``PNR_PARAMS`` cannot reduce them. Either those
+sizes become parameters of the top module, or the units are laid out sub-block
+by sub-block. Neither finished layout contains a RAM macro, so macro placement
+has not yet been through a complete run.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
