@@ -1190,8 +1190,8 @@ are far above 30,000 cells. Their sizes are set by package constants (hash
 rows, window bytes, table entries) or fixed inside the unit, not by parameters
 of the unit's top module, so ``PNR_PARAMS`` cannot reduce them. Either those
 sizes become parameters of the top module, or the units are laid out sub-block
-by sub-block. Neither of the two units laid out contains a RAM macro, so macro placement
-has not yet been through a complete run.
+by sub-block. Neither of the two units laid out contains a RAM macro, so macro
+placement has not yet been through a complete run.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
