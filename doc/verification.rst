@@ -1184,14 +1184,15 @@ block. With the port delays above this path has 1,000 ps, and it takes about
 synthesis. Whether the path also fails inside ``abz_huff_tree`` depends on the
 logic around the block there, which this run does not time.
 
-No other unit has been laid out. The match finder (``abz_lz_match``), the
-decoder (``abz_inflate``) and the read engine (``abz_dma_rd``, 162,570 cells)
-are far above 30,000 cells. Their sizes are set by package constants (hash
-rows, window bytes, table entries) or fixed inside the unit, not by parameters
-of the unit's top module, so ``PNR_PARAMS`` cannot reduce them. Either those
-sizes become parameters of the top module, or the units are laid out sub-block
-by sub-block. Neither of the two units laid out contains a RAM macro, so macro
-placement has not yet been through a complete run.
+No other unit has been laid out. The read engine (``abz_dma_rd``) has 162,570
+cells. The match finder (``abz_lz_match``) and the decoder (``abz_inflate``)
+have not been synthesized alone in this flow, and their sizes are set by
+package constants (hash rows, window bytes, table entries). None of these
+three units has a parameter of its top module that sets its size, so
+``PNR_PARAMS`` cannot reduce them. Either those sizes become parameters of the
+top module, or the units are laid out sub-block by sub-block. Neither of the
+two units laid out contains a RAM macro, so macro placement has not yet been
+through a complete run.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
