@@ -66,7 +66,6 @@ def main():
     text = read(signoff)
     if not re.search(r"^== end$", text, re.M):
         fail(f"{signoff} is incomplete")
-    text += "\n== "
 
     slack = section(text, "slack", signoff)
     for corner in CORNERS:
