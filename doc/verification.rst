@@ -1352,3 +1352,195 @@ gone.
 The first run killed 22 rows. The survivors are listed in the known issues of
 the README with the reason each one survived.
 
+
+Synthesis and layout
+--------------------
+
+The design is synthesized and laid out with the stock OpenROAD flow on the ASAP7
+PDK. One configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``) serve every run. ``clk_i`` has a period of 3,000 ps.
+Timing is checked at two corners, WC (slow, SS libraries) and BC (fast, FF
+libraries). The RAM wrappers map arrays of more than 4,096 bits to the PDK's
+fakeram and fakeregfile macros, and smaller arrays stay as flops.
+
+Every port other than ``clk_i`` has its own minimum and maximum delay, which
+leaves a third of the cycle to the logic outside the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Minimum (ps)
+     - Maximum (ps)
+   * - Inputs
+     - 100
+     - 1,000
+   * - Outputs
+     - 50
+     - 1,000
+
+At the top, ``test_mode_i`` is held at 0 and paths from ``rst_ni`` are cut,
+because ``rst_ni`` reaches only the asynchronous clear of the reset
+synchronizer.
+
+Running the flow
+~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes ``abz_top``, or a single unit with
+``SYN_TOP=<unit>``, and times the netlist at both corners. It ends by printing
+a table of cells, area, macros and worst setup slack (WC) for each unit and
+for the whole run, which names the command and the commit it came from. Build
+files are placed under ``build/syn``.
+
+``make pnr PNR_TOP=<unit>`` takes one unit through the whole flow to a routed
+and filled layout, with ``PNR_CORES`` threads (3 by default). The engine is
+far larger than a layout run on one machine can take, so it is laid out unit
+by unit. A unit of more than about 30,000 cells is laid out at a reduced size
+by overriding a parameter of its top module, for example::
+
+   make pnr PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
+
+Each size gets its own folder under ``build/pnr``. After the flow,
+``syn/report_signoff.tcl`` times the layout with the extracted parasitics and
+writes ``7_signoff.rpt``, and ``syn/check_pnr.py`` reads that report and the
+router's log. The check fails on a missing report or section and passes only
+when all of the following hold:
+
+* every signal net with two or more pins is routed,
+* the router ends with no DRC violation,
+* setup and hold slack are not negative at WC and at BC,
+* every port except ``clk_i`` has a minimum and a maximum delay in the written
+  constraints.
+
+It also prints the placed cells, the flow's run time and its peak memory. Run
+one layout at a time on a shared machine. A unit of 4,600 cells needed 3.6 GB
+in detailed routing.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+Each row comes from its own ``make synth SYN_TOP=<unit>`` run. Slack is the
+worst register-to-register or port path of ``clk_i`` at WC before placement,
+in picoseconds. Reset recovery is not in it, because the reset net is not
+buffered until placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``abz_cksum``
+     - 4,643
+     - 582.1
+     - 0
+     - +616.9
+   * - ``abz_dma_rd``
+     - 162,570
+     - 24,124.2
+     - 8
+     - +657.4
+
+A full-design run of ``make synth`` was stopped by the operating system
+(signal 9) after 34 minutes in technology mapping, at a peak of 7.5 GB, while
+other runs shared the machine. The table has no row for ``abz_top`` and the
+other units until that run completes.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row comes from one ``make pnr`` run with the command shown. Slack is in
+picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Cells
+     - Routed, DRC
+     - Setup WC, BC
+     - Hold WC, BC
+     - Run time, peak memory
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``)
+     - 4,727
+     - all nets, 0
+     - +408.9, +1,275.5
+     - +11.3, +46.9
+     - 61 min, 3.6 GB
+   * - ``abz_huff_build``, distance build (``Symbols`` 30, ``NumRd`` 3)
+     - 25,878 after synthesis
+     - not finished
+     - -200.0, +421.2 after global routing
+     - +34.9, +36.6 after global routing
+     - 73 min to global routing, 0.94 GB
+
+The distance build is the instance that ``abz_huff_tree`` itself uses, so it is
+laid out at its own size. The literal/length build (``Symbols`` 286) is about
+117,000 cells. Its figures after global routing come from
+``make pnr-report PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
+PNR_STAGE=5_1_grt`` with parasitics estimated from the global routes. The run
+was stopped during detailed routing, before the first pass ended. After clock
+tree synthesis the same command with ``PNR_STAGE=4_cts`` gave -169.0 ps setup
+at WC. The 12 failing endpoints are all bits of ``rd_len_o``, reached from
+``rd_sym_i`` through the code length lookup, which is combinational inside the
+block. With the port delays above this path has 1,000 ps, and it takes about
+1,200 ps at WC. Paths into flops had at least +905 ps after clock tree
+synthesis. Whether the path also fails inside ``abz_huff_tree`` depends on the
+logic around the block there, which this run does not time.
+
+No other unit has been laid out. The read engine (``abz_dma_rd``) has 162,570
+cells. The match finder (``abz_lz_match``) and the decoder (``abz_inflate``)
+have not been synthesized alone in this flow, and their sizes are set by
+package constants (hash rows, window bytes, table entries). None of these
+three units has a parameter of its top module that sets its size, so
+``PNR_PARAMS`` cannot reduce them. Either those sizes become parameters of the
+top module, or the units are laid out sub-block by sub-block. Neither of the
+two units laid out contains a RAM macro, so macro placement has not yet been
+through a complete run.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gate`` runs two checks on the netlist that ``make synth`` wrote for
+``abz_top`` (``GATE_TOP`` and ``GATE_NETLIST`` choose another one). Work files
+are placed under ``build/gate``.
+
+The first check runs the top-level test ``smoke`` (seed 1) on the netlist in
+Verilator. Yosys reads the functions of the ASAP7 cells from their Liberty
+files, flattens the cells into the netlist and writes plain Verilog, because
+Verilator cannot read the PDK's cell models. The RAM macros are simulated by
+the models in ``rtl/prim/asap7``. The testbench is used unchanged except for
+the line that forces the decompressor's CRC-32, which needs the RTL hierarchy
+and is never used by ``smoke``. This check runs only on ``abz_top`` and fails
+for any other top.
+
+The second check starts the netlist from X in Icarus Verilog with the PDK's own
+cell models (``*_RVT_TT_*.v`` and ``empty.v``). ``dv/gate/make_reset_tb.py``
+writes a testbench from the netlist's ports. It holds ``rst_ni`` low for 8
+cycles with the clock running and every other input at 0, then releases it and
+checks at every falling edge for 64 cycles that every bit of every output
+named ``*ready_o``, ``*valid_o`` or ``irq_o`` is 0 or 1. It also checks once
+at the end of reset. The testbench cannot be written, and the check fails, if
+the top has no such output.
+
+The script fails when a tool, the netlist or the cell models are missing, when
+a build fails, or when a run does not end with ``TEST PASSED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Check
+     - Result
+   * - ``abz_dma_rd``, 162,570 cells (``make gate GATE_TOP=abz_dma_rd``)
+     - Reset from X
+     - Passed. All 12 ready and valid bits were known in reset and in each of
+       the 64 cycles after it
+   * - ``abz_dma_rd``
+     - ``smoke``
+     - Not run, because the top-level test needs ``abz_top``
+   * - ``abz_top`` (``make gate``)
+     - ``smoke`` and reset from X
+     - Not run, because no netlist of ``abz_top`` exists yet
