@@ -3,6 +3,15 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+puts "== worst setup slack (WC) as synthesized, before buffering"
+report_worst_slack -max -digits 1
+
+# Buffer high-fanout nets before timing, as the floorplan and placement steps will. A RAM
+# write bus or a job-start clear driven by one gate otherwise shows several ns of false
+# violation from its unbuffered slew.
+set_max_fanout 24 [current_design]
+repair_design -buffer_gain 4.0
+
 set units {
   abz_lz_match  u_deflate.u_lz_match.
   abz_tok_buf   u_deflate.u_tok_buf.
@@ -68,7 +77,7 @@ set run "make synth SYN_TOP=$::env(DESIGN_NAME)"
 if {[info exists ::env(ABZ_COMMIT)]} {
   append run ", commit $::env(ABZ_COMMIT)"
 }
-puts "== cells, area and worst setup slack (WC, 3 ns) by unit, from $run"
+puts "== cells, area and worst setup slack (WC, 3 ns, high-fanout nets buffered) by unit, from $run"
 puts "| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) |"
 puts "|---|---:|---:|---:|---:|"
 set worst_paths [list]
