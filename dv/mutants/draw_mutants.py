@@ -7,7 +7,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-# Units, their RTL folders and the test that should catch a fault in them
+# Units, their RTL folders or files and the test that should catch a fault in them
 UNITS = {
     "lz_match": ("rtl/lz_match", "unit:lz_match"),
     "huff_tree": ("rtl/huff_tree", "unit:huff_tree"),
@@ -15,9 +15,11 @@ UNITS = {
     "enc": ("rtl/enc", "top:sizes"),
     "deflate": ("rtl/deflate", "top:smoke"),
     "inflate": ("rtl/inflate", "unit:inflate"),
-    "cksum": ("rtl/cksum", "unit:inflate"),
+    "cksum": ("rtl/cksum", "top:smoke"),
     "dma": ("rtl/dma", "top:sg"),
     "cmd": ("rtl/cmd", "top:queues"),
+    "verify": ("rtl/top/abz_verify.sv", "top:verify_mix"),
+    "integrity": ("rtl/integrity", "top:ecc"),
 }
 
 # Fault operators, tried in this order on a drawn line
@@ -47,7 +49,8 @@ SKIP = re.compile(r"^.*rst_ni.*$|^\s*(//|`|input|output|logic|localparam|paramet
 
 def candidate_lines(folder):
     """Yield (path, number, text) of lines that carry an operator."""
-    for path in sorted(Path(folder).glob("*.sv")):
+    paths = [Path(folder)] if folder.endswith(".sv") else sorted(Path(folder).glob("*.sv"))
+    for path in paths:
         if path.name.endswith("_pkg.sv"):
             continue
         depth = 0
@@ -86,36 +89,84 @@ def shuffled(items, seed):
     return result.stdout.splitlines()
 
 
+def pick(pools, count, units, per_unit):
+    """Take rows from the shuffled pools, half control, with at least per_unit rows per unit."""
+    want = {"control": count // 2, "data": count - count // 2}
+    taken = {"control": [], "data": []}
+    per = {unit: 0 for unit in units}
+
+    # Give every unit its share of each kind first
+    for kind in ("control", "data"):
+        share = per_unit // 2 if kind == "control" else per_unit - per_unit // 2
+        for entry in pools[kind]:
+            unit = entry.split("\t")[0]
+            if sum(1 for e in taken[kind] if e.split("\t")[0] == unit) < share:
+                taken[kind].append(entry)
+                per[unit] += 1
+
+    # Make up a unit short of one kind from the other kind
+    for unit in units:
+        for kind in ("data", "control"):
+            for entry in pools[kind]:
+                if per[unit] >= per_unit:
+                    break
+                if entry.split("\t")[0] == unit and entry not in taken[kind]:
+                    taken[kind].append(entry)
+                    per[unit] += 1
+
+    # Fill each kind up to its half in shuffled order
+    for kind in ("control", "data"):
+        for entry in pools[kind]:
+            if len(taken[kind]) >= want[kind]:
+                break
+            if entry not in taken[kind]:
+                taken[kind].append(entry)
+    return [(entry, kind) for kind in ("control", "data") for entry in taken[kind]]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
+    parser.add_argument("--per-unit", type=int, default=0, help="least number of rows in each unit")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
 
-    control, data = [], []
-    for unit, (folder, test) in UNITS.items():
-        for path, number, code in candidate_lines(folder):
-            entry = f"{unit}\t{path}\t{number}\t{test}"
-            (control if CONTROL.search(code) else data).append(entry)
-    print(f"draw: {len(control)} control and {len(data)} data lines", file=sys.stderr)
-
-    rows = []
-    half = args.count // 2
-    for pool, kind, want in ((control, "control", half), (data, "data", args.count - half)):
-        taken = 0
-        for entry in shuffled(pool, args.seed):
-            if taken == want:
-                break
-            unit, path, number, test = entry.split("\t")
-            code = Path(path).read_text().splitlines()[int(number) - 1].split("//")[0].rstrip()
-            old, new = mutate(code)
-            rows.append((unit, path, number, code.strip(), code.strip().replace(old, new, 1), test, kind))
-            taken += 1
+    units = args.units.split(",")
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        sys.exit(f"draw: unknown units {', '.join(unknown)}")
+    if args.per_unit * len(units) > args.count:
+        sys.exit("draw: --per-unit times the number of units exceeds --count")
 
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    start = len([line for line in existing if line and not line.startswith("#")])
+    rows_before = [line.split("\t") for line in existing if line and not line.startswith("#")]
+    drawn = {(row[2], row[3]) for row in rows_before}
+
+    # Sort each candidate line not yet in the table into the control or the data pool
+    control, data = [], []
+    for unit in units:
+        folder, test = UNITS[unit]
+        for path, number, code in candidate_lines(folder):
+            if (path, str(number)) in drawn:
+                continue
+            entry = f"{unit}\t{path}\t{number}\t{test}"
+            (control if CONTROL.search(code) else data).append(entry)
+    print(f"draw: {len(control)} control and {len(data)} data lines in {', '.join(units)}", file=sys.stderr)
+
+    # Shuffle each pool once and take the rows
+    pools = {"control": shuffled(control, args.seed), "data": shuffled(data, args.seed)}
+    rows = []
+    for entry, kind in pick(pools, args.count, units, args.per_unit):
+        unit, path, number, test = entry.split("\t")
+        code = Path(path).read_text().splitlines()[int(number) - 1].split("//")[0].rstrip()
+        old, new = mutate(code)
+        rows.append((unit, path, number, code.strip(), code.strip().replace(old, new, 1), test, kind))
+
+    # Number new rows after the highest id, so that a removed row never gives its id away
+    start = max((int(row[0][1:]) for row in rows_before), default=0)
     with table.open("a") as out:
         if not existing:
             out.write("# Deliberate test faults: each row is applied to a copy of the RTL, never to the\n")
