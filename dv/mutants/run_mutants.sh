@@ -1,75 +1,274 @@
 #!/usr/bin/env bash
-# Apply each mutant to a copy of the tree and run the test that should catch it
+# Mutant run
 set -u
+cd "$(dirname "$0")/../.."
+
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.tsv
-parallel=${MUTANT_PARALLEL:-4}
-root=$(pwd)
+parallel=${MUTANT_PARALLEL:-3}
+jobs=${MUTANT_JOBS:-2}
+only=${MUTANT_ONLY:-}
 out=build/mutants
-mkdir -p "$out"
+root=$(pwd)
+start=$(date +%s)
 
-if [ ! -f "$table" ]; then
-  echo "mutants: table $table is missing"
+# Mutant builds use the options of make test, except that the C++ is compiled at -O1, which
+# builds about twice as fast as the default and runs the short mutant tests nearly as fast.
+sim_flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
+  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz -CFLAGS -O1"
+run_flags="+verilator+rand+reset+2 +verilator+seed+1"
+
+# A test is stopped at its first failing check, so a killed mutant does not run to the end
+stop_pattern='^(ERROR|FAIL)|\] FAIL |TEST FAILED|%Error|%Fatal'
+
+echo "== mutants: table $table, $parallel rows at a time"
+for tool in verilator python3 eqy; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "mutants: FAIL (tool $tool is not on PATH)"
+    exit 1
+  fi
+done
+if [ ! -f "$table" ] || [ ! -f build/corpus/manifest.txt ]; then
+  echo "mutants: FAIL (table $table or corpus build/corpus is missing)"
   exit 1
 fi
 
-run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy=$out/$id
+# Share compiled objects between the builds when ccache is there
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  echo "mutants: compiling through ccache in build/ccache"
+else
+  echo "mutants: ccache is not on PATH, every build compiles from scratch"
+fi
+
+# Check the table
+mkdir -p "$out"
+rm -rf "${out:?}"/rows "${out:?}"/base
+mkdir -p "$out/rows" "$out/base"
+bad=0
+: > "$out/rows.tsv"
+while IFS= read -r entry; do
+  case "$entry" in
+    '' | '#'*) continue ;;
+  esac
+  IFS=$'\t' read -r id unit file line kind old new test extra <<< "$entry"
+  if [ -z "${test:-}" ] || [ -n "${extra:-}" ] || ! [[ $id =~ ^M[0-9]+$ ]] \
+      || ! [[ $line =~ ^[0-9]+$ ]] || ! [[ $test =~ ^(unit|top):[A-Za-z0-9_]+$ ]]; then
+    echo "mutants: unparsed row: $entry"
+    bad=1
+    continue
+  fi
+  if grep -q "^$id"$'\t' "$out/rows.tsv"; then
+    echo "mutants: $id appears twice"
+    bad=1
+  fi
+  if [ -z "$only" ] || [[ " $only " == *" $id "* ]]; then
+    printf '%s\n' "$entry" >> "$out/rows.tsv"
+  fi
+done < "$table"
+
+# Check the waivers: at most two, each for a row of the table and with its reason
+waived=()
+if [ -f "$waivers" ]; then
+  while IFS= read -r entry; do
+    case "$entry" in
+      '' | '#'*) continue ;;
+    esac
+    IFS=$'\t' read -r id reason extra <<< "$entry"
+    if [ -z "${reason:-}" ] || [ -n "${extra:-}" ] || ! grep -q "^$id"$'\t' "$table"; then
+      echo "mutants: waiver needs <row id> <tab> <reason>, for a row of the table: $entry"
+      bad=1
+      continue
+    fi
+    waived+=("$id")
+  done < "$waivers"
+fi
+if [ ${#waived[@]} -gt 2 ]; then
+  echo "mutants: ${#waived[@]} rows waived, at most two are allowed"
+  bad=1
+fi
+if [ $bad -ne 0 ]; then
+  echo "mutants: FAIL (table or waivers)"
+  exit 1
+fi
+rows=$(wc -l < "$out/rows.tsv")
+if [ "$rows" -eq 0 ]; then
+  echo "mutants: FAIL (no rows to run)"
+  exit 1
+fi
+if [ -n "$only" ]; then
+  echo "mutants: running only $only, so this is not a full run"
+fi
+
+# Build one testbench, unit or top, in the tree given, into <tree>/<dir>/V<module>
+build() {
+  local tree=$1 test=$2 dir=$3
+  local list=dv/unit/${test#*:}/files.f
+  [ "${test%%:*}" = top ] && list=dv/tb/files.f
+  # shellcheck disable=SC2086
+  (cd "$tree" && CCACHE_BASEDIR=$(pwd) verilator $sim_flags -f "$list" \
+    --top-module "$(module_of "$test")" -Mdir "$dir") > "$tree/$dir.log" 2>&1
+}
+
+# Testbench module of a test
+module_of() {
+  if [ "${1%%:*}" = top ]; then
+    echo tb_top
+  else
+    echo "tb_${1#*:}"
+  fi
+}
+
+# Seed of a top-level test, the first one listed for it in the regression
+seed_of() {
+  sed -e 's/#.*//' dv/tb/tests.list | awk -v name="${1#*:}" '$1 == name { print $2; exit }'
+}
+
+# Run one test until it ends or fails its first check, and print its verdict
+simulate() {
+  local binary=$1 log=$2 test=$3 limit=900 args=("+corpus=$root/build/corpus") pid status
+  if [ "${test%%:*}" = top ]; then
+    limit=1800
+    args+=("+TEST=${test#*:}" "+SEED=$(seed_of "$test")")
+  fi
+  # shellcheck disable=SC2086
+  timeout "$limit" "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
+  pid=$!
+  while kill -0 "$pid" 2> /dev/null; do
+    if grep -qE "$stop_pattern" "$log"; then
+      kill "$pid" 2> /dev/null
+      break
+    fi
+    sleep 2
+  done
+  wait "$pid"
+  status=$?
+  if grep -qE "$stop_pattern" "$log"; then
+    echo "FAILED $(grep -m 1 -E "$stop_pattern" "$log" | cut -c 1-120)"
+  elif [ $status -eq 124 ]; then
+    echo "TIMEOUT after $limit s"
+  elif [ $status -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    echo "PASSED"
+  else
+    echo "FAILED exit $status, no failing check in the log"
+  fi
+}
+
+# Run a test on the unchanged RTL, so that a kill means the fault was seen
+baseline() {
+  local test=$1 dir=build/mutants/base/${1#*:} result
+  if [ "${test%%:*}" = top ]; then
+    dir=build/mutants/base/top
+    while [ ! -s "$out/base/top.built" ]; do sleep 5; done
+    if [ "$(cat "$out/base/top.built")" != ok ]; then
+      result="BUILD failed, see $dir.log"
+    fi
+  elif ! build "$root" "$test" "$dir"; then
+    result="BUILD failed, see $dir.log"
+  fi
+  if [ -z "${result:-}" ]; then
+    result=$(simulate "$root/$dir/V$(module_of "$test")" "$out/base/$test.log" "$test")
+  fi
+  echo "$test $result" > "$out/base/$test.verdict"
+  echo "== mutants: baseline $test $result"
+}
+
+# Apply one row to a copy of the tree and run its test or its proof
+run_row() {
+  local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
+  local copy=$out/rows/$id base result verdict begin
+  begin=$(date +%s)
+  echo "== mutants: $id start, $test"
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  mkdir -p "$copy/build"
-  [ -d "$root/build/corpus" ] && ln -s "$root/build/corpus" "$copy/build/corpus"
-  if ! python3 dv/mutants/apply_mutant.py "$copy/$file" "$line" "$old" "$new"; then
-    echo "$id GONE line no longer holds the old text" > "$out/$id.verdict"
-    return
-  fi
-  local sim="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal"
-  sim="$sim -Irtl/include -Idv/tb -Idv/model -O2 -j 2 -LDFLAGS -lz"
-  local runf="+verilator+rand+reset+2 +verilator+seed+1"
-  local kind=${test%%:*} name=${test#*:} result
-  if [ "$kind" = unit ]; then
-    (cd "$copy" && dv/scripts/run_unit.sh "$name" build "$sim" "$runf") > "$out/$id.log" 2>&1
-    result=$(head -n 1 "$copy/build/results/unit.$name" 2>/dev/null)
+  tar -C "$root" -cf - rtl dv | tar -C "$copy" -xf -
+  if ! python3 dv/mutants/apply_mutant.py "$copy/$file" "$line" "$old" "$new" > "$copy/apply.log" 2>&1; then
+    verdict="GONE $(cat "$copy/apply.log")"
   else
-    (cd "$copy" && dv/scripts/run_top.sh build "$sim" "$runf" "$name:1") > "$out/$id.log" 2>&1
-    result=$(head -n 1 "$copy/build/results/top.$name.1" 2>/dev/null)
+    base=$(cut -d' ' -f2- "$out/base/$test.verdict" 2> /dev/null)
+    if [ "$base" != PASSED ]; then
+      verdict="NOTRUN $test does not pass on the unchanged RTL ($base)"
+    elif ! build "$copy" "$test" build/sim; then
+      verdict="NOTRUN does not build, see $copy/build/sim.log"
+    else
+      result=$(simulate "$copy/build/sim/V$(module_of "$test")" "$copy/run.log" "$test")
+      case "$result" in
+        PASSED) verdict="SURVIVED $test passed" ;;
+        FAILED*) verdict="KILLED $test: ${result#FAILED }" ;;
+        TIMEOUT*) verdict="NOTRUN $test wall-clock time-out, which is not a kill" ;;
+      esac
+    fi
   fi
-  case "$result" in
-    PASS) echo "$id SURVIVED $test" > "$out/$id.verdict" ;;
-    "FAIL build error") echo "$id NOBUILD $test" > "$out/$id.verdict" ;;
-    "FAIL timeout"*) echo "$id TIMEOUT $test" > "$out/$id.verdict" ;;
-    FAIL*) echo "$id KILLED $test" > "$out/$id.verdict" ;;
-    *) echo "$id NORESULT $test" > "$out/$id.verdict" ;;
-  esac
-  rm -rf "$copy"
+
+  # Try the equivalence proof of a survivor
+  if [[ $verdict == SURVIVED* ]] && [ -f "dv/mutants/eqy/$id.eqy" ]; then
+    ln -s "$root" "$copy/gold"
+    sed 's#^rtl/#gold/rtl/#' rtl/abz_top.f > "$copy/gold.f"
+    if (cd "$copy" && timeout 1800 eqy -f "$root/dv/mutants/eqy/$id.eqy" -d eqy -j "$jobs") \
+        > "$copy/eqy.log" 2>&1; then
+      verdict="EQUIVALENT $test passed and dv/mutants/eqy/$id.eqy proved the mutant equivalent"
+    elif grep -q "partitions not equivalent" "$copy/eqy.log"; then
+      verdict="SURVIVED $test passed and eqy found a difference, see $copy/eqy.log"
+    else
+      verdict="NOTRUN $test passed and eqy did not decide, see $copy/eqy.log"
+    fi
+  fi
+  echo "$id $verdict ($(( $(date +%s) - begin )) s)" > "$out/rows/$id.verdict"
+  if [[ $verdict == KILLED* || $verdict == EQUIVALENT* ]]; then
+    rm -rf "$copy"
+  fi
+  echo "== mutants: $(find "$out/rows" -name '*.verdict' | wc -l)/$rows $(cat "$out/rows/$id.verdict")"
 }
-export -f run_one
-export out root
 
-echo "== mutants: $(grep -vc '^#' "$table") rows, $parallel at a time"
-grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$0" "$@"; cat "$out/$0.verdict"' 
+export -f build module_of seed_of simulate baseline run_row
+export out root sim_flags run_flags stop_pattern jobs rows
 
+# Build the unchanged top and run every test that a row names, to seed the cache and to make
+# sure that each test passes without a fault
+mapfile -t tests < <(cut -f8 "$out/rows.tsv" | sort -u -r)
+echo "== mutants: baseline of ${#tests[@]} tests on the unchanged RTL"
+if printf '%s\n' "${tests[@]}" | grep -q '^top:'; then
+  ( if build "$root" top:smoke build/mutants/base/top; then echo ok; else echo failed; fi ) \
+    > "$out/base/top.built.tmp" && mv "$out/base/top.built.tmp" "$out/base/top.built" &
+else
+  echo ok > "$out/base/top.built"
+fi
+printf '%s\n' "${tests[@]}" | xargs -P "$parallel" -I{} bash -c 'baseline "$@"' _ {}
+wait
+
+# Run the rows
+echo "== mutants: $rows rows"
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
+done < "$out/rows.tsv" | xargs -0 -n 8 -P "$parallel" bash -c 'run_row "$0" "$@"'
+
+# Count the verdicts
 killed=0
 survived=0
-other=0
-for verdict in "$out"/*.verdict; do
-  read -r id state test < "$verdict"
+waived_count=0
+notrun=0
+equivalent=0
+while IFS=$'\t' read -r id _; do
+  verdict=$(cat "$out/rows/$id.verdict" 2> /dev/null || echo "$id NOTRUN no verdict written")
+  state=$(cut -d' ' -f2 <<< "$verdict")
   case "$state" in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT) equivalent=$((equivalent + 1)) ;;
     SURVIVED)
-      if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-        echo "waived: $id ($(grep "^$id"$'\t' "$waivers" | cut -f2))"
-        killed=$((killed + 1))
+      if [[ " ${waived[*]} " == *" $id "* ]]; then
+        waived_count=$((waived_count + 1))
+        echo "waived: $id, $(grep "^$id"$'\t' "$waivers" | cut -f2)"
       else
         survived=$((survived + 1))
-        echo "survivor: $id $test"
+        echo "survived: $verdict"
       fi ;;
-    *) other=$((other + 1)); echo "not run: $id $state" ;;
+    *)
+      notrun=$((notrun + 1))
+      echo "did not run: $verdict" ;;
   esac
-done
-echo "mutants: $killed killed or waived, $survived survived, $other did not run"
-[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
+done < "$out/rows.tsv"
+
+echo "== mutants: run time $(( $(date +%s) - start )) s, verdicts in $out/rows"
+echo "mutants: $killed killed, $survived survived, $waived_count waived, $notrun did not run, $equivalent proved equivalent"
+[ "$survived" -eq 0 ] && [ "$notrun" -eq 0 ]
