@@ -12,10 +12,10 @@ out=build/mutants
 root=$(pwd)
 start=$(date +%s)
 
-# Mutant builds use the options of make test, except that the C++ is compiled at -O1, which
-# builds about twice as fast as the default and runs the short mutant tests nearly as fast.
+# Mutant builds compile the C++ without optimization and one file per unit, because a build
+# takes far longer than the test, and ccache then reuses every file that the fault leaves alone
 sim_flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
-  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz -CFLAGS -O1"
+  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --output-groups 0 -CFLAGS -O0"
 run_flags="+verilator+rand+reset+2 +verilator+seed+1"
 
 # A test is stopped at its first failing check, so a killed mutant does not run to the end
