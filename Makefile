@@ -12,21 +12,29 @@ SLANG        ?= slang
 YOSYS        ?= yosys
 
 VLT_WAIVERS  := rtl/lint/verilator.vlt
+TIMED        := dv/scripts/timed.sh
+
+# Every simulation is built with line and cover-point coverage, so make coverage needs no run
+# of its own
 SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-                -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz
+                -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz \
+                --coverage-line --coverage-user
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+MUTANT_PARALLEL ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top perf corpus formal coverage mutants clean format \
+.PHONY: all lint lint-verilator lint-slang elab test test-all test-unit test-top perf corpus formal coverage \
+        coverage-report mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab formal
 
 # Lint the shipped build with both front ends
-lint: lint-verilator lint-slang
+lint:
+	@$(TIMED) lint $(MAKE) --no-print-directory lint-verilator lint-slang
 
 lint-verilator:
 	@echo "== lint: verilator -Wall on $(TOP_F)"
@@ -40,8 +48,7 @@ lint-slang:
 elab:
 	@echo "== elab: yosys read_slang on $(TOP_F)"
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
-	@echo "elab: clean"
+	@TMPDIR=/tmp $(TIMED) elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # Build the corpus from installed files and fixed seeds
 corpus: $(BUILD)/corpus/manifest.txt
@@ -49,12 +56,16 @@ corpus: $(BUILD)/corpus/manifest.txt
 $(BUILD)/corpus/manifest.txt: $(wildcard dv/tests/cases/*.py dv/tests/cases/*.txt)
 	python3 dv/tests/cases/make_corpus.py $(BUILD)/corpus
 
-# Run every unit and top-level test and summarize
+# Run every unit and top-level test, summarize, and keep the coverage data for make coverage
 test:
-	@rm -rf $(BUILD)/results
-	@mkdir -p $(BUILD)/results
+	@$(TIMED) test $(MAKE) --no-print-directory test-all
+
+test-all:
+	@rm -rf $(BUILD)/results $(BUILD)/coverage/data
+	@mkdir -p $(BUILD)/results $(BUILD)/coverage/data
 	@$(MAKE) --no-print-directory -k -j 3 test-unit test-top || true
-	@dv/scripts/summarize.sh $(BUILD)/results README.md
+	@dv/scripts/summarize.sh $(BUILD)/results README.md; status=$$?; \
+	  date > $(BUILD)/coverage/data/complete; exit $$status
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
@@ -67,10 +78,19 @@ test-top: corpus
 # Prove the formal properties with SymbiYosys
 formal:
 	@echo "== formal: SymbiYosys on dv/formal"
-	TMPDIR=/tmp dv/formal/run_formal.sh $(BUILD)/formal
+	@TMPDIR=/tmp $(TIMED) formal dv/formal/run_formal.sh $(BUILD)/formal
 
-# Measure line, branch and cover-point coverage of the RTL over every unit and top-level test
+# Judge line, branch and cover-point coverage of the data that make test left, running the
+# tests first when the data is missing or older than a source file
 coverage:
+	@$(TIMED) coverage $(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@if [ ! -f $(BUILD)/coverage/data/complete ] || \
+	    [ -n "$$(find rtl dv -newer $(BUILD)/coverage/data/complete -type f | head -n 1)" ]; then \
+	  echo "== coverage: no current data from make test, running it first"; \
+	  $(MAKE) --no-print-directory test-all || true; \
+	fi
 	@dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 # Measure the performance figures alone
@@ -79,7 +99,7 @@ perf: corpus
 
 # Apply each deliberate fault of the mutant table to a copy and run its test
 mutants: corpus
-	dv/mutants/run_mutants.sh
+	@MUTANT_PARALLEL=$(MUTANT_PARALLEL) $(TIMED) mutants dv/mutants/run_mutants.sh
 
 format:
 	verible-verilog-format --inplace --flagfile=.verible-format $$(find rtl -name '*.sv')

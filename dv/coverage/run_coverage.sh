@@ -4,23 +4,17 @@ set -u
 cd "$(dirname "$0")/../.."
 
 build=${1:-build/coverage}
-jobs=${JOBS:-4}
-runs=${RUNS:-4}
 target=90
-limit=${TIMEOUT:-1200}
 exclusions=dv/coverage/exclusions.txt
-sim_flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
-  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --coverage-line --coverage-user"
-run_flags="+verilator+rand+reset+2 +verilator+seed+1"
-
+plan=dv/coverage/cover_points.txt
 data=$build/data
 report=$build/report
-mkdir -p "$data" "$report" "$build/unit" "$build/top"
-rm -rf "$data"/*.dat "$report"/*
+mkdir -p "$report"
+rm -rf "${report:?}"/*
 failed=0
 start=$(date +%s)
 
-for tool in verilator verilator_coverage python3 awk; do
+for tool in verilator_coverage awk; do
   if ! command -v "$tool" > /dev/null; then
     echo "== coverage: FAIL (tool $tool is not on PATH)"
     exit 1
@@ -73,93 +67,29 @@ fi
 echo "== coverage: $(wc -l < "$report/excluded.txt") exclusions"
 sed 's/^/  excluded: /' "$report/excluded.txt"
 
-# Build the corpus
-if [ ! -f "$build/corpus/manifest.txt" ]; then
-  echo "== coverage: corpus"
-  if ! python3 dv/tests/cases/make_corpus.py "$build/corpus" > "$build/corpus.log" 2>&1; then
-    tail -n 20 "$build/corpus.log"
-    echo "== coverage: FAIL (corpus)"
-    exit 1
-  fi
-fi
-
-# Run one simulation into its own data file
-simulate() {
-  local name=$1 binary=$2 log=$3
-  shift 3
-  # shellcheck disable=SC2086
-  timeout "$limit" "$binary" $run_flags "+corpus=$build/corpus" \
-    "+verilator+coverage+file+$data/$name.dat" "$@" > "$log" 2>&1
-  local status=$?
-  if [ $status -eq 0 ] && grep -q "TEST PASSED" "$log" \
-      && ! grep -qE "TEST FAILED|%Error|%Fatal" "$log"; then
-    echo "PASS   $name"
-  elif [ $status -eq 124 ]; then
-    echo "FAIL   $name (wall-clock time-out, log $log)"
-  else
-    echo "FAIL   $name (exit $status or a failure in the log, see $log)"
-  fi
-  if [ ! -s "$data/$name.dat" ]; then
-    echo "FAIL   $name (no coverage data written)"
-  fi
-}
-
-# Build the top-level testbench
-echo "== coverage: build top"
-# shellcheck disable=SC2086
-if verilator $sim_flags -f dv/tb/files.f --top-module tb_top -Mdir "$build/top" \
-    > "$build/top/build.log" 2>&1; then
-  top_built=1
-else
-  tail -n 30 "$build/top/build.log"
-  echo "FAIL   top (build, log $build/top/build.log)" >> "$report/results.txt"
-  top_built=0
-fi
-
-# Start the top-level tests, a few at a time, while the units build
-mapfile -t top_tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/tb/tests.list)
-if [ ${#top_tests[@]} -eq 0 ]; then
-  echo "FAIL   top (no tests in dv/tb/tests.list)" >> "$report/results.txt"
-fi
-(
-  [ "$top_built" -eq 1 ] || exit 0
-  for entry in "${top_tests[@]}"; do
-    read -r test seed rest <<< "$entry"
-    if [ -z "${seed:-}" ] || [ -n "${rest:-}" ]; then
-      echo "FAIL   top (unparsed line in dv/tb/tests.list: $entry)"
-      continue
-    fi
-    while [ "$(jobs -rp | wc -l)" -ge "$runs" ]; do
-      wait -n
-    done
-    echo "== coverage: run top $test (seed $seed)" >&2
-    simulate "top_${test}_$seed" "$build/top/Vtb_top" "$build/top/${test}_$seed.log" \
-      "+TEST=$test" "+SEED=$seed" &
-  done
-  wait
-) >> "$report/results.txt" &
-top_runs=$!
-
-# Build and run each unit testbench
+# Check that every unit testbench and every top-level run left its data
+echo "== coverage: data of make test in $data"
+: > "$report/results.txt"
+expected=()
 for list in dv/unit/*/files.f; do
-  unit=$(basename "$(dirname "$list")")
-  dir=$build/unit/$unit
-  mkdir -p "$dir"
-  echo "== coverage: build unit $unit"
-  # shellcheck disable=SC2086
-  if ! verilator $sim_flags -f "$list" --top-module "tb_$unit" -Mdir "$dir" \
-      > "$dir/build.log" 2>&1; then
-    tail -n 30 "$dir/build.log"
-    echo "FAIL   unit_$unit (build, log $dir/build.log)" >> "$report/results.txt"
+  expected+=("unit_$(basename "$(dirname "$list")")")
+done
+while read -r test seed rest; do
+  if [ -z "${seed:-}" ] || [ -n "${rest:-}" ]; then
+    echo "FAIL   unparsed line in dv/tb/tests.list: $test $seed $rest" >> "$report/results.txt"
     continue
   fi
-  echo "== coverage: run unit $unit"
-  simulate "unit_$unit" "$dir/Vtb_$unit" "$dir/run.log" >> "$report/results.txt"
+  expected+=("top_${test}_$seed")
+done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/tb/tests.list)
+for name in "${expected[@]}"; do
+  if [ -s "$data/$name.dat" ]; then
+    echo "found  $name" >> "$report/results.txt"
+  else
+    echo "FAIL   $name left no coverage data" >> "$report/results.txt"
+  fi
 done
-
-echo "== coverage: waiting for the top-level tests"
-wait $top_runs
-sort -k2 "$report/results.txt"
+grep '^FAIL' "$report/results.txt"
+echo "== coverage: $(grep -c '^found' "$report/results.txt") of ${#expected[@]} runs left data"
 if grep -q "^FAIL" "$report/results.txt"; then
   failed=1
 fi
@@ -260,6 +190,7 @@ awk -F'\t' -v target="$target" -v gaps="$report/gaps.txt" '
     exit missed
   }' "$report/excluded.txt" "$report/points.tsv" > "$report/summary.txt"
 score=$?
+touch "$report/gaps.txt"
 sort -t: -k1,1 -k2,2n -o "$report/gaps.txt" "$report/gaps.txt"
 echo "== coverage: lines and branches per unit (target $target%)"
 cat "$report/summary.txt"
@@ -278,6 +209,23 @@ awk '$1 == 0 { print "  not hit: " $2 " " $3 }' "$report/cover_points.txt"
 if [ "$points" -eq 0 ] || [ "$unhit" -ne 0 ]; then
   failed=1
 fi
+
+# Check every cover point of the test plan against the data
+planned=0
+while read -r module name rest; do
+  case "$module" in
+    '' | '#'*) continue ;;
+  esac
+  planned=$((planned + 1))
+  hits=$(awk -v file="/$module.sv:" -v name="$name" \
+    'index($2, file) && ($3 == name || $3 ~ ("[.]" name "$")) { sum += $1; seen = 1 }
+     END { print seen ? sum : "missing" }' "$report/cover_points.txt")
+  if [ -n "${rest:-}" ] || [ "$hits" = missing ] || [ "$hits" = 0 ]; then
+    echo "  test plan: $module $name ${hits/missing/is not in the data}$([ "$hits" = 0 ] && echo " hits")"
+    failed=1
+  fi
+done < "$plan"
+echo "== coverage: $planned cover points in the test plan ($plan)"
 
 echo "== coverage: report in $report, run time $(( $(date +%s) - start )) s"
 if [ $failed -ne 0 ]; then

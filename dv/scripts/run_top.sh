@@ -7,7 +7,7 @@ run_flags=$3
 shift 3
 dir=$build/top
 parallel=${TEST_PARALLEL:-$(nproc)}
-mkdir -p "$dir" "$build/results"
+mkdir -p "$dir" "$build/results" "$build/coverage/data"
 
 if [ $# -eq 0 ]; then
   echo "FAIL no tests listed" > "$build/results/top.list"
@@ -36,7 +36,7 @@ run_test() {
   echo "== top $name: run"
   # shellcheck disable=SC2086
   timeout 1800 "$dir/Vtb_top" $run_flags "+TEST=$test" "+SEED=$seed" "+corpus=$build/corpus" \
-    > "$log" 2>&1
+    "+verilator+coverage+file+$build/coverage/data/top_${test}_$seed.dat" > "$log" 2>&1
   local status=$?
   grep -h "^PERF" "$log"
   if [ $status -eq 0 ] && grep -q "TEST PASSED" "$log" \

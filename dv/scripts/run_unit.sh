@@ -7,7 +7,7 @@ sim_flags=$3
 run_flags=$4
 dir=$build/unit/$name
 result=$build/results/unit.$name
-mkdir -p "$dir" "$build/results"
+mkdir -p "$dir" "$build/results" "$build/coverage/data"
 
 echo "== unit $name: build"
 # shellcheck disable=SC2086
@@ -21,7 +21,8 @@ fi
 
 echo "== unit $name: run"
 # shellcheck disable=SC2086
-timeout 900 "$dir/Vtb_$name" $run_flags "+corpus=$build/corpus" > "$dir/run.log" 2>&1
+timeout 900 "$dir/Vtb_$name" $run_flags "+corpus=$build/corpus" \
+  "+verilator+coverage+file+$build/coverage/data/unit_$name.dat" > "$dir/run.log" 2>&1
 status=$?
 tail -n 5 "$dir/run.log"
 if [ $status -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log" \

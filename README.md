@@ -63,7 +63,7 @@ You need Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with its solvers, Python 3 and zlib's development files. From a clone:
 
 ```
-make lint test elab formal
+make lint test elab coverage formal mutants
 ```
 
 `make formal` runs the SymbiYosys proofs in `dv/formal`. `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/abz_top.f`).
