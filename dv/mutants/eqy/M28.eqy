@@ -4,21 +4,18 @@
 
 # Read the unchanged RTL and the mutant, with the submodules of abz_lz_window as black boxes
 [gold]
-read_slang -D SYNTHESIS -Wno-index-oob -I gold/rtl/include -f gold.f --top abz_lz_window
+read_slang --best-effort-hierarchy -D SYNTHESIS -Wno-index-oob -I gold/rtl/include -f gold.f --top abz_lz_window
 hierarchy -top abz_lz_window
 blackbox abz_lz_window %n
 prep -top abz_lz_window
 
 [gate]
-read_slang -D SYNTHESIS -Wno-index-oob -I rtl/include -f rtl/abz_top.f --top abz_lz_window
+read_slang --best-effort-hierarchy -D SYNTHESIS -Wno-index-oob -I rtl/include -f rtl/abz_top.f --top abz_lz_window
 hierarchy -top abz_lz_window
 blackbox abz_lz_window %n
 prep -top abz_lz_window
 
-# Prove the whole module as one partition, by induction
-[partition *]
-merge *
-
+# Prove each partition by induction
 [strategy sat]
 use sat
 depth 5

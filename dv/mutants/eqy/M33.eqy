@@ -2,21 +2,18 @@
 
 # Read the unchanged RTL and the mutant, with the submodules of abz_cksum as black boxes
 [gold]
-read_slang -D SYNTHESIS -I gold/rtl/include -f gold.f --top abz_cksum
+read_slang --best-effort-hierarchy -D SYNTHESIS -I gold/rtl/include -f gold.f --top abz_cksum
 hierarchy -top abz_cksum
 blackbox abz_cksum %n
 prep -top abz_cksum
 
 [gate]
-read_slang -D SYNTHESIS -I rtl/include -f rtl/abz_top.f --top abz_cksum
+read_slang --best-effort-hierarchy -D SYNTHESIS -I rtl/include -f rtl/abz_top.f --top abz_cksum
 hierarchy -top abz_cksum
 blackbox abz_cksum %n
 prep -top abz_cksum
 
-# Prove the whole module as one partition, by induction
-[partition *]
-merge *
-
+# Prove each partition by induction
 [strategy sat]
 use sat
 depth 5
