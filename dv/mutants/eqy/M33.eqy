@@ -13,7 +13,8 @@ hierarchy -top abz_cksum
 blackbox abz_cksum %n
 prep -top abz_cksum
 
-# Prove each partition by induction
-[strategy sat]
-use sat
+# Prove each partition with abc, because Yosys sat does not finish on the CRC partitions
+[strategy pdr]
+use sby
 depth 5
+engine abc pdr
