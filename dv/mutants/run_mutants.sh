@@ -127,9 +127,8 @@ seed_of() {
 
 # Run one test until it ends or fails its first check, and print its verdict
 simulate() {
-  local binary=$1 log=$2 test=$3 limit=900 args=("+corpus=$root/build/corpus") pid status
+  local binary=$1 log=$2 test=$3 limit=3600 args=("+corpus=$root/build/corpus") pid status
   if [ "${test%%:*}" = top ]; then
-    limit=1800
     args+=("+TEST=${test#*:}" "+SEED=$(seed_of "$test")")
   fi
   # shellcheck disable=SC2086
@@ -155,29 +154,33 @@ simulate() {
   fi
 }
 
-# Run a test on the unchanged RTL, so that a kill means the fault was seen
+# Run tests on the unchanged RTL, so that a kill means the fault was seen. The top-level tests
+# share one build, which also fills the cache for the mutant builds.
 baseline() {
-  local test=$1 dir=build/mutants/base/${1#*:} result
-  if [ "${test%%:*}" = top ]; then
-    dir=build/mutants/base/top
-    while [ ! -s "$out/base/top.built" ]; do sleep 5; done
-    if [ "$(cat "$out/base/top.built")" != ok ]; then
-      result="BUILD failed, see $dir.log"
-    fi
-  elif ! build "$root" "$test" "$dir"; then
+  local test dir=build/mutants/base/top built=1 result
+  if [ "${1%%:*}" = unit ]; then
+    dir=build/mutants/base/${1#*:}
+  fi
+  if ! build "$root" "$1" "$dir"; then
+    built=0
+  fi
+  for test in "$@"; do
     result="BUILD failed, see $dir.log"
-  fi
-  if [ -z "${result:-}" ]; then
-    result=$(simulate "$root/$dir/V$(module_of "$test")" "$out/base/$test.log" "$test")
-  fi
-  echo "$test $result" > "$out/base/$test.verdict"
-  echo "== mutants: baseline $test $result"
+    if [ $built -eq 1 ]; then
+      result=$(simulate "$root/$dir/V$(module_of "$test")" "$out/base/$test.log" "$test")
+    fi
+    echo "$test $result" > "$out/base/$test.verdict"
+    echo "== mutants: baseline $test $result"
+  done
 }
 
 # Apply one row to a copy of the tree and run its test or its proof
 run_row() {
   local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
   local copy=$out/rows/$id base result verdict begin
+  while [ ! -f "$out/base/$test.verdict" ]; do
+    sleep 10
+  done
   begin=$(date +%s)
   echo "== mutants: $id start, $test"
   rm -rf "$copy"
@@ -221,27 +224,36 @@ run_row() {
   echo "== mutants: $(find "$out/rows" -name '*.verdict' | wc -l)/$rows $(cat "$out/rows/$id.verdict")"
 }
 
-export -f build module_of seed_of simulate baseline run_row
+# Start one job of the shared pool, a baseline or a row
+job() {
+  local fields
+  IFS=$'\t' read -r -a fields <<< "$1"
+  if [ "${fields[0]}" = base ]; then
+    baseline "${fields[@]:1}"
+  else
+    run_row "${fields[@]:1}"
+  fi
+}
+
+export -f build module_of seed_of simulate baseline run_row job
 export out root sim_flags run_flags stop_pattern jobs rows
 
-# Build the unchanged top and run every test that a row names, to seed the cache and to make
-# sure that each test passes without a fault
-mapfile -t tests < <(cut -f8 "$out/rows.tsv" | sort -u -r)
-echo "== mutants: baseline of ${#tests[@]} tests on the unchanged RTL"
-if printf '%s\n' "${tests[@]}" | grep -q '^top:'; then
-  ( if build "$root" top:smoke build/mutants/base/top; then echo ok; else echo failed; fi ) \
-    > "$out/base/top.built.tmp" && mv "$out/base/top.built.tmp" "$out/base/top.built" &
-else
-  echo ok > "$out/base/top.built"
-fi
-printf '%s\n' "${tests[@]}" | xargs -P "$parallel" -I{} bash -c 'baseline "$@"' _ {}
-wait
-
-# Run the rows
-echo "== mutants: $rows rows"
-while IFS=$'\t' read -r id unit file line kind old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
-done < "$out/rows.tsv" | xargs -0 -n 8 -P "$parallel" bash -c 'run_row "$0" "$@"'
+# Queue the baselines, then the rows with unit testbenches, then those with top-level tests.
+# A row waits until its test has passed on the unchanged RTL.
+mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort -u)
+mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort -u)
+echo "== mutants: baseline of $(( ${#top_tests[@]} + ${#unit_tests[@]} )) tests and $rows rows"
+{
+  if [ ${#top_tests[@]} -gt 0 ]; then
+    (IFS=$'\t' && printf 'base\t%s\0' "${top_tests[*]}")
+  fi
+  for test in "${unit_tests[@]}"; do
+    printf 'base\t%s\0' "$test"
+  done
+  for kind in unit top; do
+    awk -F'\t' -v kind="$kind" 'index($8, kind ":") == 1 { printf "row\t%s%c", $0, 0 }' "$out/rows.tsv"
+  done
+} | xargs -0 -n 1 -P "$parallel" bash -c 'job "$1"' _
 
 # Count the verdicts
 killed=0
