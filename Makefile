@@ -87,7 +87,7 @@ coverage:
 
 coverage-report:
 	@if [ ! -f $(BUILD)/coverage/data/complete ] || \
-	    [ -n "$$(find rtl dv -newer $(BUILD)/coverage/data/complete -type f | head -n 1)" ]; then \
+	    [ -n "$$(find rtl dv/tb dv/unit dv/model dv/dpi dv/tests -newer $(BUILD)/coverage/data/complete -type f | head -n 1)" ]; then \
 	  echo "== coverage: no current data from make test, running it first"; \
 	  $(MAKE) --no-print-directory test-all || true; \
 	fi
