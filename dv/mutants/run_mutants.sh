@@ -135,7 +135,7 @@ simulate() {
   timeout "$limit" "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
   pid=$!
   while kill -0 "$pid" 2> /dev/null; do
-    if grep -qE "$stop_pattern" "$log"; then
+    if grep -qE "$stop_pattern" "$log" 2> /dev/null; then
       kill "$pid" 2> /dev/null
       break
     fi
@@ -178,9 +178,6 @@ baseline() {
 run_row() {
   local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
   local copy=$out/rows/$id base result verdict begin
-  while [ ! -f "$out/base/$test.verdict" ]; do
-    sleep 10
-  done
   begin=$(date +%s)
   echo "== mutants: $id start, $test"
   rm -rf "$copy"
@@ -224,36 +221,42 @@ run_row() {
   echo "== mutants: $(find "$out/rows" -name '*.verdict' | wc -l)/$rows $(cat "$out/rows/$id.verdict")"
 }
 
-# Start one job of the shared pool, a baseline or a row
-job() {
-  local fields
-  IFS=$'\t' read -r -a fields <<< "$1"
-  if [ "${fields[0]}" = base ]; then
-    baseline "${fields[@]:1}"
-  else
-    run_row "${fields[@]:1}"
-  fi
-}
-
-export -f build module_of seed_of simulate baseline run_row job
+export -f build module_of seed_of simulate baseline run_row
 export out root sim_flags run_flags stop_pattern jobs rows
 
-# Queue the baselines, then the rows with unit testbenches, then those with top-level tests.
-# A row waits until its test has passed on the unchanged RTL.
+# Start the baselines, the top-level tests on one shared build that also fills the cache
 mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort -u)
 mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort -u)
 echo "== mutants: baseline of $(( ${#top_tests[@]} + ${#unit_tests[@]} )) tests and $rows rows"
-{
-  if [ ${#top_tests[@]} -gt 0 ]; then
-    (IFS=$'\t' && printf 'base\t%s\0' "${top_tests[*]}")
+if [ ${#top_tests[@]} -gt 0 ]; then
+  baseline "${top_tests[@]}" &
+fi
+for test in "${unit_tests[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  baseline "$test" &
+done
+
+# Start each row once its test has passed unchanged and a slot is free
+mapfile -t pending < "$out/rows.tsv"
+while [ ${#pending[@]} -gt 0 ]; do
+  waiting=()
+  for entry in "${pending[@]}"; do
+    test=${entry##*$'\t'}
+    if [ -f "$out/base/$test.verdict" ] && [ "$(jobs -rp | wc -l)" -lt "$parallel" ]; then
+      IFS=$'\t' read -r -a fields <<< "$entry"
+      run_row "${fields[@]}" &
+    else
+      waiting+=("$entry")
+    fi
+  done
+  pending=("${waiting[@]}")
+  if [ ${#pending[@]} -gt 0 ]; then
+    sleep 5
   fi
-  for test in "${unit_tests[@]}"; do
-    printf 'base\t%s\0' "$test"
-  done
-  for kind in unit top; do
-    awk -F'\t' -v kind="$kind" 'index($8, kind ":") == 1 { printf "row\t%s%c", $0, 0 }' "$out/rows.tsv"
-  done
-} | xargs -0 -n 1 -P "$parallel" bash -c 'job "$1"' _
+done
+wait
 
 # Count the verdicts
 killed=0
