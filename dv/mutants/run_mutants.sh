@@ -44,7 +44,12 @@ fi
 
 # Check the table
 mkdir -p "$out"
-rm -rf "${out:?}"/rows "${out:?}"/base
+rm -rf "${out:?}"/rows
+if [ "${MUTANT_KEEP_BASELINE:-0}" = 1 ]; then
+  echo "mutants: keeping the baseline verdicts of the last run in $out/base"
+else
+  rm -rf "${out:?}"/base
+fi
 mkdir -p "$out/rows" "$out/base"
 bad=0
 : > "$out/rows.tsv"
@@ -106,6 +111,7 @@ build() {
   local tree=$1 test=$2 dir=$3
   local list=dv/unit/${test#*:}/files.f
   [ "${test%%:*}" = top ] && list=dv/tb/files.f
+  mkdir -p "$tree/$(dirname "$dir")"
   # shellcheck disable=SC2086
   (cd "$tree" && CCACHE_BASEDIR=$(pwd) verilator $sim_flags -f "$list" \
     --top-module "$(module_of "$test")" -Mdir "$dir") > "$tree/$dir.log" 2>&1
@@ -228,6 +234,12 @@ export out root sim_flags run_flags stop_pattern jobs rows
 mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort -u)
 mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort -u)
 echo "== mutants: baseline of $(( ${#top_tests[@]} + ${#unit_tests[@]} )) tests and $rows rows"
+mapfile -t top_tests < <(for test in "${top_tests[@]}"; do
+  [ -f "$out/base/$test.verdict" ] || echo "$test"
+done)
+mapfile -t unit_tests < <(for test in "${unit_tests[@]}"; do
+  [ -f "$out/base/$test.verdict" ] || echo "$test"
+done)
 if [ ${#top_tests[@]} -gt 0 ]; then
   baseline "${top_tests[@]}" &
 fi
