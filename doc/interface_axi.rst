@@ -226,7 +226,10 @@ of the same client, are not affected.
        already in flight are drained and dropped. The failed beat takes a few
        cycles to reach the stream packer, so further bursts of the job can
        still be requested in that time. They stay inside the source buffer and
-       their data is dropped. No read is issued for the job after that
+       their data is dropped. No read is issued for the job after that. At
+       most 20 bursts of the job are requested after the failed beat is
+       transferred, because only the data ahead of it in the client's 2 KiB
+       buffer can drain first
    * - Any R beat of a descriptor read
      - ``ErrSrcRead``
      - As for a source read, and the command processor puts the queue in its
