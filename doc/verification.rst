@@ -531,7 +531,10 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        128-byte block, which the memory model must see inside a burst), an SG
        list beat and an output write response, each failing only its own job with ``SRC_READ``,
        ``SG_READ`` or ``DST_WRITE`` while another queue keeps working. The
-       failing queues then run good jobs
+       failing queues then run good jobs. For every failed source read,
+       including an early beat of a 40 KiB plain or SG source, the test counts
+       the bursts requested in that source after the failed beat is
+       transferred and fails if there are more than 20
    * - ``bad_desc``
      - Invalid opcode, framing 3, reserved bits set, an SG flag with a count
        of 0 and verify on a decompress job, each completing with

@@ -38,6 +38,13 @@ class abz_mem_model;
   } region_t;
 
   typedef struct {
+    longint unsigned cycle;
+    bit [AxiIdW-1:0] id;
+    longint unsigned addr;
+    int unsigned     len;
+  } rd_request_t;
+
+  typedef struct {
     bit              is_write;
     longint unsigned lo;
     longint unsigned hi;
@@ -76,6 +83,11 @@ class abz_mem_model;
   inject_t injects[$];
   int unsigned injected = 0;
   int unsigned inject_beat_at[longint unsigned];
+
+  // Read requests and failed read beats, by cycle
+  bit keep_reads = 0;
+  rd_request_t read_requests[$];
+  longint unsigned failed_beat_cycle[longint unsigned];
 
   // Traffic in flight
   rd_burst_t rd_q[1 << AxiIdW][$];
@@ -270,6 +282,20 @@ class abz_mem_model;
     return RespOkay;
   endfunction
 
+  // Kept read requests touching lo..hi-1 and taken after a cycle
+  function int unsigned reads_after(longint unsigned lo, longint unsigned hi, longint unsigned after);
+    int unsigned count;
+    count = 0;
+    foreach (read_requests[i]) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = read_requests[i].addr & ~64'h1f;
+      last = first + (read_requests[i].len + 1) * 32;
+      if (read_requests[i].cycle > after && first < hi && last > lo) count++;
+    end
+    return count;
+  endfunction
+
   function void rule_error(string msg);
     abz_error($sformatf("AXI rule: %s (cycle %0d)", msg, now()));
   endfunction
@@ -335,6 +361,14 @@ class abz_mem_model;
         rule_error($sformatf("AR ID %0d reads beat 0x%0h, which holds no byte of any buffer", burst.id,
                              (burst.addr & ~64'h1f) + 32 * b));
       end
+    end
+    if (keep_reads) begin
+      rd_request_t request;
+      request.cycle = now();
+      request.id = burst.id;
+      request.addr = burst.addr;
+      request.len = burst.len;
+      read_requests.push_back(request);
     end
     rd_q[burst.id].push_back(burst);
     reads_in_flight++;
@@ -443,6 +477,12 @@ class abz_mem_model;
       return;
     end
     read_beats++;
+
+    // Note when a failed beat is transferred
+    if (vif.rresp != RespOkay) begin
+      failed_beat_cycle[(rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32] = now();
+    end
+
     rd_q[r_id][0].beat++;
     r_locked = 1;
     if (rd_q[r_id][0].beat > rd_q[r_id][0].len) begin

@@ -186,13 +186,21 @@ class abz_test_axi_errors extends abz_test;
     super.new("axi_errors");
   endfunction
 
+  localparam int unsigned ReadsAfterError = 20;
+
+  abz_job read_failed[$];
+  longint unsigned read_failed_at[$];
+
   virtual task run();
     abz_job good[$];
     abz_job bad[$];
     abz_job job;
     bytes_t plain;
+    bytes_t long_plain;
     longint unsigned mid_burst;
+    longint unsigned fail_at;
     bring_up(8'h07);
+    env.mem.keep_reads = 1;
 
     // Background work on queue 0
     for (int i = 0; i < 6; i++) begin
@@ -207,10 +215,27 @@ class abz_test_axi_errors extends abz_test;
     env.mem.inject(0, mid_burst, 1, RespSlvErr);
     expect_error(job, ErrSrcRead, "SLVERR mid-burst on a source beat");
     bad.push_back(job);
+    watch_source(job, mid_burst);
     job = decompress_job(2, plain, FrameGzip, 6);
     env.mem.inject(0, job.src_buf.addr + job.src.size() / 2, 1, RespDecErr);
     expect_error(job, ErrSrcRead, "DECERR on a source beat");
     bad.push_back(job);
+    watch_source(job, job.src_buf.addr + job.src.size() / 2);
+
+    // Fail an early beat of a long source, plain and SG
+    data(abz_data::DataText, 40960, long_plain);
+    job = compress_job(1, long_plain, FrameRaw);
+    fail_at = job.src_buf.addr + 256;
+    env.mem.inject(0, fail_at, 1, RespSlvErr);
+    expect_error(job, ErrSrcRead, "SLVERR on an early beat of a 40 KiB source");
+    bad.push_back(job);
+    watch_source(job, fail_at);
+    job = compress_job(2, long_plain, FrameRaw, 1, 0, 12);
+    fail_at = early_source_byte(job.src_buf);
+    env.mem.inject(0, fail_at, 1, RespDecErr);
+    expect_error(job, ErrSrcRead, "DECERR on an early beat of a 40 KiB SG source");
+    bad.push_back(job);
+    watch_source(job, fail_at);
 
     // SG list beat
     job = compress_job(1, plain, FrameRaw, 1, 0, 10);
@@ -242,6 +267,7 @@ class abz_test_axi_errors extends abz_test;
     if (!env.mem.inject_beat_at.exists(mid_burst) || env.mem.inject_beat_at[mid_burst] == 0) begin
       abz_error("the SLVERR on the compress source did not fall inside a burst");
     end
+    foreach (read_failed[i]) check_reads_after(read_failed[i], read_failed_at[i]);
 
     // The failing queues keep working
     good.delete();
@@ -255,6 +281,60 @@ class abz_test_axi_errors extends abz_test;
     job.expect_kind = abz_job::ExpectErr;
     job.expect_err = code;
     job.label = what;
+  endfunction
+
+  function void watch_source(abz_job job, longint unsigned addr);
+    read_failed.push_back(job);
+    read_failed_at.push_back(addr);
+  endfunction
+
+  // Pick a byte about 300 bytes into the stream of a source
+  function longint unsigned early_source_byte(abz_buf buffer);
+    longint unsigned skip;
+    skip = 300;
+    foreach (buffer.pieces[i]) begin
+      if (buffer.pieces[i].len > skip) return buffer.pieces[i].addr + skip;
+      skip -= buffer.pieces[i].len;
+    end
+    abz_fatal("source too short for an early failed beat");
+    return 0;
+  endfunction
+
+  // Count source bursts requested after the failed beat was transferred
+  function void check_reads_after(abz_job job, longint unsigned addr);
+    longint unsigned beat;
+    longint unsigned cycle;
+    longint unsigned left;
+    int unsigned count;
+    int unsigned total;
+    beat = addr & ~64'h1f;
+    if (!env.mem.failed_beat_cycle.exists(beat)) begin
+      abz_error($sformatf("job %0d: the failed source beat 0x%0h was never transferred", job.uid, beat));
+      return;
+    end
+    cycle = env.mem.failed_beat_cycle[beat];
+
+    count = 0;
+    total = 0;
+    left = job.src_buf.len;
+    foreach (job.src_buf.pieces[i]) begin
+      longint unsigned lo;
+      longint unsigned used;
+      lo = job.src_buf.pieces[i].addr;
+      used = job.src_buf.pieces[i].len < left ? job.src_buf.pieces[i].len : left;
+      if (used != 0) begin
+        count += env.mem.reads_after(lo, lo + used, cycle);
+        total += env.mem.reads_after(lo, lo + used, 0);
+      end
+      left -= used;
+    end
+
+    abz_info($sformatf("job %0d: %0d of %0d source bursts requested after the failed beat 0x%0h (cycle %0d), at most %0d",
+                       job.uid, count, total, beat, cycle, ReadsAfterError));
+    if (count > ReadsAfterError) begin
+      abz_error($sformatf("job %0d (%s): %0d source bursts requested after the failed beat, at most %0d allowed",
+                          job.uid, job.label, count, ReadsAfterError));
+    end
   endfunction
 endclass
 
