@@ -94,7 +94,7 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - Both trees built at once, ranks kept from the sort, replay and the
        symbol-order pass two symbols a cycle, and the header assembled after
        the code-length tree from a symbol buffer.
-     - ``huff_tree`` unit testbench (1,063 cycles for a full alphabet);
+     - ``huff_tree`` unit testbench (1,100 cycles for a full alphabet);
        ``perf_latency`` (4 KiB full-alphabet job with an SG-list source)
    * - DR-08
      - One 64 KiB job runs at about 3.6 bytes a cycle because filling and
@@ -110,8 +110,9 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - The distance is decoded at every offset it can start at while the table
        read is in flight, leaving the RAM, one add, a select and a shift in
        the loop.
-     - Synthesis timing of the decoder at 3 ns (``make synth``), not finished
-       yet (listed in the known issues)
+     - Synthesis timing of the decoder at 3 ns (``make synth
+       SYN_TOP=abz_inflate``), which has not finished on this machine (listed
+       in the known issues)
    * - DR-10
      - At one token a cycle with 650 header and table cycles a block, 4 KiB
        level-6 streams decode at under 2.5 bytes a cycle.

@@ -1089,62 +1089,16 @@ named below. Nothing is excluded to reach the figure.
 Running coverage
 ~~~~~~~~~~~~~~~~
 
-Run from the repository root::
-
-   make coverage
-
-or, with a build folder of your choice::
-
-   dv/coverage/run_coverage.sh build/coverage
-
-The script builds the corpus if it is missing, builds the top-level testbench, starts the
-top-level tests in the background and then builds and runs each unit testbench in turn. It
-prints one line per test, the table per unit, the exclusions it applied and every cover point
-that was never hit. It exits non-zero if a build or a test fails, if a test leaves no data
-file, if an exclusion cannot be resolved, if a unit misses 90% of its lines or branches, or if
-a cover point is not hit. A failing or timed-out test therefore fails the coverage run, even
-though the data of a failing test that ends normally is still merged.
-
-.. list-table:: Environment variables
-   :header-rows: 1
-   :widths: 20 15 65
-
-   * - Variable
-     - Default
-     - Use
-   * - ``JOBS``
-     - 4
-     - Compile threads of each Verilator build. The builds run one at a time
-   * - ``RUNS``
-     - 4
-     - Top-level tests run at the same time
-   * - ``TIMEOUT``
-     - 1200
-     - Wall-clock limit of one simulation in seconds. The instrumented ``corpus`` test took
-       560 to 850 s on a loaded machine
-
-.. list-table:: Files in ``<build>/report``
-   :header-rows: 1
-   :widths: 25 75
-
-   * - File
-     - Content
-   * - ``summary.txt``
-     - Lines and branches hit per unit, with the verdict
-   * - ``gaps.txt``
-     - Every line and branch arm not hit, as ``file:line``
-   * - ``cover_points.txt``
-     - Hit count of every cover point in the RTL
-   * - ``excluded.txt``
-     - Line range and reason of every exclusion, as resolved in this run
-   * - ``results.txt``
-     - Verdict of every test
-   * - ``points.tsv``
-     - Every RTL point of the merged data, one per line, as scored
-   * - ``merged.dat``, ``coverage.info``
-     - Merged data, and the same in lcov format for viewers such as ``genhtml``
-   * - ``annotated/``
-     - Source files with the hit count of every point
+``make test`` builds every testbench with ``--coverage-line`` and ``--coverage-user`` and
+leaves one data file per run in ``build/coverage/data``. ``make coverage`` then merges and
+judges that data with ``dv/coverage/run_coverage.sh``, and runs ``make test`` first if the data
+is missing or older than a simulation source. The script prints the table per unit, the
+exclusions it applied and every cover point that was never hit. It exits non-zero if a run
+left no data file, if an exclusion cannot be resolved, if a unit misses 90% of its lines or
+branches, or if a cover point of the RTL or of the test plan (``dv/coverage/cover_points.txt``)
+is not hit. The report files (``summary.txt``, ``gaps.txt``, ``cover_points.txt``,
+``excluded.txt``, ``merged.dat`` and ``coverage.info``) are placed in
+``build/coverage/report``.
 
 Line and branch figures
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1206,132 +1160,85 @@ each entry must be checked again when its file changes.
 Results
 ~~~~~~~
 
-The figures below were measured with ``dv/coverage/run_coverage.sh build/c1`` over 30
-top-level runs and six unit testbenches (36 data files). The whole run took 915 s on a shared
-machine, of which the build of the top-level testbench took about 5 minutes. Three top-level
-runs (``sizes`` seed 202, ``dst_exact`` seed 202 and ``corpus`` seed 11) and the ``inflate`` unit
-testbench (2 of its 278 cases) failed their own checks, so the coverage run as a whole failed.
-Their data is included.
+The figures below come from ``make test`` followed by ``make coverage`` over the 54 runs of the
+regression (six unit testbenches and 48 top-level runs), all of which passed.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
-   :widths: 12 16 16 10 46
+   :widths: 16 22 22 10
 
    * - Unit
      - Lines
      - Branches
      - Verdict
-     - Main gaps
    * - cksum
      - 64 / 65 (98.5%)
      - 22 / 24 (91.7%)
      - met
-     - Second Adler-32 reduction step, and ``nbytes_i`` above 8, which the ports never carry
    * - cmd
-     - 602 / 624 (96.5%)
+     - 594 / 616 (96.4%)
      - 173 / 180 (96.1%)
      - met
-     - Read-back of the engine control and interrupt registers and of 12 per-queue registers
-       (ring bases and sizes, weight, coalescing, CQ head, interrupt mask, queue control);
-       accesses to unmapped addresses; an error-injection write with an out-of-range memory
-       number; the completion-queue doorbell error; a discarded completion; queue weight 0;
-       coalescing count 0
    * - deflate
      - 17 / 17 (100%)
      - 4 / 4 (100%)
      - met
-     -
    * - dma
-     - 649 / 663 (97.9%)
-     - 209 / 216 (96.8%)
+     - 645 / 645 (100%)
+     - 211 / 216 (97.7%)
      - met
-     - A scatter-gather walk stopped by its consumer in the middle of a list
-       (``abz_dma_sg_walk``), extents skipped after a read abort (``abz_dma_rd_chan``), and a
-       list error on a destination extent (``abz_dma_wr_chan``)
    * - enc
      - 628 / 630 (99.7%)
-     - 180 / 182 (98.9%)
+     - 181 / 182 (99.5%)
      - met
-     - An empty stored sub-block, and the end-of-block state waiting for the fetch
    * - huff_tree
-     - 744 / 744 (100%)
-     - 247 / 250 (98.8%)
+     - 809 / 809 (100%)
+     - 268 / 270 (99.3%)
      - met
-     - The slot overflow arms of the code-length run coder (``abz_huff_pass``) and one
-       ``else`` arm in ``abz_huff_build``
    * - inflate
-     - 1239 / 1241 (99.8%)
-     - 379 / 392 (96.7%)
+     - 1277 / 1277 (100%)
+     - 394 / 400 (98.5%)
      - met
-     - Input starvation inside a gzip header field, a zlib dictionary identifier, a
-       stored-block length, the dynamic header counts or a code; an empty final stored block;
-       a truncated stream whose source also reports an error; a table entry not yet valid in
-       the decode state
    * - integrity
      - 17 / 17 (100%)
      - 8 / 8 (100%)
      - met
-     -
    * - lz_match
-     - 542 / 542 (100%)
-     - 190 / 190 (100%)
+     - 565 / 565 (100%)
+     - 194 / 194 (100%)
      - met
-     -
    * - prim
-     - 81 / 81 (100%)
+     - 79 / 79 (100%)
      - 41 / 42 (97.6%)
      - met
-     - Scan bypass of the reset synchronizer (``test_mode_i`` high)
    * - tok_buf
-     - 248 / 248 (100%)
-     - 60 / 60 (100%)
+     - 255 / 255 (100%)
+     - 62 / 62 (100%)
      - met
-     -
+   * - top
+     - 51 / 51 (100%)
+     - 24 / 24 (100%)
+     - met
    * - total
-     - 4831 / 4872 (99.2%)
-     - 1513 / 1548 (97.7%)
+     - 5001 / 5026 (99.5%)
+     - 1582 / 1606 (98.5%)
      -
-     -
+
+``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
+processor (read-back of some per-queue registers, unmapped addresses, queue weight 0) and in
+the decoder (input starvation inside a few header fields).
 
 Cover points
 ~~~~~~~~~~~~
 
-The RTL contains 19 cover points. Sixteen were hit and three were not, so the cover-point
-requirement is missed.
-
-.. list-table:: Cover points
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Module
-     - Cover point
-     - Hits
-   * - ``abz_dma_rd_chan``
-     - ``ReadFailed_C``, ``ConsumerAbort_C``, ``GeneratorAbort_C``
-     - 5, 3, 1
-   * - ``abz_dma_rd_chan``
-     - ``ExtentsSkipped_C``
-     - 0 (missed)
-   * - ``abz_dma_sg_walk``
-     - ``EmptyEntrySkipped_C``, ``ListAbandoned_C``
-     - 274, 52
-   * - ``abz_dma_sg_walk``
-     - ``WalkStopped_C``, ``ListShort_C``
-     - 0 and 0 (missed)
-   * - ``abz_dma_wr_chan``
-     - ``OverflowSeen_C``, ``BurstDropped_C``, ``EmptyLastClosesBurst_C``,
-       ``TwoBeatsJoined_C``, ``WriteFailed_C``
-     - 470, 27, 7, 251326, 195
-   * - ``abz_huff_build``
-     - ``LimitSplit_C``, ``LimitMove_C``
-     - 45, 69
-   * - ``abz_huff_tree``
-     - ``BankWait_C``, ``HeaderBeatsEntry_C``, ``LoneLitLen_C``, ``NoDistance_C``
-     - 35929, 4074, 7, 28224
-
-The three missed points belong to the same gap as the largest uncovered lines of ``dma``: no
-test ends a scatter-gather walk early while the list still has entries, and no test gives a
-list shorter than the job length.
+The RTL contains 21 cover points, and the test plan lists the same 21. In that run
+``ListShort_C`` in ``abz_dma_sg_walk`` was not hit, because it requires the walk to reach
+the end of a short list with no extent pending, and in every short list of the regression
+the last extent was still waiting for its consumer. ``sg_walk`` now also gives a source and a
+destination list of one 100-byte extent followed by 200 empty entries, and each of its two
+seeds then hit ``ListShort_C`` twice (``make test-top`` on ``sg_walk`` alone, with coverage
+data). The other 20 points were hit in the full run, among them ``ExtentsSkipped_C`` (12)
+and ``WalkStopped_C`` (6).
 
 Not measured
 ~~~~~~~~~~~~
@@ -1342,19 +1249,48 @@ Toggle and expression coverage are not collected. Coverage of the formal testben
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn once by
-``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an
-operator, half of them in control logic, and committed before any run. Each
-row names the file, the line, the old and the new text and the test that must
-fail. ``make mutants`` applies each row to a copy of the tree under
-``build/mutants`` and runs its test. A build error or a wall-clock time-out is
-not a kill, and the run fails while any row survives. Later draws only add
-rows, and a row leaves the table only if it does not build or its line is
-gone.
+``dv/mutants/mutants.tsv`` holds 40 deliberate one-line faults, each a test bug applied to a
+copy of the tree and never a switch in the design. The first 30 rows were drawn once by
+``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an operator, half of
+them in control logic. Ten rows were added by the same script over the command processor,
+the token buffer, the checksum unit, the verify path and the integrity manager, two per unit.
+Each draw was committed before any of its rows ran. Each row names the file, the line, the old
+and the new text and the test that must fail. Later draws only add rows, and a row leaves the
+table only if it does not build or its line is gone. A row whose line has moved is applied at
+the one place its old text occurs, and three rows (M10, M14 and M37) follow their line into
+its retimed form with the same operator change.
 
-The first run killed 22 rows. The survivors are listed in the known issues of
-the README with the reason each one survived.
+``make mutants`` first runs each listed test on the unchanged tree, then applies each row to a
+copy under ``build/mutants`` and runs its test, stopping the test at its first failing check.
+Builds of the top-level testbench compile without C++ optimization, one file per unit, through
+ccache. A build error or a wall-clock time-out is not a kill. A row whose test passes is then
+given to its equivalence proof in ``dv/mutants/eqy``, if it has one. The run fails if a row
+survives without a proof or a waiver in ``dv/mutants/waivers.tsv`` (at most two, each with its
+reason), or if a row did not run.
 
+.. list-table:: Rows that are not killed by their test
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Outcome
+     - Reason
+   * - M24, M28, M33, M40
+     - proved equivalent
+     - ``eqy`` proves the mutant equal to the unchanged unit: a bound where both arms give 8,
+       two loops one index past the end, and an Adler-32 reduction compare whose equal case
+       cannot occur
+   * - M30
+     - waived
+     - The line is in a simulation-only checker of the write engine, and the extra loop pass
+       writes an array element that does not exist
+   * - M21
+     - waived
+     - The line qualifies only the history's ECC event report. The fault also reports a
+       single-bit error in the unused word after a copy that ends at a word boundary, which
+       no test injects
+
+@MUTRESULT@
 
 Synthesis and layout
 --------------------
@@ -1422,10 +1358,13 @@ in detailed routing.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-Each row comes from its own ``make synth SYN_TOP=<unit>`` run. Slack is the
-worst register-to-register or port path of ``clk_i`` at WC before placement,
-in picoseconds. Reset recovery is not in it, because the reset net is not
-buffered until placement.
+Each row comes from its own ``make synth SYN_TOP=<unit>`` run. Slack is the worst path of
+``clk_i`` at WC before placement, in picoseconds, with the port budgets above. Reset recovery
+is not in it, because the reset net is not buffered until placement. The rows were measured
+before the timing report buffered high-fanout nets first, so the two negative figures come
+from single gates that drive a RAM write bus or a job-start clear into hundreds of loads. With
+those nets buffered to a fanout of 24, the same match finder netlist had +990 ps. The last
+column says which RTL was synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -1435,21 +1374,78 @@ buffered until placement.
      - Area (um2)
      - Macros
      - Worst setup slack (ps)
+     - RTL
    * - ``abz_cksum``
      - 4,643
-     - 582.1
+     - 582
      - 0
-     - +616.9
+     - +617
+     - current
+   * - ``abz_verify``
+     - 21,105
+     - 2,835
+     - 0
+     - +537
+     - current
+   * - ``abz_cmd``
+     - 70,183
+     - 9,436
+     - 0
+     - +827
+     - current
+   * - ``abz_dma_wr``
+     - 79,758
+     - 10,218
+     - 0
+     - +50
+     - current
+   * - ``abz_enc``
+     - 98,398
+     - 21,987
+     - 34
+     - +593
+     - current
    * - ``abz_dma_rd``
      - 162,570
-     - 24,124.2
+     - 24,124
      - 8
-     - +657.4
+     - +657
+     - current
+   * - ``abz_lz_match``
+     - 261,305
+     - 139,808
+     - 384
+     - -7,570 (+990 buffered)
+     - before the full-window and row-flag changes
+   * - ``abz_tok_buf``
+     - 373,395
+     - 146,787
+     - 352
+     - -11,917
+     - before the free-pointer register
+   * - ``abz_huff_tree``
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``abz_inflate``
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``abz_top``
+     - not finished
+     -
+     -
+     -
+     -
 
-A full-design run of ``make synth`` was stopped by the operating system
-(signal 9) after 34 minutes in technology mapping, at a peak of 7.5 GB, while
-other runs shared the machine. The table has no row for ``abz_top`` and the
-other units until that run completes.
+``abz_top`` was stopped by the operating system for memory twice while other builds shared
+the machine, the first time after 34 minutes in technology mapping at 7.5 GB.
+``abz_huff_tree`` and ``abz_inflate`` were also stopped for memory, or were still in ABC
+after an hour, so they have no row.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -241,6 +241,36 @@ class abz_test_sg_walk extends abz_test;
     expect_error(job, ErrSgShort, "decompress destination list 3,000 bytes short");
     jobs.push_back(job);
 
+    // Short lists that end in a run of empty entries, read in a later list burst than the
+    // last extent, so the walk reaches the end of the list with no extent pending
+    job = compress_job(1, plain, FrameZlib);
+    split(plain.size(), 6, 0, 700, lens);
+    repeat (12) lens.push_back(0);
+    job.src_buf = list_buf(plain.size(), lens);
+    expect_error(job, ErrSgShort, "source list 700 bytes short, ending in 12 empty entries");
+    jobs.push_back(job);
+    job = decompress_job(2, plain, FrameRaw, 6);
+    split(plain.size(), 6, 0, 50, lens);
+    repeat (12) lens.push_back(0);
+    job.dst_buf = list_buf(plain.size(), lens);
+    expect_error(job, ErrSgShort, "decompress destination list 50 bytes short, ending in 12 empty entries");
+    jobs.push_back(job);
+
+    // One short extent before 200 empty entries: the extent is taken long before the walk
+    // has read to the end of its list
+    job = compress_job(3, plain, FrameRaw);
+    split(plain.size(), 1, 0, plain.size() - 100, lens);
+    repeat (200) lens.push_back(0);
+    job.src_buf = list_buf(plain.size(), lens);
+    expect_error(job, ErrSgShort, "source list of one 100-byte extent and 200 empty entries");
+    jobs.push_back(job);
+    job = decompress_job(0, plain, FrameZlib, 6);
+    split(plain.size(), 1, 0, plain.size() - 100, lens);
+    repeat (200) lens.push_back(0);
+    job.dst_buf = list_buf(plain.size(), lens);
+    expect_error(job, ErrSgShort, "decompress destination list of one 100-byte extent and 200 empty entries");
+    jobs.push_back(job);
+
     // Good jobs on every queue behind the failures
     for (int q = 0; q < 4; q++) begin
       data(abz_data::DataText, 5000, plain);
