@@ -16,7 +16,8 @@ design is written in SystemVerilog for one 333 MHz clock on ASAP7.
              16 hash banks,  match ring,    limit, codes)     packer, framing)
              8 windows)      histograms)
  source --> abz_inf_dec -> abz_inf_copy --> output        abz_cksum on both paths
-            (tables)        (32 KiB history)
+            (abz_inf_hdr,   (32 KiB history)
+             tables)
  abz_dma_rd (descriptors, SG lists, sources)    abz_dma_wr (outputs, records, hard stop)
         '---------------- one 256-bit AXI4 manager port ----------------'
  abz_integrity (ECC counters and injection)     abz_rst_sync (reset release)
@@ -60,43 +61,78 @@ The C register header is `sw/abz_regs.h`.
 ## Build and test
 
 You need Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
-with its solvers, Python 3 and zlib's development files. From a clone:
+with its solvers, eqy, Python 3, ccache and zlib's development files. From a
+clone:
 
 ```
 make lint test elab coverage formal mutants
 ```
 
-`make formal` runs the SymbiYosys proofs in `dv/formal`. `make lint` runs Verilator `-Wall` and slang on the shipped build (`rtl/abz_top.f`).
-`make test` builds the corpus, runs every unit testbench under `dv/unit/` and every
-top-level test in `dv/tb/tests.list`, and prints one line per test and a closing
-count. `make elab` reads the whole design into Yosys and fails on a latch, a
-combinational loop, an undriven or a multiply driven net. `.ci/run` installs the
-Debian packages the checks use and runs the same command.
+`make lint` runs Verilator `-Wall` and slang on the shipped build
+(`rtl/abz_top.f`). `make test` builds the corpus, runs every unit testbench under
+`dv/unit/` and every top-level test in `dv/tb/tests.list` with coverage collection,
+and prints one line per test and a closing count. `make elab` reads the whole
+design into Yosys and fails on a latch, a combinational loop, an undriven or a
+multiply driven net. `make coverage` judges the coverage data of that run against
+90% of lines and branches and the cover points of the test plan. `make formal`
+runs the SymbiYosys proofs in `dv/formal`. `make mutants` applies each deliberate
+fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test. `.ci/run`
+installs the Debian packages the checks use and runs the same command, printing
+the time of each target.
+
+`make synth` (whole engine, or `SYN_TOP=<unit>`), `make pnr PNR_TOP=<unit>` and
+`make gate` run the ASAP7 flow in `$FLOW_HOME` and are not part of CI.
 
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on the
 testbench's AXI memory model with a 150-cycle latency and no backpressure. The
-targets are those of the requirements.
+targets are those of the requirements. Every figure is for the whole engine
+(`abz_top` in the top-level testbench) unless the make target is a unit
+testbench or a unit synthesis.
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
 | Compressor, 32 jobs of 64 KiB over 8 queues, doorbell to last record | text 7.53, binary 7.55, literal-heavy 7.24, random 7.81 B/cycle | at least 7 | `make perf` (`perf_compress_*`) |
 | Compressor, one 64 KiB job alone | 3.66 to 4.44 B/cycle | reported | `make perf` (`perf_compress_*`) |
 | 4 KiB compress job, doorbell to record | text 2,197, full alphabet 2,228, full alphabet with an 8-entry SG source 2,388 cycles | at most 3,000 | `make perf` (`perf_latency`) |
-| Tree build, full alphabet (286 + 30 symbols) | 1,063 cycles | at most 1,500 | `make test-huff_tree` |
-| Compressed size over the corpus against zlib level 1 | 1.034 times | at most 1.10 | `make test-model` |
-| Decompressor, zlib level 6 streams of whole corpus files | 3.65 B/cycle | at least 2.5 | `make perf` (`perf_decompress`) |
-| Decompressor, 64 KiB and 4 KiB pieces | 2.72 and 2.36 B/cycle | reported | `make perf` (`perf_decompress`) |
-| Agreement with zlib on damaged streams | 240 of 240 | at least 99% | `make test` (`fuzz`) |
-| RTL line and branch coverage, all tests | 99.2% and 97.7% | 90% | `make coverage` |
+| Tree build, full alphabet (286 + 30 symbols) | 1,100 cycles (Fibonacci-like counts), 1,035 (random counts) | at most 1,500 | `make test-huff_tree` (unit) |
+| Compressed size over the corpus against zlib level 1 | 1.033 times | at most 1.10 | `make test-model` (model) |
+| Decompressor, every zlib level 6 stream of the corpus | 3.38 B/cycle over 56 streams (whole files 3.65, 64 KiB pieces 2.72, 4 KiB pieces 2.36) | at least 2.5 | `make perf` (`perf_decompress`) |
+| Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
+| Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
+| RTL line and branch coverage, all tests | 99.5% and 98.5%, and 21 of 21 cover points | 90% | `make coverage` |
+| Mutants killed, proved equivalent or waived | 34 killed, 4 proved equivalent with eqy, 2 waived of 40 | all 40 | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
-same data. `make synth` runs the ASAP7 synthesis flow. Post-synthesis setup
-slack at 3 ns, slow corner, was +58 ps for `abz_dma_wr` and +827 ps for
-`abz_cmd` (`make synth SYN_TOP=<unit>`). The other units have not finished
-synthesis yet.
+same data.
+
+### Synthesis
+
+Post-synthesis figures at 3 ns on ASAP7, slow corner, from `make synth
+SYN_TOP=<unit>` for each unit alone. Slack is for `clk_i` paths with the port
+budgets of `syn/constraint.sdc`. The whole engine has not finished synthesis on
+this machine (see the known issues), so there is no row for `abz_top`.
+
+| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | RTL |
+|---|---:|---:|---:|---:|---|
+| `abz_cksum` | 4,643 | 582 | 0 | +617 | current |
+| `abz_verify` | 21,105 | 2,835 | 0 | +537 | current |
+| `abz_cmd` | 70,183 | 9,436 | 0 | +827 | current |
+| `abz_dma_wr` | 79,758 | 10,218 | 0 | +50 | current |
+| `abz_enc` | 98,398 | 21,987 | 34 | +593 | current |
+| `abz_dma_rd` | 162,570 | 24,124 | 8 | +657 | current |
+| `abz_lz_match` | 261,305 | 139,808 | 384 | -7,570 unbuffered, +990 with high-fanout nets buffered | before the full-window and flag-timing changes |
+| `abz_tok_buf` | 373,395 | 146,787 | 352 | -11,917 unbuffered | before the pointer register |
+| `abz_huff_tree` | not finished | | | | |
+| `abz_inflate` | not finished | | | | |
+
+### Layout
+
+`make pnr PNR_TOP=abz_cksum` routed every net with no DRC violation, with setup
+slack +409 ps (WC) and +1,276 ps (BC) and hold slack +11 ps (WC) and +47 ps (BC),
+and passes `make pnr-check`. No other unit has a finished layout.
 
 ## Known issues
 
@@ -106,15 +142,14 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Full-design synthesis and timing (`make synth`) | check not complete | The flow, constraints and macro mapping are in `syn/`, but only `abz_dma_wr` (+58 ps) and `abz_cmd` (+827 ps) finished synthesis at 3 ns. `abz_lz_match`, `abz_huff_tree`, `abz_inf_dec`, `abz_dma_rd`, `abz_enc`, `abz_tok_buf` and `abz_inf_copy` have no timing result yet. Paths at risk: the match finder's one-cycle clear of 16K row-valid flops and its selection-to-continuation address, the decoder loop, and the tree builder's merge loop |
-| Place and route (`make pnr`) and the gate-level test from X | not built | No target yet. `abz_huff_tree` (about 117k cells for the literal/length build), `abz_dma_wr` (80k) and `abz_cmd` (70k) are over 40k cells and need reduced sizes or a split for layout |
-| Mutants (`make mutants`) | check not complete, not in CI | The table of 30 deliberate faults (`dv/mutants/mutants.tsv`) was committed before the run. All 30 ran: 22 killed and 8 survived. M03 and M18 (read-error abort and write drop in the DMA engines) survive their listed test `sg`, which injects no errors. M12, M21 and M25 change only ECC or parity event reporting, which no test counts exactly. M24, M28 and M30 look equivalent (a bound where both arms give 8, and two loops one index past the end) but are not yet proved with eqy |
-| Coverage (`make coverage`) | check not in CI | Lines 99.2% and branches 97.7% over every test, but the cover points `ExtentsSkipped_C`, `WalkStopped_C` and `ListShort_C` in the DMA list walk were never hit, so the run fails |
-| Formal proof of the read engine and of one record per job | check not complete | The read-engine harness found that a source client can still request bursts for a few cycles after a failed beat (the interface specification now says so). Its bounded run takes longer than the formal budget and is not in `make formal`. The command processor's record ownership has concurrent assertions only |
-| Write engine proofs | bounded | Burst shape to depth 14 and strobes inside the destination to depth 11, one job of one client with a single extent |
+| Whole-engine synthesis (`make synth`) | check not complete | Two runs of `abz_top` were stopped by the operating system for memory while other builds shared the machine, the first after 34 minutes in technology mapping at 7.5 GB. The units were synthesized alone instead, and `abz_huff_tree` and `abz_inflate` did not finish either (killed for memory, or still in ABC after an hour) |
+| Timing at 3 ns | not shown | Every unit with a result meets 3 ns except `abz_lz_match` and `abz_tok_buf`, whose failing paths are single gates driving a RAM write bus or a job-start clear into hundreds of loads before buffering. With those nets buffered (the timing report now does this first) the match finder had +990 ps. The match finder's window, row-flag and forwarding changes, the token buffer's pointer register, the tree builder's RAM and limiter changes and the decoder's loop changes were made for timing but have not been synthesized. The decoder loop (design review DR-09) has no timing result |
+| Area | design | `abz_tok_buf` tiles its 128 KiB raw ring and its match ring over 352 small 1R1W register-file macros and keeps 57,344 bits of literal counters in flops, because each counter RAM is under the 4,096-bit macro limit. `abz_dma_rd` (162,570 cells) and `abz_dma_wr` keep their per-client buffers and W FIFOs in flops for the same reason. Moving them to single-port macros, or sharing RAMs between clients, is not done |
+| Layout (`make pnr`) | check not complete | Only `abz_cksum` is laid out. The distance build of the tree builder (`abz_huff_build`, 25,878 cells) reached global routing with -200 ps setup at WC on `rd_sym_i` to `rd_len_o`, a combinational path through the block that the port budgets give 1,000 ps, and was stopped in detailed routing. The match finder, the decoder and the read engine have no top parameter that sets a reduced size, so they cannot be laid out unit by unit yet. No layout with a RAM macro has finished |
+| Gate-level checks (`make gate`) | check not complete | Started from X in Icarus, the `abz_dma_rd` netlist left reset with every ready and valid known. The `smoke` test on the netlist of the whole engine has not run, because that netlist does not exist yet |
+| CI on 2 cores | aim missed | On this 8-core machine, while other builds shared it, the targets took lint 48 s, test 1,475 s, elab 245 s, coverage 11 s, formal 878 s and mutants 3,352 s. A whole `.ci/run` has not been timed on an idle machine. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
+| Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
-| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.36 B/cycle. Header and table build take a larger share of a short stream. The target is met on whole files |
-| Verified jobs | reported | A verified job runs at the decompressor's rate (3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job, `make perf`). Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
-| Match distance | specification | The longest distance is 16,368 bytes, not 16,384, because the window copy is written two groups ahead |
+| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.36 B/cycle. Decoding at about 3 bytes a token dominates, and header and table build take 221 of 1,726 cycles. The average over every level 6 stream meets the target |
+| Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
-| RAM wrappers with macros | design | Under `ABZ_ASAP7_MACROS` the read-hold flag has no reset, because the wrappers have no reset port |
