@@ -147,7 +147,7 @@ here as KNOWN and does not fail on it.
 | Area | design | `abz_tok_buf` tiles its 128 KiB raw ring and its match ring over 352 small 1R1W register-file macros and keeps 57,344 bits of literal counters in flops, because each counter RAM is under the 4,096-bit macro limit. `abz_dma_rd` (162,570 cells) and `abz_dma_wr` keep their per-client buffers and W FIFOs in flops for the same reason. Moving them to single-port macros, or sharing RAMs between clients, is not done |
 | Layout (`make pnr`) | check not complete | Only `abz_cksum` is laid out. The distance build of the tree builder (`abz_huff_build`, 25,878 cells) reached global routing with -200 ps setup at WC on `rd_sym_i` to `rd_len_o`, a combinational path through the block that the port budgets give 1,000 ps, and was stopped in detailed routing. The match finder, the decoder and the read engine have no top parameter that sets a reduced size, so they cannot be laid out unit by unit yet. No layout with a RAM macro has finished |
 | Gate-level checks (`make gate`) | check not complete | Started from X in Icarus, the `abz_dma_rd` netlist left reset with every ready and valid known. The `smoke` test on the netlist of the whole engine has not run, because that netlist does not exist yet |
-| CI on 2 cores | aim missed | On this 8-core machine, while other builds shared it, the targets took lint 48 s, test 1,475 s, elab 245 s, coverage 11 s, formal 878 s and mutants 3,352 s. A whole `.ci/run` has not been timed on an idle machine. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
+| CI on 2 cores | aim missed | In the last `.ci/run` on this 8-core machine (a synthesis run shared it at low priority), lint took 38 s, test 871 s, elab 122 s, coverage 5 s and formal 402 s. The last complete mutant run took 3,352 s on a more heavily shared machine. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
