@@ -3,7 +3,17 @@
 module abz_dma_rd
   import abz_pkg::*;
   import abz_dma_pkg::*;
-(
+#(
+    // Buffer beats of each client
+    parameter int unsigned SqeDepth     = 8,
+    parameter int unsigned SrcDepth     = 64,
+    parameter int unsigned SrcInfoDepth = 32,
+    parameter int unsigned ListDepth    = 8,
+    // Clients present, for a reduced build
+    parameter bit          SqeRead      = 1'b1,
+    parameter bit          DecompRead   = 1'b1,
+    parameter bit          DstWalks     = 1'b1
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     // descriptor fetch
@@ -67,10 +77,6 @@ module abz_dma_rd
 
   localparam int unsigned ClientIdxW = $clog2(NumRdClients);
   localparam int unsigned OutstandingW = $clog2(MaxRdOutstanding + 1);
-  localparam int unsigned SrcDepth = 64;
-  localparam int unsigned SrcInfoDepth = 32;
-  localparam int unsigned SqeDepth = 8;
-  localparam int unsigned ListDepth = 8;
   localparam logic [2:0] SizeFullBeat = 3'($clog2(BeatBytes));
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -97,39 +103,52 @@ module abz_dma_rd
 
   // Clients
 
-  extent_t sqe_ext;
+  if (SqeRead) begin : g_sqe
+    extent_t sqe_ext;
 
-  assign sqe_ext.addr = sqe_req_i.addr;
-  assign sqe_ext.len  = sqe_req_i.len;
-  assign sqe_ext.last = 1'b1;
-  assign sqe_ext.err  = ErrNone;
+    assign sqe_ext.addr = sqe_req_i.addr;
+    assign sqe_ext.len  = sqe_req_i.len;
+    assign sqe_ext.last = 1'b1;
+    assign sqe_ext.err  = ErrNone;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // A descriptor is one extent, so it never has extents left to abandon
-  abz_dma_rd_chan #(
-      .DataDepth(SqeDepth),
-      .InfoDepth(SqeDepth),
-      .ReadErr  (ErrSrcRead)
-  ) u_sqe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ext_valid_i  (sqe_req_valid_i),
-      .ext_ready_o  (sqe_req_ready_o),
-      .ext_i        (sqe_ext),
-      .abort_i      (1'b0),
-      .ext_abandon_o(),
-      .ar_req_o     (ar_req[CliSqe]),
-      .ar_gnt_i     (ar_gnt[CliSqe]),
-      .ar_o         (ar_burst[CliSqe]),
-      .r_valid_i    (r_valid[CliSqe]),
-      .r_err_i      (r_err),
-      .r_data_i     (m_axi_rdata_i),
-      .out_valid_o  (sqe_valid_o),
-      .out_ready_i  (sqe_ready_i),
-      .out_o        (sqe_o),
-      .idle_o       (client_idle[CliSqe])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+    /* verilator lint_off PINCONNECTEMPTY */
+    // A descriptor is one extent, so it never has extents left to abandon
+    abz_dma_rd_chan #(
+        .DataDepth(SqeDepth),
+        .InfoDepth(SqeDepth),
+        .ReadErr  (ErrSrcRead)
+    ) u_sqe (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ext_valid_i  (sqe_req_valid_i),
+        .ext_ready_o  (sqe_req_ready_o),
+        .ext_i        (sqe_ext),
+        .abort_i      (1'b0),
+        .ext_abandon_o(),
+        .ar_req_o     (ar_req[CliSqe]),
+        .ar_gnt_i     (ar_gnt[CliSqe]),
+        .ar_o         (ar_burst[CliSqe]),
+        .r_valid_i    (r_valid[CliSqe]),
+        .r_err_i      (r_err),
+        .r_data_i     (m_axi_rdata_i),
+        .out_valid_o  (sqe_valid_o),
+        .out_ready_i  (sqe_ready_i),
+        .out_o        (sqe_o),
+        .idle_o       (client_idle[CliSqe])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end else begin : g_no_sqe
+    // Tie off the absent client
+    logic unused_sqe;
+
+    assign unused_sqe          = ^{sqe_req_valid_i, sqe_ready_i, ar_gnt[CliSqe], r_valid[CliSqe]};
+    assign sqe_req_ready_o     = 1'b0;
+    assign sqe_valid_o         = 1'b0;
+    assign sqe_o               = '0;
+    assign ar_req[CliSqe]      = 1'b0;
+    assign ar_burst[CliSqe]    = '0;
+    assign client_idle[CliSqe] = 1'b1;
+  end
 
   abz_dma_rd_src #(
       .DataDepth(SrcDepth),
@@ -158,74 +177,113 @@ module abz_dma_rd
       .list_idle_o   (client_idle[CliCompSrcSg])
   );
 
-  abz_dma_rd_src #(
-      .DataDepth(SrcDepth),
-      .InfoDepth(SrcInfoDepth),
-      .ListDepth(ListDepth)
-  ) u_dsrc (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_valid_i   (dsrc_req_valid_i),
-      .req_ready_o   (dsrc_req_ready_o),
-      .req_i         (dsrc_req_i),
-      .out_valid_o   (dsrc_valid_o),
-      .out_ready_i   (dsrc_ready_i),
-      .out_o         (dsrc_o),
-      .data_ar_req_o (ar_req[CliDecompSrc]),
-      .data_ar_gnt_i (ar_gnt[CliDecompSrc]),
-      .data_ar_o     (ar_burst[CliDecompSrc]),
-      .data_r_valid_i(r_valid[CliDecompSrc]),
-      .list_ar_req_o (ar_req[CliDecSrcSg]),
-      .list_ar_gnt_i (ar_gnt[CliDecSrcSg]),
-      .list_ar_o     (ar_burst[CliDecSrcSg]),
-      .list_r_valid_i(r_valid[CliDecSrcSg]),
-      .r_err_i       (r_err),
-      .r_data_i      (m_axi_rdata_i),
-      .data_idle_o   (client_idle[CliDecompSrc]),
-      .list_idle_o   (client_idle[CliDecSrcSg])
-  );
+  if (DecompRead) begin : g_dsrc
+    abz_dma_rd_src #(
+        .DataDepth(SrcDepth),
+        .InfoDepth(SrcInfoDepth),
+        .ListDepth(ListDepth)
+    ) u_dsrc (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .req_valid_i   (dsrc_req_valid_i),
+        .req_ready_o   (dsrc_req_ready_o),
+        .req_i         (dsrc_req_i),
+        .out_valid_o   (dsrc_valid_o),
+        .out_ready_i   (dsrc_ready_i),
+        .out_o         (dsrc_o),
+        .data_ar_req_o (ar_req[CliDecompSrc]),
+        .data_ar_gnt_i (ar_gnt[CliDecompSrc]),
+        .data_ar_o     (ar_burst[CliDecompSrc]),
+        .data_r_valid_i(r_valid[CliDecompSrc]),
+        .list_ar_req_o (ar_req[CliDecSrcSg]),
+        .list_ar_gnt_i (ar_gnt[CliDecSrcSg]),
+        .list_ar_o     (ar_burst[CliDecSrcSg]),
+        .list_r_valid_i(r_valid[CliDecSrcSg]),
+        .r_err_i       (r_err),
+        .r_data_i      (m_axi_rdata_i),
+        .data_idle_o   (client_idle[CliDecompSrc]),
+        .list_idle_o   (client_idle[CliDecSrcSg])
+    );
+  end else begin : g_no_dsrc
+    // Tie off the absent client
+    logic unused_dsrc;
 
-  abz_dma_sg_walk #(
-      .ListDepth(ListDepth)
-  ) u_cdst_walk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_valid_i(cdst_walk_valid_i),
-      .req_ready_o(cdst_walk_ready_o),
-      .req_i      (cdst_walk_i),
-      .ext_valid_o(cdst_ext_valid_o),
-      .ext_ready_i(cdst_ext_ready_i),
-      .ext_o      (cdst_ext_o),
-      .stop_i     (1'b0),
-      .ar_req_o   (ar_req[CliCompDstSg]),
-      .ar_gnt_i   (ar_gnt[CliCompDstSg]),
-      .ar_o       (ar_burst[CliCompDstSg]),
-      .r_valid_i  (r_valid[CliCompDstSg]),
-      .r_err_i    (r_err),
-      .r_data_i   (m_axi_rdata_i),
-      .idle_o     (client_idle[CliCompDstSg])
-  );
+    assign unused_dsrc = ^{dsrc_req_valid_i, dsrc_req_i, dsrc_ready_i, ar_gnt[CliDecompSrc],
+                           ar_gnt[CliDecSrcSg], r_valid[CliDecompSrc], r_valid[CliDecSrcSg]};
+    assign dsrc_req_ready_o = 1'b0;
+    assign dsrc_valid_o = 1'b0;
+    assign dsrc_o = '0;
+    assign ar_req[CliDecompSrc] = 1'b0;
+    assign ar_burst[CliDecompSrc] = '0;
+    assign ar_req[CliDecSrcSg] = 1'b0;
+    assign ar_burst[CliDecSrcSg] = '0;
+    assign client_idle[CliDecompSrc] = 1'b1;
+    assign client_idle[CliDecSrcSg] = 1'b1;
+  end
 
-  abz_dma_sg_walk #(
-      .ListDepth(ListDepth)
-  ) u_ddst_walk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_valid_i(ddst_walk_valid_i),
-      .req_ready_o(ddst_walk_ready_o),
-      .req_i      (ddst_walk_i),
-      .ext_valid_o(ddst_ext_valid_o),
-      .ext_ready_i(ddst_ext_ready_i),
-      .ext_o      (ddst_ext_o),
-      .stop_i     (1'b0),
-      .ar_req_o   (ar_req[CliDecDstSg]),
-      .ar_gnt_i   (ar_gnt[CliDecDstSg]),
-      .ar_o       (ar_burst[CliDecDstSg]),
-      .r_valid_i  (r_valid[CliDecDstSg]),
-      .r_err_i    (r_err),
-      .r_data_i   (m_axi_rdata_i),
-      .idle_o     (client_idle[CliDecDstSg])
-  );
+  if (DstWalks) begin : g_dst_walks
+    abz_dma_sg_walk #(
+        .ListDepth(ListDepth)
+    ) u_cdst_walk (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(cdst_walk_valid_i),
+        .req_ready_o(cdst_walk_ready_o),
+        .req_i      (cdst_walk_i),
+        .ext_valid_o(cdst_ext_valid_o),
+        .ext_ready_i(cdst_ext_ready_i),
+        .ext_o      (cdst_ext_o),
+        .stop_i     (1'b0),
+        .ar_req_o   (ar_req[CliCompDstSg]),
+        .ar_gnt_i   (ar_gnt[CliCompDstSg]),
+        .ar_o       (ar_burst[CliCompDstSg]),
+        .r_valid_i  (r_valid[CliCompDstSg]),
+        .r_err_i    (r_err),
+        .r_data_i   (m_axi_rdata_i),
+        .idle_o     (client_idle[CliCompDstSg])
+    );
+
+    abz_dma_sg_walk #(
+        .ListDepth(ListDepth)
+    ) u_ddst_walk (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(ddst_walk_valid_i),
+        .req_ready_o(ddst_walk_ready_o),
+        .req_i      (ddst_walk_i),
+        .ext_valid_o(ddst_ext_valid_o),
+        .ext_ready_i(ddst_ext_ready_i),
+        .ext_o      (ddst_ext_o),
+        .stop_i     (1'b0),
+        .ar_req_o   (ar_req[CliDecDstSg]),
+        .ar_gnt_i   (ar_gnt[CliDecDstSg]),
+        .ar_o       (ar_burst[CliDecDstSg]),
+        .r_valid_i  (r_valid[CliDecDstSg]),
+        .r_err_i    (r_err),
+        .r_data_i   (m_axi_rdata_i),
+        .idle_o     (client_idle[CliDecDstSg])
+    );
+  end else begin : g_no_dst_walks
+    // Tie off the absent client
+    logic unused_dst_walks;
+
+    assign unused_dst_walks = ^{cdst_walk_valid_i, cdst_walk_i, cdst_ext_ready_i,
+                                ddst_walk_valid_i, ddst_walk_i, ddst_ext_ready_i,
+                                ar_gnt[CliCompDstSg], ar_gnt[CliDecDstSg],
+                                r_valid[CliCompDstSg], r_valid[CliDecDstSg]};
+    assign cdst_walk_ready_o = 1'b0;
+    assign cdst_ext_valid_o = 1'b0;
+    assign cdst_ext_o = '0;
+    assign ddst_walk_ready_o = 1'b0;
+    assign ddst_ext_valid_o = 1'b0;
+    assign ddst_ext_o = '0;
+    assign ar_req[CliCompDstSg] = 1'b0;
+    assign ar_burst[CliCompDstSg] = '0;
+    assign ar_req[CliDecDstSg] = 1'b0;
+    assign ar_burst[CliDecDstSg] = '0;
+    assign client_idle[CliCompDstSg] = 1'b1;
+    assign client_idle[CliDecDstSg] = 1'b1;
+  end
 
   // Address channel
 
