@@ -3,7 +3,14 @@
 module abz_dma_wr
   import abz_pkg::*;
   import abz_dma_pkg::*;
-(
+#(
+    // Beats and bursts each client holds
+    parameter int unsigned WDepth      = 8,
+    parameter int unsigned TrackDepth  = MaxWrOutstanding,
+    // Clients present, for a reduced build
+    parameter bit          DecompWrite = 1'b1,
+    parameter bit          RecordWrite = 1'b1
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     // compressor output
@@ -103,7 +110,10 @@ module abz_dma_wr
 
   // Clients
 
-  abz_dma_wr_chan u_cout (
+  abz_dma_wr_chan #(
+      .WDepth    (WDepth),
+      .TrackDepth(TrackDepth)
+  ) u_cout (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_valid_i (cdst_req_valid_i),
@@ -133,96 +143,142 @@ module abz_dma_wr
       .idle_o      (client_idle[CliCompOut])
   );
 
-  abz_dma_wr_chan u_dout (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_valid_i (ddst_req_valid_i),
-      .req_ready_o (ddst_req_ready_o),
-      .req_i       (ddst_req_i),
-      .walk_valid_o(ddst_walk_valid_o),
-      .walk_ready_i(ddst_walk_ready_i),
-      .walk_o      (ddst_walk_o),
-      .ext_valid_i (ddst_ext_valid_i),
-      .ext_ready_o (ddst_ext_ready_o),
-      .ext_i       (ddst_ext_i),
-      .in_valid_i  (dout_valid_i),
-      .in_ready_o  (dout_ready_o),
-      .in_i        (dout_i),
-      .aw_req_o    (aw_req[CliDecompOut]),
-      .aw_drop_o   (aw_drop[CliDecompOut]),
-      .aw_gnt_i    (aw_gnt[CliDecompOut]),
-      .aw_o        (aw_burst[CliDecompOut]),
-      .w_valid_o   (w_valid[CliDecompOut]),
-      .w_ready_i   (w_ready[CliDecompOut]),
-      .w_o         (w_beat[CliDecompOut]),
-      .b_valid_i   (b_valid[CliDecompOut]),
-      .b_err_i     (b_err),
-      .done_valid_o(dwr_done_valid_o),
-      .done_ready_i(dwr_done_ready_i),
-      .done_o      (dwr_done_o),
-      .idle_o      (client_idle[CliDecompOut])
-  );
+  if (DecompWrite) begin : g_dout
+    abz_dma_wr_chan #(
+        .WDepth    (WDepth),
+        .TrackDepth(TrackDepth)
+    ) u_dout (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_valid_i (ddst_req_valid_i),
+        .req_ready_o (ddst_req_ready_o),
+        .req_i       (ddst_req_i),
+        .walk_valid_o(ddst_walk_valid_o),
+        .walk_ready_i(ddst_walk_ready_i),
+        .walk_o      (ddst_walk_o),
+        .ext_valid_i (ddst_ext_valid_i),
+        .ext_ready_o (ddst_ext_ready_o),
+        .ext_i       (ddst_ext_i),
+        .in_valid_i  (dout_valid_i),
+        .in_ready_o  (dout_ready_o),
+        .in_i        (dout_i),
+        .aw_req_o    (aw_req[CliDecompOut]),
+        .aw_drop_o   (aw_drop[CliDecompOut]),
+        .aw_gnt_i    (aw_gnt[CliDecompOut]),
+        .aw_o        (aw_burst[CliDecompOut]),
+        .w_valid_o   (w_valid[CliDecompOut]),
+        .w_ready_i   (w_ready[CliDecompOut]),
+        .w_o         (w_beat[CliDecompOut]),
+        .b_valid_i   (b_valid[CliDecompOut]),
+        .b_err_i     (b_err),
+        .done_valid_o(dwr_done_valid_o),
+        .done_ready_i(dwr_done_ready_i),
+        .done_o      (dwr_done_o),
+        .idle_o      (client_idle[CliDecompOut])
+    );
+  end else begin : g_no_dout
+    // Tie off the absent client
+    logic unused_dout;
 
-  // A record slot is always a plain buffer, so its extent comes straight from the request
-  logic     rec_walk_valid;
-  logic     rec_walk_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the address and length of a record slot are needed
-  buf_req_t rec_walk;
-  /* verilator lint_on UNUSEDSIGNAL */
-  extent_t  rec_ext;
-  logic     rec_walk_valid_q;
-  logic     rec_ext_ready;
-  extent_t  rec_ext_q;
+    assign unused_dout = ^{ddst_req_valid_i, ddst_req_i, dout_valid_i, dout_i, dwr_done_ready_i,
+                           ddst_walk_ready_i, ddst_ext_valid_i, ddst_ext_i, aw_gnt[CliDecompOut],
+                           w_ready[CliDecompOut], b_valid[CliDecompOut]};
+    assign ddst_req_ready_o = 1'b0;
+    assign dout_ready_o = 1'b0;
+    assign dwr_done_valid_o = 1'b0;
+    assign dwr_done_o = '0;
+    assign ddst_walk_valid_o = 1'b0;
+    assign ddst_walk_o = '0;
+    assign ddst_ext_ready_o = 1'b0;
+    assign aw_req[CliDecompOut] = 1'b0;
+    assign aw_drop[CliDecompOut] = 1'b0;
+    assign aw_burst[CliDecompOut] = '0;
+    assign w_valid[CliDecompOut] = 1'b0;
+    assign w_beat[CliDecompOut] = '0;
+    assign client_idle[CliDecompOut] = 1'b1;
+  end
 
-  assign rec_ext.addr = rec_walk.addr;
-  assign rec_ext.len  = rec_walk.len;
-  assign rec_ext.last = 1'b1;
-  assign rec_ext.err  = ErrNone;
+  if (RecordWrite) begin : g_rec
+    // A record slot is always a plain buffer, so its extent comes straight from the request
+    logic     rec_walk_valid;
+    logic     rec_walk_ready;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the address and length of a record slot are needed
+    buf_req_t rec_walk;
+    /* verilator lint_on UNUSEDSIGNAL */
+    extent_t  rec_ext;
+    logic     rec_walk_valid_q;
+    logic     rec_ext_ready;
+    extent_t  rec_ext_q;
 
-  abz_dma_wr_chan u_rec (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_valid_i (rec_req_valid_i),
-      .req_ready_o (rec_req_ready_o),
-      .req_i       (rec_req_i),
-      .walk_valid_o(rec_walk_valid),
-      .walk_ready_i(rec_walk_ready),
-      .walk_o      (rec_walk),
-      .ext_valid_i (rec_walk_valid_q),
-      .ext_ready_o (rec_ext_ready),
-      .ext_i       (rec_ext_q),
-      .in_valid_i  (rec_valid_i),
-      .in_ready_o  (rec_ready_o),
-      .in_i        (rec_i),
-      .aw_req_o    (aw_req[CliRecord]),
-      .aw_drop_o   (aw_drop[CliRecord]),
-      .aw_gnt_i    (aw_gnt[CliRecord]),
-      .aw_o        (aw_burst[CliRecord]),
-      .w_valid_o   (w_valid[CliRecord]),
-      .w_ready_i   (w_ready[CliRecord]),
-      .w_o         (w_beat[CliRecord]),
-      .b_valid_i   (b_valid[CliRecord]),
-      .b_err_i     (b_err),
-      .done_valid_o(rec_done_valid_o),
-      .done_ready_i(rec_done_ready_i),
-      .done_o      (rec_done_o),
-      .idle_o      (client_idle[CliRecord])
-  );
+    assign rec_ext.addr = rec_walk.addr;
+    assign rec_ext.len  = rec_walk.len;
+    assign rec_ext.last = 1'b1;
+    assign rec_ext.err  = ErrNone;
 
-  // Hold the record extent for the channel, which takes it a cycle after the request
-  assign rec_walk_ready = !rec_walk_valid_q;
+    abz_dma_wr_chan #(
+        .WDepth    (WDepth),
+        .TrackDepth(TrackDepth)
+    ) u_rec (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_valid_i (rec_req_valid_i),
+        .req_ready_o (rec_req_ready_o),
+        .req_i       (rec_req_i),
+        .walk_valid_o(rec_walk_valid),
+        .walk_ready_i(rec_walk_ready),
+        .walk_o      (rec_walk),
+        .ext_valid_i (rec_walk_valid_q),
+        .ext_ready_o (rec_ext_ready),
+        .ext_i       (rec_ext_q),
+        .in_valid_i  (rec_valid_i),
+        .in_ready_o  (rec_ready_o),
+        .in_i        (rec_i),
+        .aw_req_o    (aw_req[CliRecord]),
+        .aw_drop_o   (aw_drop[CliRecord]),
+        .aw_gnt_i    (aw_gnt[CliRecord]),
+        .aw_o        (aw_burst[CliRecord]),
+        .w_valid_o   (w_valid[CliRecord]),
+        .w_ready_i   (w_ready[CliRecord]),
+        .w_o         (w_beat[CliRecord]),
+        .b_valid_i   (b_valid[CliRecord]),
+        .b_err_i     (b_err),
+        .done_valid_o(rec_done_valid_o),
+        .done_ready_i(rec_done_ready_i),
+        .done_o      (rec_done_o),
+        .idle_o      (client_idle[CliRecord])
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_walk_valid_q <= 1'b0;
-      rec_ext_q        <= '0;
-    end else if (rec_walk_valid && rec_walk_ready) begin
-      rec_walk_valid_q <= 1'b1;
-      rec_ext_q        <= rec_ext;
-    end else if (rec_ext_ready) begin
-      rec_walk_valid_q <= 1'b0;
+    // Hold the record extent for the channel, which takes it a cycle after the request
+    assign rec_walk_ready = !rec_walk_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_walk_valid_q <= 1'b0;
+        rec_ext_q        <= '0;
+      end else if (rec_walk_valid && rec_walk_ready) begin
+        rec_walk_valid_q <= 1'b1;
+        rec_ext_q        <= rec_ext;
+      end else if (rec_ext_ready) begin
+        rec_walk_valid_q <= 1'b0;
+      end
     end
+  end else begin : g_no_rec
+    // Tie off the absent client
+    logic unused_rec;
+
+    assign unused_rec = ^{rec_req_valid_i, rec_req_i, rec_valid_i, rec_i, rec_done_ready_i,
+                          aw_gnt[CliRecord], w_ready[CliRecord], b_valid[CliRecord]};
+    assign rec_req_ready_o = 1'b0;
+    assign rec_ready_o = 1'b0;
+    assign rec_done_valid_o = 1'b0;
+    assign rec_done_o = '0;
+    assign aw_req[CliRecord] = 1'b0;
+    assign aw_drop[CliRecord] = 1'b0;
+    assign aw_burst[CliRecord] = '0;
+    assign w_valid[CliRecord] = 1'b0;
+    assign w_beat[CliRecord] = '0;
+    assign client_idle[CliRecord] = 1'b1;
   end
 
   // Address channel
