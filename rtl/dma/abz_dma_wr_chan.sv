@@ -116,6 +116,9 @@ module abz_dma_wr_chan
   logic         [      HeadW-1:0] avail_a;
   logic         [        HeadW:0] avail_ab;
   logic         [      HeadW-1:0] take;
+  logic         [      HeadW-1:0] take_held;
+  logic                           held_end;
+  logic                           refill;
   logic                           use_b;
   logic                           produce;
   logic                           emit;
@@ -170,7 +173,13 @@ module abz_dma_wr_chan
     end
   end
 
-  assign emit = produce && (take != '0) && wf_in_ready && bf_in_ready;
+  // Judge the held beat on its own as well, so that no path runs from the contents of in_i to
+  // in_ready_o. A joined beat always takes a byte, because the held beat then has one left.
+  assign take_held = (avail_a >= need) ? need : avail_a;
+  assign held_end = a_q.last && (take_held == avail_a);
+  assign refill = !use_b && !held_end && (head_q + take_held == a_q.nbytes);
+
+  assign emit = produce && (use_b || (take_held != '0)) && wf_in_ready && bf_in_ready;
   assign ext_end = emit && (ext_rem_q == LenW'(take));
   assign a_end   = use_b ? (in_i.last && ((HeadW + 1)'(take) == avail_ab))
                          : (a_q.last && (take == avail_a));
@@ -263,7 +272,7 @@ module abz_dma_wr_chan
             state_d = FrDrain;
           end
         end else if (emit) begin
-          in_ready_o = use_b;
+          in_ready_o = use_b || refill;
           if (ext_end) begin
             ext_loaded_d = 1'b0;
           end
@@ -276,12 +285,11 @@ module abz_dma_wr_chan
           if (a_end) begin
             a_valid_d = 1'b0;
             str_end_d = 1'b1;
-          end else if (!use_b && (head_q + take == a_q.nbytes)) begin
+          end else if (refill) begin
             // Refill the window in the same cycle to keep one beat a cycle
-            in_ready_o = 1'b1;
-            a_valid_d  = in_valid_i;
-            a_load     = 1'b1;
-            head_d     = '0;
+            a_valid_d = in_valid_i;
+            a_load    = 1'b1;
+            head_d    = '0;
           end
 
           // Add the beat to the open burst
@@ -575,6 +583,7 @@ module abz_dma_wr_chan
   `ABZ_ASSERT(StrobeNotEmpty_A, wf_in_valid |-> wf_in.strb != '0)
   `ABZ_ASSERT(HeadInBeat_A, a_valid_q |-> head_q <= a_q.nbytes)
   `ABZ_ASSERT(EmitInExtent_A, emit |-> LenW'(take) <= ext_rem_q)
+  `ABZ_ASSERT(JoinTakesBytes_A, produce && use_b |-> (avail_a != '0) && (need != '0))
   `ABZ_ASSERT(ExtHold_A, ext_valid_i && !ext_ready_o |=> ext_valid_i && $stable(ext_i))
   `ABZ_ASSERT(InFullUnlessLast_A, in_valid_i && !in_i.last |-> in_i.nbytes == BeatCntW'(BeatBytes))
   `ABZ_ASSERT(InBytesInBeat_A, in_valid_i |-> in_i.nbytes <= BeatCntW'(BeatBytes))
