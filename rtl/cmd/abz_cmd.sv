@@ -3,7 +3,11 @@
 module abz_cmd
   import abz_pkg::*;
   import abz_cmd_pkg::*;
-(
+#(
+    // Queues and job tags present, for a reduced build
+    parameter int unsigned Queues = NumQueues,
+    parameter int unsigned Tags   = NumTags
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // AXI4-Lite subordinate
@@ -120,7 +124,9 @@ module abz_cmd
   logic                                    cpl_idle;
 
   // Register file
-  abz_cmd_regs u_regs (
+  abz_cmd_regs #(
+      .Queues(Queues)
+  ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awvalid_i(s_axil_awvalid_i),
@@ -157,38 +163,57 @@ module abz_cmd
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     assign weight[q] = q_cfg[q].weight;
 
-    abz_cmd_queue u_queue (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .cfg_i          (q_cfg[q]),
-        .engine_enable_i(engine_enable),
-        .evt_valid_i    (reg_evt.valid && (reg_evt.qid == qid_t'(q))),
-        .evt_kind_i     (reg_evt.kind),
-        .evt_data_i     (reg_evt.data),
-        .fetch_want_o   (fetch_want[q]),
-        .fetch_idx_o    (fetch_idx[q]),
-        .fetch_issue_i  (fetch_issue[q]),
-        .fetch_done_i   (fetch_done[q]),
-        .fetch_err_i    (fetch_err),
-        .dispatch_ok_o  (dispatch_ok[q]),
-        .resv_slot_o    (resv_slot[q]),
-        .resv_phase_o   (resv_phase[q]),
-        .sq_next_o      (sq_next[q]),
-        .dispatch_i     (dispatch[q]),
-        .rec_mode_o     (rec_mode[q]),
-        .rec_ok_i       (rec_ok[q]),
-        .rec_fail_i     (rec_fail[q]),
-        .rec_fail_slot_i(rec_fail_slot),
-        .discard_i      (discard[q]),
-        .rec_busy_i     (rec_busy[q]),
-        .jobs_i         (jobs[q]),
-        .stat_o         (q_stat[q]),
-        .irq_o          (irq_o[q])
-    );
+    if (q < Queues) begin : g_present
+      abz_cmd_queue u_queue (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .cfg_i          (q_cfg[q]),
+          .engine_enable_i(engine_enable),
+          .evt_valid_i    (reg_evt.valid && (reg_evt.qid == qid_t'(q))),
+          .evt_kind_i     (reg_evt.kind),
+          .evt_data_i     (reg_evt.data),
+          .fetch_want_o   (fetch_want[q]),
+          .fetch_idx_o    (fetch_idx[q]),
+          .fetch_issue_i  (fetch_issue[q]),
+          .fetch_done_i   (fetch_done[q]),
+          .fetch_err_i    (fetch_err),
+          .dispatch_ok_o  (dispatch_ok[q]),
+          .resv_slot_o    (resv_slot[q]),
+          .resv_phase_o   (resv_phase[q]),
+          .sq_next_o      (sq_next[q]),
+          .dispatch_i     (dispatch[q]),
+          .rec_mode_o     (rec_mode[q]),
+          .rec_ok_i       (rec_ok[q]),
+          .rec_fail_i     (rec_fail[q]),
+          .rec_fail_slot_i(rec_fail_slot),
+          .discard_i      (discard[q]),
+          .rec_busy_i     (rec_busy[q]),
+          .jobs_i         (jobs[q]),
+          .stat_o         (q_stat[q]),
+          .irq_o          (irq_o[q])
+      );
+    end else begin : g_absent
+      // Tie off the absent queue
+      logic unused_queue;
+
+      assign unused_queue   = ^{fetch_issue[q], fetch_done[q], dispatch[q], rec_ok[q], rec_fail[q],
+                                discard[q], rec_busy[q], jobs[q]};
+      assign fetch_want[q] = 1'b0;
+      assign fetch_idx[q] = '0;
+      assign dispatch_ok[q] = 1'b0;
+      assign resv_slot[q] = '0;
+      assign resv_phase[q] = 1'b0;
+      assign sq_next[q] = '0;
+      assign rec_mode[q] = RecDiscard;
+      assign q_stat[q] = '0;
+      assign irq_o[q] = 1'b0;
+    end
   end
 
   // Descriptor prefetch
-  abz_cmd_fetch u_fetch (
+  abz_cmd_fetch #(
+      .Queues(Queues)
+  ) u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .want_i         (fetch_want),
@@ -243,7 +268,10 @@ module abz_cmd
   );
 
   // Tags and completion records
-  abz_cmd_cpl u_cpl (
+  abz_cmd_cpl #(
+      .Queues(Queues),
+      .Tags  (Tags)
+  ) u_cpl (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .alloc_valid_i   (alloc_valid),
@@ -290,6 +318,8 @@ module abz_cmd
     end
   end
 
+  `ABZ_STATIC_ASSERT(QueuesInRange_A, (Queues >= 1) && (Queues <= NumQueues))
+  `ABZ_STATIC_ASSERT(TagsInRange_A, (Tags >= 1) && (Tags <= NumTags))
   `ABZ_ASSERT(QuiescentMeansIdle_A, quiescent_q |-> !sqe_req_valid_o && !rec_req_valid_o)
   `ABZ_ASSERT(NoJobWhileQuiescent_A, quiescent_q && !engine_enable |-> !alloc_valid)
   `ABZ_ASSERT(RecordInSlotOrder_A,

@@ -3,7 +3,10 @@
 module abz_cmd_cpl
   import abz_pkg::*;
   import abz_cmd_pkg::*;
-(
+#(
+    parameter int unsigned Queues = NumQueues,
+    parameter int unsigned Tags   = NumTags
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     // Dispatch
@@ -139,20 +142,31 @@ module abz_cmd_cpl
 
     assign order_push[q] = alloc_valid_i && (alloc_i.qid == qid_t'(q));
 
-    abz_fifo #(
-        .T    (tag_t),
-        .Depth(NumTags)
-    ) u_order (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (order_push[q]),
-        .in_ready_o (order_in_ready[q]),
-        .in_data_i  (alloc_i.tag),
-        .out_valid_o(order_valid[q]),
-        .out_ready_i(order_pop[q]),
-        .out_data_o (order_head[q]),
-        .count_o    (count)
-    );
+    if (q < Queues) begin : g_present
+      abz_fifo #(
+          .T    (tag_t),
+          .Depth(NumTags)
+      ) u_order (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (order_push[q]),
+          .in_ready_o (order_in_ready[q]),
+          .in_data_i  (alloc_i.tag),
+          .out_valid_o(order_valid[q]),
+          .out_ready_i(order_pop[q]),
+          .out_data_o (order_head[q]),
+          .count_o    (count)
+      );
+    end else begin : g_absent
+      // Refuse tags for an absent queue
+      logic unused_order;
+
+      assign unused_order      = order_push[q] ^ order_pop[q];
+      assign order_in_ready[q] = 1'b0;
+      assign order_valid[q]    = 1'b0;
+      assign order_head[q]     = '0;
+      assign count             = '0;
+    end
 
     assign jobs_o[q]        = (TagW + 1)'(count);
     assign head_complete[q] = order_valid[q] && complete[order_head[q]];
@@ -295,7 +309,7 @@ module abz_cmd_cpl
       wr_done_q  <= '0;
       rec_sent_q <= '0;
     end else begin
-      for (int t = 0; t < NumTags; t++) begin
+      for (int t = 0; t < Tags; t++) begin
         if (free_now[t]) begin
           in_use_q[t] <= 1'b0;
         end
@@ -330,7 +344,7 @@ module abz_cmd_cpl
 
   // Tag table contents
   always_ff @(posedge clk_i) begin
-    for (int t = 0; t < NumTags; t++) begin
+    for (int t = 0; t < Tags; t++) begin
       if (alloc_valid_i && alloc_i.tag == tag_t'(t)) begin
         qid_q[t]      <= alloc_i.qid;
         opcode_q[t]   <= alloc_i.opcode;
@@ -368,9 +382,16 @@ module abz_cmd_cpl
     end
   end
 
-  assign tags_free_o = ~in_use_q;
-  assign rec_busy_o  = rec_out_q;
-  assign idle_o      = (in_use_q == '0) && stage_free;
+  // Offer only the tags a reduced build keeps
+  always_comb begin
+    tags_free_o = '0;
+    for (int t = 0; t < Tags; t++) begin
+      tags_free_o[t] = !in_use_q[t];
+    end
+  end
+
+  assign rec_busy_o = rec_out_q;
+  assign idle_o     = (in_use_q == '0) && stage_free;
 
   // Handshakes
   `ABZ_ASSERT_HANDSHAKE(RecReqHold_A, rec_req_valid_o, rec_req_ready_i, rec_req_o)

@@ -3,7 +3,9 @@
 module abz_cmd_fetch
   import abz_pkg::*;
   import abz_cmd_pkg::*;
-(
+#(
+    parameter int unsigned Queues = NumQueues
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     // Queues asking for their head descriptor
@@ -203,8 +205,10 @@ module abz_cmd_fetch
 
   // Hold each queue's head descriptor, qualified by the queue's own valid flag
   always_ff @(posedge clk_i) begin
-    if (beat_fire && sqe_i.last && !fetch_err) begin
-      head_q[pend_qid] <= decoded;
+    for (int q = 0; q < Queues; q++) begin
+      if (beat_fire && sqe_i.last && !fetch_err && (pend_qid == qid_t'(q))) begin
+        head_q[q] <= decoded;
+      end
     end
   end
 

@@ -3,7 +3,9 @@
 module abz_cmd_regs
   import abz_pkg::*;
   import abz_cmd_pkg::*;
-(
+#(
+    parameter int unsigned Queues = NumQueues
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     // AXI4-Lite subordinate
@@ -57,7 +59,7 @@ module abz_cmd_regs
 
   localparam int unsigned BlockW = AxilAddrW - QueueBlockShift;
   localparam logic [BlockW-1:0] FirstQueueBlock = BlockW'(QueueBlockBase >> QueueBlockShift);
-  localparam logic [BlockW-1:0] EndQueueBlock = FirstQueueBlock + BlockW'(NumQueues);
+  localparam logic [BlockW-1:0] EndQueueBlock = FirstQueueBlock + BlockW'(Queues);
 
   function automatic reg_addr_t decode_addr(logic [AxilAddrW-1:0] addr);
     reg_addr_t              result;
