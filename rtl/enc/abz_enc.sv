@@ -5,7 +5,10 @@
 module abz_enc
   import abz_pkg::*;
   import abz_enc_pkg::*;
-(
+#(
+    // Output beats queued ahead of the write engine
+    parameter int unsigned OutDepth = EncOutDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -46,7 +49,7 @@ module abz_enc
   localparam int unsigned LaneDepth = Banks * 256;
   localparam int unsigned HdrDepth = Banks * (1 << HdrWordsW) / HdrReadWords;
   localparam int unsigned HighSyms = NumLitLen - EobSym;
-  localparam int unsigned InflightW = $clog2(EncOutDepth + 1) + 1;
+  localparam int unsigned InflightW = $clog2(OutDepth + 1) + 1;
   localparam int unsigned FlushDepth = EncDoneDepth;
 
   // Code bank state
@@ -174,12 +177,12 @@ module abz_enc
   end
 
   // Issue credit: every item in flight may still add one output word
-  logic     [            InflightW-1:0] inflight_q;
-  logic     [$clog2(EncOutDepth+1)-1:0] out_count;
-  logic                                 issue;
-  logic                                 issue_ok;
-  logic                                 pack_valid;
-  pack_in_t                             pack_in;
+  logic     [         InflightW-1:0] inflight_q;
+  logic     [$clog2(OutDepth+1)-1:0] out_count;
+  logic                              issue;
+  logic                              issue_ok;
+  logic                              pack_valid;
+  pack_in_t                          pack_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +192,7 @@ module abz_enc
     end
   end
 
-  assign issue_ok = (InflightW'(out_count) + inflight_q) < InflightW'(EncOutDepth);
+  assign issue_ok = (InflightW'(out_count) + inflight_q) < InflightW'(OutDepth);
 
   // Sequencer
   logic                                   item_valid;
@@ -274,7 +277,9 @@ module abz_enc
   );
 
   // Packer and output queues
-  abz_enc_pack u_pack (
+  abz_enc_pack #(
+      .OutDepth(OutDepth)
+  ) u_pack (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (pack_valid),
@@ -304,7 +309,7 @@ module abz_enc
               cb_wr_valid_i && cb_wr_i.kind == CbLitLen |-> cb_wr_i.addr < 9'(NumLitLen))
   `ABZ_ASSERT(DistAddr_A, cb_wr_valid_i && cb_wr_i.kind == CbDist |-> cb_wr_i.addr < 9'(NumDist))
   `ABZ_ASSERT(WrKind_A, cb_wr_valid_i |-> cb_wr_i.kind != 2'd3)
-  `ABZ_ASSERT(InflightRange_A, inflight_q <= InflightW'(EncOutDepth))
+  `ABZ_ASSERT(InflightRange_A, inflight_q <= InflightW'(OutDepth))
   `ABZ_ASSERT(FlushQueueRoom_A, flush_push |-> fi_in_ready)
   `ABZ_ASSERT_KNOWN(FullKnown_A, full_q)
 

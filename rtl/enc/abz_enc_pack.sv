@@ -5,7 +5,9 @@
 module abz_enc_pack
   import abz_pkg::*;
   import abz_enc_pkg::*;
-(
+#(
+    parameter int unsigned OutDepth = EncOutDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,7 +24,7 @@ module abz_enc_pack
     output logic                                   beat_valid_o,
     input  logic                                   beat_ready_i,
     output beat_t                                  beat_o,
-    output logic      [ $clog2(EncOutDepth+1)-1:0] out_count_o,
+    output logic      [    $clog2(OutDepth+1)-1:0] out_count_o,
     output logic                                   done_valid_o,
     input  logic                                   done_ready_i,
     output job_done_t                              done_o,
@@ -114,7 +116,7 @@ module abz_enc_pack
 
   abz_fifo #(
       .T    (beat_t),
-      .Depth(EncOutDepth)
+      .Depth(OutDepth)
   ) u_beat_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
