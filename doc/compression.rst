@@ -333,8 +333,37 @@ Ports
      - out
      - ECC events
 
-The parameter ``CutMatches`` (16,373) is the match count of the block cut. Only the unit
-testbench lowers it, to reach that cut with short jobs.
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Parameter
+     - Default
+     - Function
+   * - ``CutMatches``
+     - 16,373
+     - Match count of the block cut. Only the unit testbench lowers it, to reach that cut with
+       short jobs
+   * - ``TableBanks``
+     - 16
+     - Hash banks
+   * - ``TableRows``
+     - 1,024
+     - Rows of each hash bank
+   * - ``WindowSize``
+     - 16,384
+     - Bytes of each window copy, which is also the maximum distance
+
+The product and ``abz_top`` use the defaults, and every rule in this section is stated for them.
+You lower the three geometry parameters only to lay the unit out at a reduced size. Each must be a
+power of two, ``TableBanks`` and ``TableRows`` at least 2 and ``WindowSize`` at least 64, and
+elaboration stops otherwise. A reduced unit keeps its eight lanes, eight window copies of four
+banks and its pipeline. The hash then takes ``log2(TableBanks)`` bank bits from the top of ``m``,
+``log2(TableRows)`` row bits below them and the 8 tag bits below those, so its tokens differ from
+those of the full size.
 
 The match finder takes one group a cycle when the source and the consumer keep up. The last group
 of a job needs no drain beyond the pipeline, and the first group of the next job follows it

@@ -3,25 +3,32 @@
 module abz_lz_hash
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
-(
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      adv_i,
+#(
+    parameter int unsigned TableBanks = HashBanks,
+    parameter int unsigned TableRows  = HashRows
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       adv_i,
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lz_ctl_t                   hash_ctl_i,
-    input  lz_ctl_t                   next_ctl_i,
+    input  lz_ctl_t                    hash_ctl_i,
+    input  lz_ctl_t                    next_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_req_t [    Lanes-1:0] lane_req_o,
-    output bank_req_t [HashBanks-1:0] bank_req_o
+    output lane_req_t [     Lanes-1:0] lane_req_o,
+    output bank_req_t [TableBanks-1:0] bank_req_o
 );
 
   `include "abz_assert.svh"
 
+  localparam int unsigned BankBits = $clog2(TableBanks);
+  localparam int unsigned RowBits = $clog2(TableRows);
+  localparam int unsigned HashBits = HashTagW + RowBits + BankBits;
+
   typedef struct packed {
     logic                eligible;
-    logic [BankW-1:0]    bank;
-    logic [RowW-1:0]     row;
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0]  row;
     logic [HashTagW-1:0] tag;
   } lane_hash_t;
 
@@ -37,16 +44,16 @@ module abz_lz_hash
                + (hash_ctl_i.last ? '0 : (LaneW + 2)'(next_ctl_i.nbytes));
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_hash
-    logic [                   31:0] word;
-    logic [HashTagW+RowW+BankW-1:0] upper;
+    logic [        31:0] word;
+    logic [HashBits-1:0] upper;
 
     assign word = span[lane*8+:32];
-    assign upper = (HashTagW + RowW + BankW)'((word * HashMult) >> (32 - HashTagW - RowW - BankW));
+    assign upper = HashBits'((word * HashMult) >> (32 - HashBits));
 
     assign hash_d[lane].eligible = hash_ctl_i.valid && (hash_ctl_i.err == ErrNone)
                                  && ((LaneW + 2)'(lane + 4) <= avail);
-    assign hash_d[lane].bank = upper[HashTagW+RowW+:BankW];
-    assign hash_d[lane].row = upper[HashTagW+:RowW];
+    assign hash_d[lane].bank = upper[HashTagW+RowBits+:BankBits];
+    assign hash_d[lane].row = upper[HashTagW+:RowBits];
     assign hash_d[lane].tag = upper[HashTagW-1:0] ^ word[31-:HashTagW];
   end
 
@@ -71,23 +78,23 @@ module abz_lz_hash
         end
       end
       lane_req_o[lane].served = served[lane];
-      lane_req_o[lane].bank   = hash_q[lane].bank;
+      lane_req_o[lane].bank   = BankW'(hash_q[lane].bank);
       lane_req_o[lane].tag    = hash_q[lane].tag;
     end
   end
 
   // Give each bank its row and the highest served lane as the insert
   always_comb begin
-    for (int bank = 0; bank < HashBanks; bank++) begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
       bank_req_o[bank] = '0;
       for (int lane = Lanes - 1; lane >= 0; lane--) begin
-        if (served[lane] && (hash_q[lane].bank == BankW'(bank))) begin
+        if (served[lane] && (hash_q[lane].bank == BankBits'(bank))) begin
           if (!bank_req_o[bank].used) begin
             bank_req_o[bank].ins_lane = LaneW'(lane);
             bank_req_o[bank].ins_tag  = hash_q[lane].tag;
           end
           bank_req_o[bank].used = 1'b1;
-          bank_req_o[bank].row  = hash_q[lane].row;
+          bank_req_o[bank].row  = RowW'(hash_q[lane].row);
         end
       end
     end

@@ -5,7 +5,11 @@ module abz_lz_match
   import abz_lz_match_pkg::*;
 #(
     // Lower only to test the match-count cut at a small size
-    parameter int unsigned CutMatches = BlockCutMatches
+    parameter int unsigned CutMatches = BlockCutMatches,
+    // Lower only for a reduced layout
+    parameter int unsigned TableBanks = HashBanks,
+    parameter int unsigned TableRows  = HashRows,
+    parameter int unsigned WindowSize = WindowBytes
 ) (
     input  logic      clk_i,
     // Flops take the reset asynchronously and the assertions through disable iff
@@ -29,28 +33,30 @@ module abz_lz_match
 
   `include "abz_assert.svh"
 
-  lz_ctl_t                    unp_grp;
-  logic                       unp_valid;
-  lz_ctl_t                    ctl_q      [NumStages];
-  lz_ctl_t                    in_grp;
-  logic                       adv;
-  logic                       in_ok;
-  logic                       out_ok;
-  logic       [    SlotW-1:0] slot_q;
-  logic       [    SlotW-1:0] job_base_q;
-  lane_req_t  [    Lanes-1:0] lane_req;
-  bank_req_t  [HashBanks-1:0] bank_req;
-  lane_cand_t [    Lanes-1:0] cand;
-  lane_len_t  [    Lanes-1:0] lens;
-  logic                       cont;
-  logic                       win_err;
-  logic                       cmp_cut;
-  cont_req_t                  cont_req;
-  logic                       sel_push;
-  lz_group_t                  sel_grp;
-  logic                       len_push;
-  logic       [MatchLenW-1:0] len;
-  logic                       grp_space;
+  localparam int unsigned SlotBits = $clog2(WindowSize) - LaneW;
+
+  lz_ctl_t                     unp_grp;
+  logic                        unp_valid;
+  lz_ctl_t                     ctl_q      [NumStages];
+  lz_ctl_t                     in_grp;
+  logic                        adv;
+  logic                        in_ok;
+  logic                        out_ok;
+  logic       [  SlotBits-1:0] slot_q;
+  logic       [  SlotBits-1:0] job_base_q;
+  lane_req_t  [     Lanes-1:0] lane_req;
+  bank_req_t  [TableBanks-1:0] bank_req;
+  lane_cand_t [     Lanes-1:0] cand;
+  lane_len_t  [     Lanes-1:0] lens;
+  logic                        cont;
+  logic                        win_err;
+  logic                        cmp_cut;
+  cont_req_t                   cont_req;
+  logic                        sel_push;
+  lz_group_t                   sel_grp;
+  logic                        len_push;
+  logic       [ MatchLenW-1:0] len;
+  logic                        grp_space;
 
   abz_lz_unpack u_unpack (
       .clk_i      (clk_i),
@@ -74,8 +80,8 @@ module abz_lz_match
   // Give each group its window slot and its job's first slot
   always_comb begin
     in_grp      = unp_valid ? unp_grp : '0;
-    in_grp.slot = slot_q;
-    in_grp.base = unp_grp.first ? slot_q : job_base_q;
+    in_grp.slot = SlotW'(slot_q);
+    in_grp.base = SlotW'(unp_grp.first ? slot_q : job_base_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,7 +105,10 @@ module abz_lz_match
     end
   end
 
-  abz_lz_hash u_hash (
+  abz_lz_hash #(
+      .TableBanks(TableBanks),
+      .TableRows (TableRows)
+  ) u_hash (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .adv_i     (adv),
@@ -109,7 +118,11 @@ module abz_lz_match
       .bank_req_o(bank_req)
   );
 
-  abz_lz_table u_table (
+  abz_lz_table #(
+      .TableBanks(TableBanks),
+      .TableRows (TableRows),
+      .WindowSize(WindowSize)
+  ) u_table (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .adv_i     (adv),
@@ -123,7 +136,9 @@ module abz_lz_match
       .evt_o     (hash_ecc_evt_o)
   );
 
-  abz_lz_window u_window (
+  abz_lz_window #(
+      .WindowSize(WindowSize)
+  ) u_window (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .adv_i    (adv),
@@ -193,13 +208,21 @@ module abz_lz_match
                                                          && start.len <= MatchLenW'(MaxMatch))
     `ABZ_ASSERT(StartDist_A,
                 grp_valid_o && start.valid |-> start.distance != '0
-                                                          && start.distance <= MatchDistW'(MaxDistance))
+                                                          && start.distance <= MatchDistW'(WindowSize))
     `ABZ_ASSERT(
         StartInJob_A,
         grp_valid_o && start.valid |-> LenW'(start.distance) <= out_pos_q + LenW'(start.lane))
     `ABZ_ASSERT(StartNotLiteral_A, grp_valid_o && start.valid |-> !grp_o.lit_mask[start.lane])
   end
 `endif
+
+  // Reduced geometry stays a power of two and within the package field widths
+  `ABZ_STATIC_ASSERT(BanksRange_A, TableBanks >= 2 && TableBanks <= HashBanks)
+  `ABZ_STATIC_ASSERT(BanksPower_A, TableBanks == 2 ** $clog2(TableBanks))
+  `ABZ_STATIC_ASSERT(RowsRange_A, TableRows >= 2 && TableRows <= HashRows)
+  `ABZ_STATIC_ASSERT(RowsPower_A, TableRows == 2 ** $clog2(TableRows))
+  `ABZ_STATIC_ASSERT(WindowRange_A, WindowSize >= 64 && WindowSize <= WindowBytes)
+  `ABZ_STATIC_ASSERT(WindowPower_A, WindowSize == 2 ** $clog2(WindowSize))
 
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
   `ABZ_ASSERT_HANDSHAKE(JobHold_A, job_valid_i, job_ready_o, job_i)

@@ -4,6 +4,9 @@ package abz_lz_match_pkg;
 
   import abz_pkg::*;
 
+  // Field widths of the full geometry. A reduced instance leaves the upper bits of these fields
+  // zero.
+
   // Hash geometry
   localparam int unsigned BankW = $clog2(HashBanks);
   localparam int unsigned RowW = $clog2(HashRows);
@@ -20,7 +23,6 @@ package abz_lz_match_pkg;
   localparam int unsigned WinBankDepth = WindowBytes / (WinBanks * WinWordBytes);
   localparam int unsigned WinBankAddrW = $clog2(WinBankDepth);
   localparam int unsigned SlotW = $clog2(WindowBytes / Lanes);
-  localparam int unsigned MaxDistance = WindowBytes;
 
   // Compare geometry
   localparam int unsigned CmpBytes = 16;

@@ -3,24 +3,32 @@
 module abz_lz_table
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
-(
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       adv_i,
+#(
+    parameter int unsigned TableBanks = HashBanks,
+    parameter int unsigned TableRows  = HashRows,
+    parameter int unsigned WindowSize = WindowBytes
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        adv_i,
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lz_ctl_t                    arb_ctl_i,
-    input  lz_ctl_t                    ram_ctl_i,
-    input  lz_ctl_t                    cand_ctl_i,
+    input  lz_ctl_t                     arb_ctl_i,
+    input  lz_ctl_t                     ram_ctl_i,
+    input  lz_ctl_t                     cand_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lane_req_t  [    Lanes-1:0] lane_req_i,
-    input  bank_req_t  [HashBanks-1:0] bank_req_i,
-    input  ecc_inj_t                   inj_i,
-    output lane_cand_t [    Lanes-1:0] cand_o,
-    output ecc_evt_t                   evt_o
+    input  lane_req_t  [     Lanes-1:0] lane_req_i,
+    input  bank_req_t  [TableBanks-1:0] bank_req_i,
+    input  ecc_inj_t                    inj_i,
+    output lane_cand_t [     Lanes-1:0] cand_o,
+    output ecc_evt_t                    evt_o
 );
 
   `include "abz_assert.svh"
+
+  localparam int unsigned BankBits = $clog2(TableBanks);
+  localparam int unsigned RowBits = $clog2(TableRows);
+  localparam int unsigned AddrBits = $clog2(WindowSize);
 
   typedef struct packed {
     logic               valid;
@@ -29,43 +37,43 @@ module abz_lz_table
     hash_row_t          data;
   } fwd_t;
 
-  logic       [ HashRows-1:0] row_valid_q      [HashBanks];
-  logic       [  JobSeqW-1:0] epoch_q;
-  logic                       clear;
-  logic       [HashBanks-1:0] flag_set;
+  logic       [ TableRows-1:0] row_valid_q      [TableBanks];
+  logic       [   JobSeqW-1:0] epoch_q;
+  logic                        clear;
+  logic       [TableBanks-1:0] flag_set;
 
-  lane_req_t  [    Lanes-1:0] ram_lane_q;
-  bank_req_t  [HashBanks-1:0] ram_bank_q;
-  lane_req_t  [    Lanes-1:0] cand_lane_q;
-  bank_req_t  [HashBanks-1:0] cand_bank_q;
-  logic       [HashBanks-1:0] cand_flag_q;
-  logic       [HashBanks-1:0] cand_hit1_q;
-  logic       [HashBanks-1:0] cand_hit2_q;
-  logic       [HashBanks-1:0] hit1_d;
-  logic       [HashBanks-1:0] hit2_d;
-  hash_row_t  [HashBanks-1:0] cand_row_q;
-  logic       [HashBanks-1:0] cand_dbe_q;
-  logic       [HashBanks-1:0] cand_sbe_q;
-  fwd_t       [HashBanks-1:0] fwd1_q;
-  fwd_t       [HashBanks-1:0] fwd2_q;
-  lane_cand_t [    Lanes-1:0] cand_d;
-  lane_cand_t [    Lanes-1:0] cand_q;
+  lane_req_t  [     Lanes-1:0] ram_lane_q;
+  bank_req_t  [TableBanks-1:0] ram_bank_q;
+  lane_req_t  [     Lanes-1:0] cand_lane_q;
+  bank_req_t  [TableBanks-1:0] cand_bank_q;
+  logic       [TableBanks-1:0] cand_flag_q;
+  logic       [TableBanks-1:0] cand_hit1_q;
+  logic       [TableBanks-1:0] cand_hit2_q;
+  logic       [TableBanks-1:0] hit1_d;
+  logic       [TableBanks-1:0] hit2_d;
+  hash_row_t  [TableBanks-1:0] cand_row_q;
+  logic       [TableBanks-1:0] cand_dbe_q;
+  logic       [TableBanks-1:0] cand_sbe_q;
+  fwd_t       [TableBanks-1:0] fwd1_q;
+  fwd_t       [TableBanks-1:0] fwd2_q;
+  lane_cand_t [     Lanes-1:0] cand_d;
+  lane_cand_t [     Lanes-1:0] cand_q;
 
-  hash_row_t  [HashBanks-1:0] rd_data;
-  logic       [HashBanks-1:0] rd_corrected;
-  logic       [HashBanks-1:0] rd_uncorrectable;
-  logic       [HashBanks-1:0] flag_read;
-  hash_row_t  [HashBanks-1:0] eff_row;
-  logic       [HashBanks-1:0] eff_valid;
-  logic       [HashBanks-1:0] ram_used;
-  logic       [HashBanks-1:0] wr_en;
-  hash_row_t  [HashBanks-1:0] wr_data;
-  logic                       write_ok;
-  logic                       inj_armed_q;
-  ecc_inj_t                   inj_kind_q;
-  logic       [HashBanks-1:0] inj_bank;
-  logic                       any_write;
-  logic       [     PosW-1:0] group_pos;
+  hash_row_t  [TableBanks-1:0] rd_data;
+  logic       [TableBanks-1:0] rd_corrected;
+  logic       [TableBanks-1:0] rd_uncorrectable;
+  logic       [TableBanks-1:0] flag_read;
+  hash_row_t  [TableBanks-1:0] eff_row;
+  logic       [TableBanks-1:0] eff_valid;
+  logic       [TableBanks-1:0] ram_used;
+  logic       [TableBanks-1:0] wr_en;
+  hash_row_t  [TableBanks-1:0] wr_data;
+  logic                        write_ok;
+  logic                        inj_armed_q;
+  ecc_inj_t                    inj_kind_q;
+  logic       [TableBanks-1:0] inj_bank;
+  logic                        any_write;
+  logic       [      PosW-1:0] group_pos;
 
   // Clear every row-valid flag while the first group of a job reads its rows. That group ignores
   // the flags and nothing of its job is written yet, so the clear does not wait for adv_i.
@@ -73,8 +81,8 @@ module abz_lz_table
 
   // Read the flags a stage after the arbiter, from its registered row. The two inserts that this
   // read may miss are forwarded.
-  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_flag_read
-    assign flag_read[bank] = !ram_ctl_i.first && row_valid_q[bank][ram_bank_q[bank].row];
+  for (genvar bank = 0; bank < TableBanks; bank++) begin : g_flag_read
+    assign flag_read[bank] = !ram_ctl_i.first && row_valid_q[bank][ram_bank_q[bank].row[RowBits-1:0]];
   end
 
   // Stage the lookup while the rows are read
@@ -105,19 +113,19 @@ module abz_lz_table
   end
 
   // Re-read the staged row while stalled, so the RAM output always belongs to that stage
-  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_bank
-    logic [RowW-1:0] rd_addr;
+  for (genvar bank = 0; bank < TableBanks; bank++) begin : g_bank
+    logic [RowBits-1:0] rd_addr;
 
-    assign rd_addr = adv_i ? bank_req_i[bank].row : ram_bank_q[bank].row;
+    assign rd_addr = adv_i ? bank_req_i[bank].row[RowBits-1:0] : ram_bank_q[bank].row[RowBits-1:0];
 
     abz_ram_1r1w_ecc #(
         .DataW(HashRowW),
-        .Depth(HashRows)
+        .Depth(TableRows)
     ) u_ram (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .wr_en_i           (wr_en[bank]),
-        .wr_addr_i         (cand_bank_q[bank].row),
+        .wr_addr_i         (cand_bank_q[bank].row[RowBits-1:0]),
         .wr_data_i         (wr_data[bank]),
         .inj_i             (inj_bank[bank] ? inj_kind_q : '0),
         .rd_en_i           (1'b1),
@@ -133,7 +141,7 @@ module abz_lz_table
   assign group_pos = {cand_ctl_i.gidx[PosW-LaneW-1:0], {LaneW{1'b0}}};
 
   always_comb begin
-    for (int bank = 0; bank < HashBanks; bank++) begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
       hit1_d[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used
                    && (cand_ctl_i.job == ram_ctl_i.job)
                    && (cand_bank_q[bank].row == ram_bank_q[bank].row);
@@ -144,7 +152,7 @@ module abz_lz_table
 
   // Forward the two inserts that the RAM read missed
   always_comb begin
-    for (int bank = 0; bank < HashBanks; bank++) begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
       logic hit1;
       logic hit2;
       hit1 = cand_hit1_q[bank];
@@ -167,7 +175,7 @@ module abz_lz_table
       fwd2_q <= '0;
     end else if (adv_i) begin
       fwd2_q <= fwd1_q;
-      for (int bank = 0; bank < HashBanks; bank++) begin
+      for (int bank = 0; bank < TableBanks; bank++) begin
         fwd1_q[bank] <= '{
             valid: wr_en[bank],
             job: cand_ctl_i.job,
@@ -190,24 +198,24 @@ module abz_lz_table
   // Set the flag of every row written. A flag may be set while stalled, before its row is
   // written, because the next two lookups take that row from the forwarded insert.
   always_comb begin
-    for (int bank = 0; bank < HashBanks; bank++) begin
+    for (int bank = 0; bank < TableBanks; bank++) begin
       flag_set[bank] = cand_ctl_i.valid && (cand_ctl_i.job == epoch_q) && cand_bank_q[bank].used;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int bank = 0; bank < HashBanks; bank++) begin
+      for (int bank = 0; bank < TableBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
     end else if (clear) begin
-      for (int bank = 0; bank < HashBanks; bank++) begin
+      for (int bank = 0; bank < TableBanks; bank++) begin
         row_valid_q[bank] <= '0;
       end
     end else begin
-      for (int bank = 0; bank < HashBanks; bank++) begin
+      for (int bank = 0; bank < TableBanks; bank++) begin
         if (flag_set[bank]) begin
-          row_valid_q[bank][cand_bank_q[bank].row] <= 1'b1;
+          row_valid_q[bank][cand_bank_q[bank].row[RowBits-1:0]] <= 1'b1;
         end
       end
     end
@@ -223,17 +231,18 @@ module abz_lz_table
       logic      [PosW-1:0] dist1;
       logic                 ok0;
       logic                 ok1;
-      row = eff_row[cand_lane_q[lane].bank];
-      valid = eff_valid[cand_lane_q[lane].bank] && cand_lane_q[lane].served && cand_ctl_i.valid;
+      row = eff_row[cand_lane_q[lane].bank[BankBits-1:0]];
+      valid = eff_valid[cand_lane_q[lane].bank[BankBits-1:0]] && cand_lane_q[lane].served
+            && cand_ctl_i.valid;
       pos = group_pos | PosW'(lane);
       dist0 = pos - row.way0.pos;
       dist1 = pos - row.way1.pos;
       ok0   = valid && (row.way0.tag == cand_lane_q[lane].tag)
-            && (dist0 != '0) && (dist0 <= PosW'(MaxDistance));
+            && (dist0 != '0) && (dist0 <= PosW'(WindowSize));
       ok1   = valid && row.way1_valid && (row.way1.tag == cand_lane_q[lane].tag)
-            && (dist1 != '0) && (dist1 <= PosW'(MaxDistance));
+            && (dist1 != '0) && (dist1 <= PosW'(WindowSize));
       cand_d[lane].valid = ok0 || ok1;
-      cand_d[lane].pos = ok0 ? row.way0.pos[WinAddrW-1:0] : row.way1.pos[WinAddrW-1:0];
+      cand_d[lane].pos = WinAddrW'(ok0 ? row.way0.pos[AddrBits-1:0] : row.way1.pos[AddrBits-1:0]);
       cand_d[lane].distance = ok0 ? dist0[MatchDistW-1:0] : dist1[MatchDistW-1:0];
     end
   end
@@ -252,7 +261,7 @@ module abz_lz_table
   assign any_write = |wr_en;
   always_comb begin
     inj_bank = '0;
-    for (int bank = HashBanks - 1; bank >= 0; bank--) begin
+    for (int bank = TableBanks - 1; bank >= 0; bank--) begin
       if (wr_en[bank]) begin
         inj_bank       = '0;
         inj_bank[bank] = inj_armed_q;
@@ -284,9 +293,9 @@ module abz_lz_table
 
   `ABZ_ASSERT(
       CandDistance_A,
-      cand_q[0].valid |-> cand_q[0].distance != '0 && cand_q[0].distance <= MatchDistW'(MaxDistance))
+      cand_q[0].valid |-> cand_q[0].distance != '0 && cand_q[0].distance <= MatchDistW'(WindowSize))
   `ABZ_ASSERT(WriteOneJob_A, |wr_en |-> cand_ctl_i.valid)
-  for (genvar bank = 0; bank < HashBanks; bank++) begin : g_hit_checks
+  for (genvar bank = 0; bank < TableBanks; bank++) begin : g_hit_checks
     `ABZ_ASSERT(EarlyHit1_A,
                 cand_ctl_i.valid |-> cand_hit1_q[bank] == (fwd1_q[bank].valid
                     && (fwd1_q[bank].job == cand_ctl_i.job)

@@ -3,7 +3,9 @@
 module abz_lz_window
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
-(
+#(
+    parameter int unsigned WindowSize = WindowBytes
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   adv_i,
@@ -24,9 +26,14 @@ module abz_lz_window
 
   `include "abz_assert.svh"
 
+  localparam int unsigned AddrBits = $clog2(WindowSize);
+  localparam int unsigned SlotBits = AddrBits - LaneW;
+  localparam int unsigned BankDepth = WindowSize / (WinBanks * WinWordBytes);
+  localparam int unsigned BankAddrBits = $clog2(BankDepth);
+
   typedef struct packed {
     logic                  valid;
-    logic [WinAddrW-1:0]   addr;
+    logic [AddrBits-1:0]   addr;
     logic [MatchDistW-1:0] distance;
     logic [FetchWords-1:0] fwd_cur;
     logic [FetchWords-1:0] fwd_next;
@@ -61,12 +68,13 @@ module abz_lz_window
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_rd_addr
     if (lane == 0) begin : g_cont
       assign rd_d[lane].valid = wrd_ctl_i.valid && (cont_i.valid || cand_i[lane].valid);
-      assign rd_d[lane].addr  = cont_i.valid ? cont_i.addr
-                              : {wrd_ctl_i.base, {LaneW{1'b0}}} + cand_i[lane].pos;
+      assign rd_d[lane].addr = cont_i.valid ? cont_i.addr[AddrBits-1:0]
+          : {wrd_ctl_i.base[SlotBits-1:0], {LaneW{1'b0}}} + cand_i[lane].pos[AddrBits-1:0];
       assign rd_d[lane].distance = cont_i.valid ? cont_i.distance : cand_i[lane].distance;
     end else begin : g_own
-      assign rd_d[lane].valid    = wrd_ctl_i.valid && cand_i[lane].valid;
-      assign rd_d[lane].addr     = {wrd_ctl_i.base, {LaneW{1'b0}}} + cand_i[lane].pos;
+      assign rd_d[lane].valid = wrd_ctl_i.valid && cand_i[lane].valid;
+      assign rd_d[lane].addr = {wrd_ctl_i.base[SlotBits-1:0], {LaneW{1'b0}}}
+                             + cand_i[lane].pos[AddrBits-1:0];
       assign rd_d[lane].distance = cand_i[lane].distance;
     end
 
@@ -88,22 +96,22 @@ module abz_lz_window
 
   // One copy per lane, each split in four word banks so three consecutive words come back
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_copy
-    logic [       SlotW-1:0] word;
-    logic [WinBankAddrW-1:0] row;
-    logic [WinBankAddrW-1:0] row_inc;
+    logic [    SlotBits-1:0] word;
+    logic [BankAddrBits-1:0] row;
+    logic [BankAddrBits-1:0] row_inc;
 
-    assign word = rd_d[lane].addr[WinAddrW-1:LaneW];
-    assign row  = word[SlotW-1:WinBankSelW];
+    assign word = rd_d[lane].addr[AddrBits-1:LaneW];
+    assign row  = word[SlotBits-1:WinBankSelW];
 
     // Take the continuation's next row precomputed, to keep the increment off the selection path
     if (lane == 0) begin : g_cont_row
-      assign row_inc = cont_i.valid ? cont_i.row_inc : row + 1'b1;
+      assign row_inc = cont_i.valid ? cont_i.row_inc[BankAddrBits-1:0] : row + 1'b1;
     end else begin : g_own_row
       assign row_inc = row + 1'b1;
     end
 
     for (genvar bank = 0; bank < WinBanks; bank++) begin : g_bank
-      logic [WinBankAddrW-1:0] rd_addr;
+      logic [BankAddrBits-1:0] rd_addr;
       logic                    bank_wr;
 
       // Banks below the first word's bank hold the words of the next row
@@ -116,12 +124,12 @@ module abz_lz_window
 
       abz_ram_1r1w_ecc #(
           .DataW(WinWordW),
-          .Depth(WinBankDepth)
+          .Depth(BankDepth)
       ) u_ram (
           .clk_i             (clk_i),
           .rst_ni            (rst_ni),
           .wr_en_i           (bank_wr),
-          .wr_addr_i         (wrd_ctl_i.slot[SlotW-1:WinBankSelW]),
+          .wr_addr_i         (wrd_ctl_i.slot[SlotBits-1:WinBankSelW]),
           .wr_data_i         (wrd_ctl_i.bytes),
           .inj_i             ((bank_wr && inj_armed_q) ? inj_kind_q : '0),
           .rd_en_i           (adv_i),
@@ -166,6 +174,8 @@ module abz_lz_window
       logic [        WinBankSelW-1:0] first_bank;
       logic [              LaneW-1:0] offset;
       logic [            CmpLenW-1:0] limit;
+      logic [           AddrBits-1:0] next_addr;
+      logic [       BankAddrBits-1:0] next_row_inc;
       logic [            CmpLenW-1:0] len;
       logic [           CmpBytes-1:0] same;
       logic [              CmpLenW:0] reach;
@@ -220,8 +230,10 @@ module abz_lz_window
 
       res_d.lens[lane].len          = len;
       res_d.lens[lane].distance     = cmp_rd_q[lane].distance;
-      res_d.lens[lane].next_addr    = cmp_rd_q[lane].addr + WinAddrW'(CmpBytes - lane);
-      res_d.lens[lane].next_row_inc = res_d.lens[lane].next_addr[WinAddrW-1-:WinBankAddrW] + 1'b1;
+      next_addr                     = cmp_rd_q[lane].addr + AddrBits'(CmpBytes - lane);
+      next_row_inc                  = next_addr[AddrBits-1-:BankAddrBits] + 1'b1;
+      res_d.lens[lane].next_addr    = WinAddrW'(next_addr);
+      res_d.lens[lane].next_row_inc = WinBankAddrW'(next_row_inc);
     end
     res_d.ecc_err = res_dbe;
   end
