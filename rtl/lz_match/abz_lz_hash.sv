@@ -45,25 +45,10 @@ module abz_lz_hash
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_hash
     logic [        31:0] word;
-    logic [        31:0] product;
     logic [HashBits-1:0] upper;
 
     assign word = span[lane*8+:32];
-
-    // Add and subtract the shifted word for each digit
-    always_comb begin
-      product = '0;
-      for (int digit = 0; digit < 32; digit++) begin
-        if (HashMultPlus[digit]) begin
-          product = product + (word << digit);
-        end
-        if (HashMultMinus[digit]) begin
-          product = product - (word << digit);
-        end
-      end
-    end
-
-    assign upper = product[31-:HashBits];
+    assign upper = HashBits'((word * HashMult) >> (32 - HashBits));
 
     assign hash_d[lane].eligible = hash_ctl_i.valid && (hash_ctl_i.err == ErrNone)
                                  && ((LaneW + 2)'(lane + 4) <= avail);
@@ -118,7 +103,6 @@ module abz_lz_hash
   `ABZ_ASSERT(
       ServedEligible_A,
       (served & ~{hash_q[7].eligible, hash_q[6].eligible, hash_q[5].eligible, hash_q[4].eligible, hash_q[3].eligible, hash_q[2].eligible, hash_q[1].eligible, hash_q[0].eligible}) == '0)
-  `ABZ_STATIC_ASSERT(HashDigits_A, HashMultPlus - HashMultMinus == HashMult)
   `ABZ_ASSERT(LaneZeroServed_A, hash_q[0].eligible |-> served[0])
 
 endmodule

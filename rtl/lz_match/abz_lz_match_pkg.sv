@@ -14,10 +14,6 @@ package abz_lz_match_pkg;
   localparam int unsigned PosW = 16;
   localparam logic [31:0] HashMult = 32'h9E3779B1;
 
-  // The multiplier as signed digits, so the product needs 11 partial products instead of 19
-  localparam logic [31:0] HashMultPlus = 32'hA0400201;
-  localparam logic [31:0] HashMultMinus = 32'h02088850;
-
   // Window geometry
   localparam int unsigned WinAddrW = $clog2(WindowBytes);
   localparam int unsigned WinBanks = 4;
