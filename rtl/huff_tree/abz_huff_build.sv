@@ -121,6 +121,8 @@ module abz_huff_build
   logic   [  MaxCodeBits:0]                  code_q;
   logic   [        Limit:1][        RankW:0] thresh_q;
   logic   [        Limit:1][MaxCodeBits-1:0] first_code_q;
+  logic   [      NumRd-1:0][   CodeLenW-1:0] rd_len;
+  logic   [      NumRd-1:0][   CodeLenW-1:0] rd_len_q;
 
   // Advance a node slot with wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
@@ -519,22 +521,35 @@ module abz_huff_build
   end
 
   // Look up lengths by rank
+  // The lookup is registered so that a reader outside this block starts from a flop. The
+  // thresholds fall with length, so the compares form a thermometer and its edge gives the length.
   always_comb begin
     for (int p = 0; p < NumRd; p++) begin
       logic [RankW-1:0] rank;
-      rank        = rank_q[rd_sym_i[p]];
-      rd_len_o[p] = '0;
-      if (sym_used_q[rd_sym_i[p]]) begin
-        rd_len_o[p] = CodeLenW'(1);
-        for (int l = 1; l < Limit; l++) begin
-          if ((RankW + 1)'(rank) < thresh_q[l]) begin
-            rd_len_o[p] = rd_len_o[p] + 1'b1;
-          end
+      logic [  Limit:0] longer;
+      rank      = rank_q[rd_sym_i[p]];
+      longer    = '0;
+      longer[0] = 1'b1;
+      for (int l = 1; l < Limit; l++) begin
+        longer[l] = (RankW + 1)'(rank) < thresh_q[l];
+      end
+      rd_len[p] = '0;
+      for (int l = 1; l <= Limit; l++) begin
+        if (longer[l-1] && !longer[l]) begin
+          rd_len[p] = rd_len[p] | CodeLenW'(l);
         end
+      end
+      if (!sym_used_q[rd_sym_i[p]]) begin
+        rd_len[p] = '0;
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    rd_len_q <= rd_len;
+  end
+
+  assign rd_len_o     = rd_len_q;
   assign done_o       = (state_q == StDone);
   assign used_o       = used_q;
   assign first_code_o = first_code_q;
@@ -566,6 +581,19 @@ module abz_huff_build
 
   `ABZ_ASSERT(KraftExact_A, done_o && used_q > 1 |-> kraft_done == (KraftW'(1) << Limit))
   `ABZ_ASSERT(LengthLimit_A, done_o |-> !deep_done)
+
+  // Check the thresholds fall with length, as the lookup needs
+  logic thresh_falling;
+  always_comb begin
+    thresh_falling = 1'b1;
+    for (int l = 2; l < Limit; l++) begin
+      if (thresh_q[l] > thresh_q[l-1]) begin
+        thresh_falling = 1'b0;
+      end
+    end
+  end
+
+  `ABZ_ASSERT(ThreshFalling_A, done_o |-> thresh_falling)
   `ABZ_COVER(LimitSplit_C, state_q == StLimit && excess_q != '0 && bl_count_q[Limit-1] == '0)
   `ABZ_COVER(LimitMove_C, state_q == StLimit && excess_q != '0 && bl_count_q[Limit-1] != '0)
 

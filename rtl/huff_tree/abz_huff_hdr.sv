@@ -7,7 +7,7 @@ module abz_huff_hdr
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             start_i,
-    // code-length lengths from their build
+    // code-length lengths from their build, a cycle after their symbols
     output logic     [          ClSymW-1:0]                  cl_rd_sym_o,
     input  logic     [        CodeLenW-1:0]                  cl_rd_len_i,
     input  logic     [     MaxClCodeBits:1][MaxCodeBits-1:0] cl_first_code_i,
@@ -78,8 +78,16 @@ module abz_huff_hdr
   logic     [         PrefixW-1:0]                  prefix;
   logic     [       ChunkLenW+1:0]                  prefix_len;
 
-  // Look up each code-length symbol in turn
-  assign cl_rd_sym_o = cl_sym_q;
+  // Look up each code-length symbol a cycle ahead
+  // The build registers its lookup, so the symbol sent is the one that StCodes will hold next.
+  always_comb begin
+    cl_rd_sym_o = cl_sym_q;
+    if (start_i) begin
+      cl_rd_sym_o = '0;
+    end else if (state_q == StCodes) begin
+      cl_rd_sym_o = cl_sym_q + 1'b1;
+    end
+  end
 
   // Put the header fields in front of the code-length lengths
   always_comb begin

@@ -16,7 +16,7 @@ module abz_huff_pass
     input  logic     [        LitLenSymW:0]                  ll_count_i,
     input  logic     [          DistSymW:0]                  dist_count_i,
     output logic                                             done_o,
-    // lengths from the two builds
+    // lengths from the two builds, a cycle after their symbols
     output logic     [                 1:0][ LitLenSymW-1:0] ll_rd_sym_o,
     input  logic     [                 1:0][   CodeLenW-1:0] ll_rd_len_i,
     output logic     [                 1:0][   DistSymW-1:0] dist_rd_sym_o,
@@ -50,11 +50,10 @@ module abz_huff_pass
   localparam int unsigned JoinItems = 2 * HdrItemsPerCycle;
 
   typedef struct packed {
-    logic                     is_dist;
-    logic [1:0]               in_seq;
-    logic [1:0][CodeLenW-1:0] len;
-    logic [1:0][4:0]          extra;
-    logic [PairAddrW-1:0]     pair;
+    logic                 is_dist;
+    logic [1:0]           in_seq;
+    logic [1:0][4:0]      extra;
+    logic [PairAddrW-1:0] pair;
   } stage_t;
 
   typedef struct packed {
@@ -83,6 +82,7 @@ module abz_huff_pass
   logic                                             s1_valid_q;
   stage_t                                           s1_q;
   stage_t                                           s1_d;
+  logic     [                 1:0][   CodeLenW-1:0] s1_len;
   logic                                             s2_valid_q;
   logic                                             s3_valid_q;
   logic     [      BlockBitsW-1:0]                  pair_bits_q;
@@ -211,26 +211,27 @@ module abz_huff_pass
     s1_d.pair    = PairAddrW'(pair_q);
     for (int i = 0; i < 2; i++) begin
       if (issue_dist) begin
-        s1_d.len[i]    = dist_rd_len_i[i];
         s1_d.extra[i]  = 5'(dist_extra_bits(DistSymW'(sym_even) + DistSymW'(i)));
         s1_d.in_seq[i] = ({1'b0, sym_even} + 10'(i)) < 10'(dist_count_i);
       end else begin
-        s1_d.len[i]    = ll_rd_len_i[i];
         s1_d.extra[i]  = 5'(ll_extra_bits(sym_even + LitLenSymW'(i)));
         s1_d.in_seq[i] = ({1'b0, sym_even} + 10'(i)) < 10'(ll_count_i);
       end
     end
   end
 
+  // Take the lengths in stage 1, where the registered lookups deliver them
+  assign s1_len = s1_q.is_dist ? dist_rd_len_i : ll_rd_len_i;
+
   // Assign literal/length codes in symbol order
   always_comb begin
     next_upd = ll_next_q;
     for (int i = 0; i < 2; i++) begin
       code_pair[i] = '0;
-      if (s1_q.len[i] != '0) begin
-        code_pair[i].len      = s1_q.len[i];
-        code_pair[i].code     = reverse_code(next_upd[s1_q.len[i]], s1_q.len[i]);
-        next_upd[s1_q.len[i]] = next_upd[s1_q.len[i]] + 1'b1;
+      if (s1_len[i] != '0) begin
+        code_pair[i].len    = s1_len[i];
+        code_pair[i].code   = reverse_code(next_upd[s1_len[i]], s1_len[i]);
+        next_upd[s1_len[i]] = next_upd[s1_len[i]] + 1'b1;
       end
     end
   end
@@ -262,7 +263,7 @@ module abz_huff_pass
       logic           tail_valid;
       cl_item_t       tail;
       take       = (i < 2) ? (s1_valid_q && s1_q.in_seq[i]) : flush_q;
-      value      = (i < 2) ? s1_q.len[i] : 4'd0;
+      value      = (i < 2) ? s1_len[i] : 4'd0;
       ends       = run.active && (i == 2 || value != run.val);
       tail_valid = 1'b0;
       tail       = '0;
@@ -315,8 +316,8 @@ module abz_huff_pass
   // Multiply each count by its coded length
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      product_q[0] <= MulW'(count_rd[0]) * MulW'(5'(s1_q.len[0]) + s1_q.extra[0]);
-      product_q[1] <= MulW'(count_rd[1]) * MulW'(5'(s1_q.len[1]) + s1_q.extra[1]);
+      product_q[0] <= MulW'(count_rd[0]) * MulW'(5'(s1_len[0]) + s1_q.extra[0]);
+      product_q[1] <= MulW'(count_rd[1]) * MulW'(5'(s1_len[1]) + s1_q.extra[1]);
     end
   end
 

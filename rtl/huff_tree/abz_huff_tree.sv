@@ -114,6 +114,7 @@ module abz_huff_tree
   // Distance code walk
   logic                                                    dist_walk_on_q;
   logic        [              DistSymW:0]                  dist_walk_sym_q;
+  logic        [            DistSymW-1:0]                  dist_walk_rd_sym;
   logic        [           MaxCodeBits:1][MaxCodeBits-1:0] dist_walk_next_q;
   logic                                                    dist_walk_valid_q;
   logic        [            DistSymW-1:0]                  dist_walk_addr_q;
@@ -338,7 +339,7 @@ module abz_huff_tree
       .done_o       (dist_done),
       .used_o       (dist_used),
       .first_code_o (dist_first_code),
-      .rd_sym_i     ({DistSymW'(dist_walk_sym_q), dist_rd_sym}),
+      .rd_sym_i     ({dist_walk_rd_sym, dist_rd_sym}),
       .rd_len_o     ({dist_walk_len, dist_rd_len})
   );
 
@@ -421,6 +422,16 @@ module abz_huff_tree
                           (!dist_walk_valid_q || dist_walk_wr);
   assign dist_walk_done = dist_walk_on_q && (dist_walk_sym_q == (DistSymW + 1)'(NumDist)) &&
                           !dist_walk_valid_q;
+
+  // Look up the symbol that the walk will hold next, because the lookup is registered
+  always_comb begin
+    dist_walk_rd_sym = DistSymW'(dist_walk_sym_q);
+    if (build_start) begin
+      dist_walk_rd_sym = '0;
+    end else if (dist_walk_load) begin
+      dist_walk_rd_sym = DistSymW'(dist_walk_sym_q) + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
