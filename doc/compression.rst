@@ -614,8 +614,9 @@ next ``bl_count[2]`` ranks get length 2, and so on up to L. Without the limit,
 this gives every symbol exactly its leaf depth, because leaf depth never
 increases with rank in a two-queue tree.
 
-A length is looked up from the rank of the symbol and the limited counts, and
-the result is registered. It arrives one cycle after the symbol is presented.
+To read a length, the rank of the symbol is looked up and registered, and is
+then compared with the limited counts. The length arrives one cycle after the
+symbol is presented.
 The symbol-order walk, the distance code writes and the code-length codes of the
 header present their symbols a cycle ahead and keep their rates.
 

@@ -121,8 +121,8 @@ module abz_huff_build
   logic   [  MaxCodeBits:0]                  code_q;
   logic   [        Limit:1][        RankW:0] thresh_q;
   logic   [        Limit:1][MaxCodeBits-1:0] first_code_q;
-  logic   [      NumRd-1:0][   CodeLenW-1:0] rd_len;
-  logic   [      NumRd-1:0][   CodeLenW-1:0] rd_len_q;
+  logic   [      NumRd-1:0][      RankW-1:0] rd_rank_q;
+  logic   [      NumRd-1:0]                  rd_used_q;
 
   // Advance a node slot with wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
@@ -520,36 +520,39 @@ module abz_huff_build
     end
   end
 
-  // Look up lengths by rank
-  // The lookup is registered so that a reader outside this block starts from a flop. The
-  // thresholds fall with length, so the compares form a thermometer and its edge gives the length.
+  // Look up ranks, registered
+  // The register splits the path from rd_sym_i to rd_len_o, which the port budgets leave too
+  // short for the rank select and the compares together.
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumRd; p++) begin
+      rd_rank_q[p] <= rank_q[rd_sym_i[p]];
+      rd_used_q[p] <= sym_used_q[rd_sym_i[p]];
+    end
+  end
+
+  // Turn ranks into lengths
+  // The thresholds fall with length, so the compares form a thermometer and its edge gives the
+  // length.
   always_comb begin
     for (int p = 0; p < NumRd; p++) begin
-      logic [RankW-1:0] rank;
-      logic [  Limit:0] longer;
-      rank      = rank_q[rd_sym_i[p]];
+      logic [Limit:0] longer;
       longer    = '0;
       longer[0] = 1'b1;
       for (int l = 1; l < Limit; l++) begin
-        longer[l] = (RankW + 1)'(rank) < thresh_q[l];
+        longer[l] = (RankW + 1)'(rd_rank_q[p]) < thresh_q[l];
       end
-      rd_len[p] = '0;
+      rd_len_o[p] = '0;
       for (int l = 1; l <= Limit; l++) begin
         if (longer[l-1] && !longer[l]) begin
-          rd_len[p] = rd_len[p] | CodeLenW'(l);
+          rd_len_o[p] = rd_len_o[p] | CodeLenW'(l);
         end
       end
-      if (!sym_used_q[rd_sym_i[p]]) begin
-        rd_len[p] = '0;
+      if (!rd_used_q[p]) begin
+        rd_len_o[p] = '0;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    rd_len_q <= rd_len;
-  end
-
-  assign rd_len_o     = rd_len_q;
   assign done_o       = (state_q == StDone);
   assign used_o       = used_q;
   assign first_code_o = first_code_q;
