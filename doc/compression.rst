@@ -924,6 +924,11 @@ Both rings free their rows as the encoder passes them, so the match finder can r
 ahead while the tree of the next block is built. After reset the token buffer clears its literal
 counters, which takes 256 cycles, and takes no group before that.
 
+The parameter ``RawRingRows`` of ``abz_tok_buf`` sets the depth of the raw ring (4,096 rows by
+default, a power of two), and the match ring is given twice as many rows. Each ring uses the low
+bits of the read address that the encoder sends. A smaller setting is meant only for laying out the
+unit alone, because its rings cannot hold two blocks of the full size and a long block would stall.
+
 A code bank becomes full with the tree builder's completion and is freed 4 cycles after the
 encoder has issued the last item of that block, once its last table lookup has passed. Banks are
 used in the order 0, 1, 0, 1.

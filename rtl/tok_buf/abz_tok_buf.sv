@@ -5,7 +5,14 @@
 module abz_tok_buf
   import abz_pkg::*;
   import abz_enc_pkg::*;
-(
+#(
+    // Raw ring rows, a power of two. A smaller ring than the default is for layout only, because
+    // it cannot hold two blocks of the full size.
+    parameter int unsigned RawRingRows = RawRows,
+    localparam int unsigned MatchRingRows = RawRingRows * (MatchRows / RawRows),
+    localparam int unsigned RawRingAddrW = $clog2(RawRingRows),
+    localparam int unsigned MatchRingAddrW = $clog2(MatchRingRows)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -36,11 +43,16 @@ module abz_tok_buf
 
     // Ring reads and release from the encoder
     input  logic                      raw_rd_en_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A reduced ring uses only the low bits of the ring addresses
     input  logic     [  RawAddrW-1:0] raw_rd_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [   RawRowW-1:0] raw_rd_data_o,
     output logic                      raw_rd_uncorr_o,
     input  logic                      match_rd_en_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [MatchAddrW-1:0] match_rd_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tok_row_t                  match_rd_data_o,
     output logic                      match_rd_uncorr_o,
     input  logic     [   RawPtrW-1:0] raw_free_ptr_i,
@@ -87,8 +99,8 @@ module abz_tok_buf
   assign match_used  = match_wr_ptr_q - match_free_q;
 
   // Take a new raw row only while the encoder has freed one
-  assign raw_ok      = (raw_slot_q != '0) || !has_bytes || (raw_used < RawPtrW'(RawRows));
-  assign match_ok    = (match_used <= MatchPtrW'(MatchRows - 2));
+  assign raw_ok      = (raw_slot_q != '0) || !has_bytes || (raw_used < RawPtrW'(RawRingRows));
+  assign match_ok    = (match_used <= MatchPtrW'(MatchRingRows - 2));
   assign bank_ok     = !tree_owned_q[cnt_bank_q];
 
   assign grp_ready_o = init_done && job_valid_i && raw_ok && match_ok && bank_ok && !pend_valid_q;
@@ -199,16 +211,16 @@ module abz_tok_buf
 
   abz_ram_1r1w_ecc #(
       .DataW(RawRowW),
-      .Depth(RawRows)
+      .Depth(RawRingRows)
   ) u_raw_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .wr_en_i           (raw_wr_en),
-      .wr_addr_i         (raw_wr_ptr_q[RawAddrW-1:0]),
+      .wr_addr_i         (raw_wr_ptr_q[RawRingAddrW-1:0]),
       .wr_data_i         (raw_row),
       .inj_i             (raw_wr_en ? raw_inj_q : '0),
       .rd_en_i           (raw_rd_en_i),
-      .rd_addr_i         (raw_rd_addr_i),
+      .rd_addr_i         (raw_rd_addr_i[RawRingAddrW-1:0]),
       .rd_data_o         (raw_rd_data_o),
       .rd_corrected_o    (raw_ecc_evt_o.corrected),
       .rd_uncorrectable_o(raw_ecc_evt_o.uncorrectable)
@@ -305,16 +317,16 @@ module abz_tok_buf
 
   abz_ram_1r1w_ecc #(
       .DataW($bits(tok_row_t)),
-      .Depth(MatchRows)
+      .Depth(MatchRingRows)
   ) u_match_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .wr_en_i           (match_wr_en),
-      .wr_addr_i         (match_wr_ptr_q[MatchAddrW-1:0]),
+      .wr_addr_i         (match_wr_ptr_q[MatchRingAddrW-1:0]),
       .wr_data_i         (match_wr_row),
       .inj_i             (match_wr_en ? match_inj_q : '0),
       .rd_en_i           (match_rd_en_i),
-      .rd_addr_i         (match_rd_addr_i),
+      .rd_addr_i         (match_rd_addr_i[MatchRingAddrW-1:0]),
       .rd_data_o         (match_rd_data_o),
       .rd_corrected_o    (match_ecc_evt_o.corrected),
       .rd_uncorrectable_o(match_ecc_evt_o.uncorrectable)
@@ -420,8 +432,11 @@ module abz_tok_buf
   `ABZ_ASSERT(GroupFull_A, accept && !job_end |-> grp_i.nbytes == (LaneW + 1)'(Lanes))
   `ABZ_ASSERT(GroupBytes_A, accept |-> grp_i.nbytes <= (LaneW + 1)'(Lanes))
   `ABZ_ASSERT(JobInfo_A, accept |-> job_valid_i)
-  `ABZ_ASSERT(RawUsed_A, raw_used <= RawPtrW'(RawRows))
-  `ABZ_ASSERT(MatchUsed_A, match_used <= MatchPtrW'(MatchRows))
+  `ABZ_ASSERT(RawUsed_A, raw_used <= RawPtrW'(RawRingRows))
+  `ABZ_ASSERT(MatchUsed_A, match_used <= MatchPtrW'(MatchRingRows))
+  `ABZ_STATIC_ASSERT(
+      RingSize_S,
+      RawRingRows >= 2 && RawRingRows <= RawRows && (RawRingRows & (RawRingRows - 1)) == 0)
   `ABZ_ASSERT(BlockBytes_A, accept |-> blk_bytes_d <= BlkPosW'(BlockMaxBytes))
   `ABZ_ASSERT(BlockTokens_A, accept |-> blk_toks_d <= TokCntW'(BlockMaxTokens))
   `ABZ_ASSERT(HistReadOwned_A, hist_rd_en_i |-> tree_owned_q[rd_bank_q])
