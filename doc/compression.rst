@@ -643,6 +643,12 @@ next ``bl_count[2]`` ranks get length 2, and so on up to L. Without the limit,
 this gives every symbol exactly its leaf depth, because leaf depth never
 increases with rank in a two-queue tree.
 
+To read a length, the rank of the symbol is looked up and registered, and is
+then compared with the limited counts. The length arrives one cycle after the
+symbol is presented.
+The symbol-order walk, the distance code writes and the code-length codes of the
+header present their symbols a cycle ahead and keep their rates.
+
 Codes with fewer than two used symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -946,6 +952,11 @@ both rings, and the short last group of a job takes a whole slot of the raw ring
 Both rings free their rows as the encoder passes them, so the match finder can run one block
 ahead while the tree of the next block is built. After reset the token buffer clears its literal
 counters, which takes 256 cycles, and takes no group before that.
+
+The parameter ``RawRingRows`` of ``abz_tok_buf`` sets the depth of the raw ring (4,096 rows by
+default, a power of two), and the match ring is given twice as many rows. Each ring uses the low
+bits of the read address that the encoder sends. A smaller setting is meant only for laying out the
+unit alone, because its rings cannot hold two blocks of the full size and a long block would stall.
 
 A code bank becomes full with the tree builder's completion and is freed 4 cycles after the
 encoder has issued the last item of that block, once its last table lookup has passed. Banks are
