@@ -90,12 +90,14 @@ run_smoke() {
     echo "$dir/tb_top.sv"
   } > "$dir/files.f"
 
-  # Build without line coverage, which would count every gate
+  # Build without line coverage, which would count every gate. The C++ is compiled one file at a
+  # time without optimization, because gcc at -Os takes far longer over a flat netlist than the run.
   echo "== gate smoke: build"
   start=$SECONDS
   # shellcheck disable=SC2086
   timeout "$build_limit" verilator ${sim_flags//--coverage-line/} -Wno-lint -Wno-style \
-    -f "$dir/files.f" --top-module tb_top -Mdir "$dir/smoke" > "$dir/smoke_build.log" 2>&1
+    --output-groups 0 -CFLAGS -O0 -f "$dir/files.f" --top-module tb_top -Mdir "$dir/smoke" \
+    > "$dir/smoke_build.log" 2>&1
   code=$?
   if [ $code -ne 0 ]; then
     tail -n 30 "$dir/smoke_build.log"
