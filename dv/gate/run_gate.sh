@@ -59,7 +59,8 @@ run_smoke() {
   echo "== gate smoke: flatten with yosys"
   start=$SECONDS
   if ! GATE_NETLIST=$netlist GATE_TOP=$top GATE_FLAT=$flat FLOW_HOME=$flow_home TMPDIR=/tmp \
-      timeout "$build_limit" yosys -q -l "$dir/flatten.log" -c dv/gate/flatten.tcl > /dev/null 2>&1; then
+      timeout "$build_limit" yosys -q -l "$dir/flatten.log" -c dv/gate/flatten.tcl \
+      > /dev/null 2>&1; then
     tail -n 20 "$dir/flatten.log"
     echo "== gate smoke: FAIL (yosys could not flatten the netlist)"
     return 1
