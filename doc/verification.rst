@@ -1506,44 +1506,92 @@ through a complete run.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make gate`` runs two checks on the netlist that ``make synth`` wrote for
-``abz_top`` (``GATE_TOP`` and ``GATE_NETLIST`` choose another one). Work files
-are placed under ``build/gate``.
+``make gate`` checks a netlist written by ``make synth``. ``GATE_TOP`` names the
+synthesized module, either ``abz_top`` (the default) or one of the units
+``abz_cksum``, ``abz_verify``, ``abz_cmd``, ``abz_dma_rd``, ``abz_dma_wr``,
+``abz_enc``, ``abz_lz_match``, ``abz_tok_buf``, ``abz_huff_tree`` and
+``abz_inflate``. ``GATE_NETLIST`` gives the netlist if it is not the one under
+``build/syn``. Work files are placed under ``build/gate/<top>``. For example::
 
-The first check runs the top-level test ``smoke`` (seed 1) on the netlist in
-Verilator. Yosys reads the functions of the ASAP7 cells from their Liberty
-files, flattens the cells into the netlist and writes plain Verilog, because
-Verilator cannot read the PDK's cell models. The RAM macros are simulated by
-the models in ``rtl/prim/asap7``. The testbench is used unchanged except for
-the line that forces the decompressor's CRC-32, which needs the RTL hierarchy
-and is never used by ``smoke``. This check runs only on ``abz_top`` and fails
-for any other top.
+   make gate JOBS=2 GATE_TOP=abz_verify \
+     GATE_NETLIST=<work>/syn/results/asap7/abadan_cde/abz_verify/1_2_yosys.v
+
+The whole engine does not finish synthesis on this machine, because technology
+mapping of ``abz_top`` needs more than 7.5 GB and runs for hours. There is no
+netlist of ``abz_top``, so you check each unit's netlist instead, in the
+engine's own testbench with every other unit in RTL.
+
+The first check runs the top-level test ``smoke`` (seed 1) in Verilator with the
+netlist in place of the unit's RTL. Yosys reads the functions of the ASAP7 cells
+from their Liberty files, flattens the cells into the netlist and writes plain
+Verilog, because Verilator cannot read the PDK's cell models. The RAM macros are
+simulated by the models in ``rtl/prim/asap7``. The sources are those of
+``rtl/abz_top.f`` without the file that defines the unit, so every instance of
+the unit runs as the netlist. ``abz_cksum`` has three instances: the checksum
+units of the compressor and the decompressor, and the gzip header CRC
+(``u_hcrc``). For ``abz_top`` only the packages are kept.
+
+The testbench is used unchanged except for a ``force`` or ``release`` that
+passes through a swapped instance. Only the force on the decompressor's CRC-32
+does so, and it is dropped for ``abz_inflate`` and ``abz_top`` because
+``smoke`` never asserts ``crc_corrupt``. The check fails if any other line of
+the testbench reaches into a swapped instance. The command processor's record
+checker (``abz_cmd_sva``) is bound to ``abz_cmd`` through its ports only, so it
+also checks the netlist of that unit. The build collects no line coverage and
+compiles the C++ without optimization to keep the build time of a large netlist
+down.
+
+A copy of the ``abz_cksum`` netlist with one gate changed was run once to show
+that the netlist is what is simulated. The cell that drives bit 0 of the next
+CRC-32 state was changed from an OA21 to an AO21, and ``smoke`` failed with
+wrong CRC-32 values in six of its seven jobs.
 
 The second check starts the netlist from X in Icarus Verilog with the PDK's own
-cell models (``*_RVT_TT_*.v`` and ``empty.v``). ``dv/gate/make_reset_tb.py``
-writes a testbench from the netlist's ports. It holds ``rst_ni`` low for 8
-cycles with the clock running and every other input at 0, then releases it and
-checks at every falling edge for 64 cycles that every bit of every output
-named ``*ready_o``, ``*valid_o`` or ``irq_o`` is 0 or 1. It also checks once
-at the end of reset. The testbench cannot be written, and the check fails, if
-the top has no such output.
+cell models (``*_RVT_TT_*.v`` and ``empty.v``) and the RAM models.
+``dv/gate/make_reset_tb.py`` writes a testbench from the netlist's ports. It
+holds ``rst_ni`` low for 8 cycles with the clock running and every other input
+at 0, then releases it and checks at every falling edge for 64 cycles that every
+bit of every output named ``*ready_o``, ``*valid_o`` or ``irq_o`` is 0 or 1. It
+also checks once at the end of reset. If the top has no such output, the
+testbench cannot be written and the check fails. This is the case for
+``abz_cksum``, whose only outputs are ``crc32_o`` and ``adler32_o``.
 
-The script fails when a tool, the netlist or the cell models are missing, when
-a build fails, or when a run does not end with ``TEST PASSED``.
+The script fails when a tool, the netlist, the module or the cell models are
+missing, when a build fails or takes longer than ``GATE_BUILD_TIMEOUT``
+(14,400 s), when a run takes longer than ``GATE_RUN_TIMEOUT`` (3,600 s), and
+when a run does not end with ``TEST PASSED``.
+
+The table lists the runs of ``make gate JOBS=2 GATE_TOP=<unit>
+GATE_NETLIST=<netlist>`` on the netlists of ``make synth SYN_TOP=<unit>`` at
+commit 866d1f0, whose RTL also makes up the rest of the engine. Build is the
+wall-clock time of the Verilator build of the smoke test on a shared machine.
+``smoke`` simulates 13.4 us (about 4,470 cycles) in every run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Netlist
-     - Check
-     - Result
-   * - ``abz_dma_rd``, 162,570 cells (``make gate GATE_TOP=abz_dma_rd``)
-     - Reset from X
-     - Passed. All 12 ready and valid bits were known in reset and in each of
-       the 64 cycles after it
-   * - ``abz_dma_rd``
+   * - Unit
+     - Cells
+     - Build (s)
      - ``smoke``
-     - Not run, because the top-level test needs ``abz_top``
-   * - ``abz_top`` (``make gate``)
-     - ``smoke`` and reset from X
-     - Not run, because no netlist of ``abz_top`` exists yet
+     - Reset from X
+   * - ``abz_cksum``
+     - 4,643
+     - 369
+     - Passed in 5 s
+     - Failed, because the unit has no ready, valid or irq output
+   * - ``abz_verify``
+     - 21,105
+     - 320
+     - Passed in 4 s
+     - Passed, 14 bits
+   * - ``abz_cmd``
+     - 70,183
+     - 468
+     - Passed in 6 s
+     - Passed, 28 bits
+   * - ``abz_dma_wr``
+     - 79,758
+     - 441
+     - Passed in 4 s
+     - Passed, 16 bits
