@@ -1595,3 +1595,8 @@ wall-clock time of the Verilator build of the smoke test on a shared machine.
      - 441
      - Passed in 4 s
      - Passed, 16 bits
+   * - ``abz_enc``
+     - 98,432
+     - 454
+     - Passed in 14 s
+     - Passed, 3 bits
