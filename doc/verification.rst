@@ -1559,12 +1559,16 @@ testbench cannot be written and the check fails. This is the case for
 The script fails when a tool, the netlist, the module or the cell models are
 missing, when a build fails or takes longer than ``GATE_BUILD_TIMEOUT``
 (14,400 s), when a run takes longer than ``GATE_RUN_TIMEOUT`` (3,600 s), and
-when a run does not end with ``TEST PASSED``.
+when a run does not end with ``TEST PASSED``. The Verilator build allocated
+1.1 GB for the ``abz_cmd`` netlist and 2.9 GB for the ``abz_huff_tree``
+netlist, so check the free memory before you build a larger unit beside other
+jobs.
 
 The table lists the runs of ``make gate JOBS=2 GATE_TOP=<unit>
 GATE_NETLIST=<netlist>`` on the netlists of ``make synth SYN_TOP=<unit>`` at
 commit 866d1f0, whose RTL also makes up the rest of the engine. Build is the
-wall-clock time of the Verilator build of the smoke test on a shared machine.
+wall-clock time of the Verilator build of the smoke test on a shared machine,
+and Cells counts every instance in the netlist, RAM macros included.
 ``smoke`` simulates 13.4 us (about 4,470 cycles) in every run.
 
 .. list-table::
@@ -1599,4 +1603,9 @@ wall-clock time of the Verilator build of the smoke test on a shared machine.
      - 98,432
      - 454
      - Passed in 14 s
+     - Passed, 3 bits
+   * - ``abz_huff_tree``
+     - 200,920
+     - 724
+     - Passed in 19 s
      - Passed, 3 bits
