@@ -1560,7 +1560,7 @@ The script fails when a tool, the netlist, the module or the cell models are
 missing, when a build fails or takes longer than ``GATE_BUILD_TIMEOUT``
 (14,400 s), when a run takes longer than ``GATE_RUN_TIMEOUT`` (3,600 s), and
 when a run does not end with ``TEST PASSED``. The Verilator build allocated
-1.1 GB for the ``abz_cmd`` netlist and 2.9 GB for the ``abz_huff_tree``
+1.1 GB for the ``abz_cmd`` netlist and 4.5 GB for the ``abz_lz_match``
 netlist, so check the free memory before you build a larger unit beside other
 jobs.
 
@@ -1609,3 +1609,14 @@ and Cells counts every instance in the netlist, RAM macros included.
      - 724
      - Passed in 19 s
      - Passed, 3 bits
+   * - ``abz_lz_match``
+     - 276,239
+     - 883
+     - Passed in 16 s
+     - Passed, 3 bits
+
+``abz_tok_buf`` (374,168 cells), ``abz_dma_rd`` and ``abz_inflate`` have not
+been run. The netlist of ``abz_tok_buf`` was written too late for these
+checks, and synthesis of ``abz_dma_rd`` and ``abz_inflate`` had not finished.
+``abz_top`` has no netlist, so ``make gate`` with the default top has not run
+either.
