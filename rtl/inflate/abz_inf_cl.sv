@@ -5,16 +5,19 @@
 module abz_inf_cl
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter  int unsigned ClLanes = ClPerCycle,
+    localparam int unsigned ClWinW  = ClLanes * ClBitsW
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       build_i,
     input  logic [NumCodeLen-1:0][2:0] lens_i,
     output err_e                       err_o,
     input  logic [    ClWinW-1:0]      bits_i,
-    output logic [ClPerCycle-1:0][4:0] sym_o,
-    output logic [ClPerCycle-1:0][7:0] count_o,
-    output logic [ClPerCycle-1:0][5:0] end_o
+    output logic [   ClLanes-1:0][4:0] sym_o,
+    output logic [   ClLanes-1:0][7:0] count_o,
+    output logic [   ClLanes-1:0][5:0] end_o
 );
 
   localparam int unsigned SymW = 5;
@@ -89,7 +92,7 @@ module abz_inf_cl
   assign err_o = err_q;
 
   // Decode at every offset a symbol of this cycle can start at
-  localparam int unsigned LastOffset = (ClPerCycle - 1) * ClBitsW;
+  localparam int unsigned LastOffset = (ClLanes - 1) * ClBitsW;
 
   logic [LastOffset:0][SymW-1:0] dec_sym;
   logic [LastOffset:0][     4:0] dec_nbits;
@@ -155,7 +158,7 @@ module abz_inf_cl
   always_comb begin
     logic [5:0] offset;
     offset = '0;
-    for (int unsigned k = 0; k < ClPerCycle; k++) begin
+    for (int unsigned k = 0; k < ClLanes; k++) begin
       sym_o[k]   = '0;
       count_o[k] = '0;
       end_o[k]   = '0;
@@ -172,7 +175,9 @@ module abz_inf_cl
 
   // Checks
   `ABZ_ASSERT(ClFirstFits, end_o[0] != '0 && end_o[0] <= 6'(ClBitsW))
-  `ABZ_ASSERT(ClSecondFits, end_o[1] > end_o[0] && end_o[1] - end_o[0] <= 6'(ClBitsW))
+  if (ClLanes > 1) begin : gen_second_check
+    `ABZ_ASSERT(ClSecondFits, end_o[1] > end_o[0] && end_o[1] - end_o[0] <= 6'(ClBitsW))
+  end
   `ABZ_ASSERT_KNOWN(ClErrKnown, err_q)
 
 endmodule

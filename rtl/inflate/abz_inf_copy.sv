@@ -5,7 +5,9 @@
 module abz_inf_copy
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned HistBytes = HistoryBytes
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     tok_valid_i,
@@ -18,8 +20,14 @@ module abz_inf_copy
     output ecc_evt_t hist_ecc_evt_o
 );
 
+  localparam int unsigned HistAddrW = $clog2(HistBytes);
+  localparam int unsigned HistWords = HistBytes / 8;
+  localparam int unsigned HistBankWords = HistWords / 2;
   localparam int unsigned WordAddrW = $clog2(HistWords);
   localparam int unsigned RowW = $clog2(HistBankWords);
+
+  // A window below the format's 32 KiB rejects the distances it cannot hold
+  localparam bit ShortWindow = HistBytes < MaxDist;
 
   // Work item between the generator and the writer
   typedef struct packed {
@@ -127,7 +135,8 @@ module abz_inf_copy
         TokMatch: begin
           if (drop_a_q) begin
             pop = 1'b1;
-          end else if (len_t'(distance) > pos_q) begin
+          end else if (len_t'(distance) > pos_q ||
+                       (ShortWindow && len_t'(distance) > len_t'(HistBytes))) begin
             pop        = 1'b1;
             item_valid = 1'b1;
             item.err   = ErrDistTooFar;

@@ -5,7 +5,11 @@
 module abz_inf_dec
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned TabLanes  = TabBanks,
+    parameter int unsigned SortLanes = TabSortLanes,
+    parameter int unsigned ClLanes   = ClPerCycle
+) (
     input  logic   clk_i,
     input  logic   rst_ni,
     input  logic   job_valid_i,
@@ -20,19 +24,6 @@ module abz_inf_dec
     input  logic   tab_par_inj_i,
     output logic   tab_par_evt_o
 );
-
-  typedef enum logic [4:0] {
-    DecIdle,
-    DecFrame,
-    DecBlkHdr,
-    DecStoredLen,
-    DecStored,
-    DecDynHdr,
-    DecDynWait,
-    DecDecode,
-    DecTrailer,
-    DecDrain
-  } dec_state_e;
 
   dec_state_e                                        state_q;
   dec_state_e                                        state_d;
@@ -161,7 +152,9 @@ module abz_inf_dec
       .err_o    (frame_err)
   );
 
-  abz_inf_hdr u_hdr (
+  abz_inf_hdr #(
+      .ClLanes(ClLanes)
+  ) u_hdr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (hdr_start),
@@ -186,7 +179,10 @@ module abz_inf_dec
   // The fixed table has all 288 symbols, a dynamic one HLIT + 257
   assign tab_nsyms = fixed_tab_q ? 9'(NumLitLenFixed) : hdr_nlen;
 
-  abz_inf_tab u_tab (
+  abz_inf_tab #(
+      .FillLanes(TabLanes),
+      .SortLanes(SortLanes)
+  ) u_tab (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (tab_start),

@@ -5,7 +5,9 @@
 module abz_inf_hdr
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned ClLanes = ClPerCycle
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    start_i,
@@ -76,34 +78,38 @@ module abz_inf_hdr
   // Code-length decoder
   logic                             cl_build;
   err_e                             cl_err;
-  logic       [ClPerCycle-1:0][4:0] cl_sym;
-  logic       [ClPerCycle-1:0][7:0] cl_count;
-  logic       [ClPerCycle-1:0][5:0] cl_end;
-  logic       [ClPerCycle-1:0][9:0] have_before;
-  logic       [ClPerCycle-1:0][9:0] have_after;
-  logic       [ClPerCycle-1:0][3:0] cl_value;
+  logic       [   ClLanes-1:0][4:0] cl_sym;
+  logic       [   ClLanes-1:0][7:0] cl_count;
+  logic       [   ClLanes-1:0][5:0] cl_end;
+  logic       [   ClLanes-1:0][9:0] have_before;
+  logic       [   ClLanes-1:0][9:0] have_after;
+  logic       [   ClLanes-1:0][3:0] cl_value;
   logic                             cl_go;
   logic       [  ConsumeW-1:0]      cl_used;
 
   // Length writes
-  logic       [ClPerCycle-1:0]      lw_valid;
-  logic       [ClPerCycle-1:0][9:0] lw_start;
-  logic       [ClPerCycle-1:0][7:0] lw_count;
-  logic       [ClPerCycle-1:0][3:0] lw_value;
+  logic       [   ClLanes-1:0]      lw_valid;
+  logic       [   ClLanes-1:0][9:0] lw_start;
+  logic       [   ClLanes-1:0][7:0] lw_count;
+  logic       [   ClLanes-1:0][3:0] lw_value;
 
-  abz_inf_cl u_cl (
+  abz_inf_cl #(
+      .ClLanes(ClLanes)
+  ) u_cl (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .build_i(cl_build),
       .lens_i (cl_len_q),
       .err_o  (cl_err),
-      .bits_i (bits_i[ClWinW-1:0]),
+      .bits_i (bits_i[ClLanes*ClBitsW-1:0]),
       .sym_o  (cl_sym),
       .count_o(cl_count),
       .end_o  (cl_end)
   );
 
-  abz_inf_lens u_lens (
+  abz_inf_lens #(
+      .ClLanes(ClLanes)
+  ) u_lens (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (lens_clear),
@@ -125,7 +131,7 @@ module abz_inf_hdr
     logic [3:0] prev;
     run  = '0;
     prev = prev_len_q;
-    for (int unsigned k = 0; k < ClPerCycle; k++) begin
+    for (int unsigned k = 0; k < ClLanes; k++) begin
       have_before[k] = have_q + run;
       run            = run + 10'(cl_count[k]);
       have_after[k]  = have_q + run;
@@ -183,10 +189,10 @@ module abz_inf_hdr
       HdrLens: begin
         if (cl_err != ErrNone) begin
           err = cl_err;
-        end else if (nbits_i >= WinCntW'(ClWinW) || exhausted_i) begin
-          // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
+        end else if (nbits_i >= WinCntW'(ClLanes * ClBitsW) || exhausted_i) begin
+          // Up to ClLanes symbols, stopping at an error, the last length or the last bit
           cl_go = 1'b1;
-          for (int unsigned k = 0; k < ClPerCycle; k++) begin
+          for (int unsigned k = 0; k < ClLanes; k++) begin
             if (cl_go && have_before[k] < lens_total && WinCntW'(cl_end[k]) <= nbits_i) begin
               cl_used = ConsumeW'(cl_end[k]);
               if ((cl_sym[k] == 5'd16 && have_before[k] == '0) || (have_after[k] > lens_total)) begin

@@ -5,25 +5,27 @@
 module abz_inf_lens
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned ClLanes = ClPerCycle
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    clear_i,
     input  logic                                    fixed_i,
     input  logic [               8:0]               nlen_i,
-    input  logic [    ClPerCycle-1:0]               wr_valid_i,
-    input  logic [    ClPerCycle-1:0][         9:0] wr_start_i,
-    input  logic [    ClPerCycle-1:0][         7:0] wr_count_i,
-    input  logic [    ClPerCycle-1:0][         3:0] wr_value_i,
+    input  logic [       ClLanes-1:0]               wr_valid_i,
+    input  logic [       ClLanes-1:0][         9:0] wr_start_i,
+    input  logic [       ClLanes-1:0][         7:0] wr_count_i,
+    input  logic [       ClLanes-1:0][         3:0] wr_value_i,
     output logic [NumLitLenFixed-1:0][         3:0] ll_len_o,
     output logic [  NumDistFixed-1:0][         3:0] d_len_o,
     output logic [     MaxCodeBits:1][  LlCntW-1:0] ll_cnt_o,
     output logic [     MaxCodeBits:1][DistCntW-1:0] d_cnt_o
 );
 
-  logic [ClPerCycle-1:0][         9:0] wr_stop;
-  logic [ MaxCodeBits:1][  LlCntW-1:0] ll_add;
-  logic [ MaxCodeBits:1][DistCntW-1:0] d_add;
+  logic [  ClLanes-1:0][         9:0] wr_stop;
+  logic [MaxCodeBits:1][  LlCntW-1:0] ll_add;
+  logic [MaxCodeBits:1][DistCntW-1:0] d_add;
 
   // Writes, cleared before a dynamic header or loaded with the fixed code
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -49,7 +51,7 @@ module abz_inf_lens
       ll_cnt_o[9] <= LlCntW'(112);
       d_cnt_o[5]  <= DistCntW'(NumDistFixed);
     end else begin
-      for (int unsigned w = 0; w < ClPerCycle; w++) begin
+      for (int unsigned w = 0; w < ClLanes; w++) begin
         if (wr_valid_i[w] && wr_value_i[w] != 4'd0) begin
           for (int unsigned s = 0; s < NumLitLen; s++) begin
             if (10'(s) >= wr_start_i[w] && 10'(s) < wr_stop[w] && 10'(s) < 10'(nlen_i)) begin
@@ -74,7 +76,7 @@ module abz_inf_lens
   always_comb begin
     ll_add = '0;
     d_add  = '0;
-    for (int unsigned w = 0; w < ClPerCycle; w++) begin
+    for (int unsigned w = 0; w < ClLanes; w++) begin
       logic [9:0] ll_part;
       wr_stop[w] = wr_start_i[w] + 10'(wr_count_i[w]);
       if (wr_start_i[w] >= 10'(nlen_i)) ll_part = '0;

@@ -5,7 +5,10 @@
 module abz_inf_tab
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned FillLanes = TabBanks,
+    parameter int unsigned SortLanes = TabSortLanes
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        start_i,
@@ -21,11 +24,12 @@ module abz_inf_tab
     output logic                                        rd_par_err_o
 );
 
-  localparam int unsigned FillLanes = TabBanks;
-  localparam int unsigned SortLanes = 8;
+  localparam int unsigned BankW = $clog2(FillLanes);
+  localparam int unsigned BankRows = TabEntries / FillLanes;
+  localparam int unsigned BankRowW = $clog2(BankRows);
   localparam int unsigned LimitLanes = 3;
   localparam int unsigned RankW = 9;
-  localparam int unsigned SortRows = NumLitLenFixed / TabBanks;
+  localparam int unsigned SortRows = (NumLitLenFixed + FillLanes - 1) / FillLanes;
   localparam int unsigned PosW15 = 16;
   localparam int unsigned Words = PrimaryEntries / FillLanes;
   localparam int unsigned WordW = $clog2(Words);
@@ -60,7 +64,7 @@ module abz_inf_tab
   logic       [            3:0]             len_q;
 
   // Symbols in canonical order, banked by the low rank bits
-  logic       [            8:0]             sorted_q    [SortRows][TabBanks];
+  logic       [            8:0]             sorted_q    [SortRows][FillLanes];
   logic       [      RankW-1:0]             sort_idx_q;
 
   // Sweep position
@@ -96,19 +100,19 @@ module abz_inf_tab
     return len;
   endfunction
 
-  // Read eight consecutive ranks
-  function automatic logic [TabBanks-1:0][8:0] window(input rank_t start);
-    logic [TabBanks-1:0][8:0] bank_sym;
-    logic [TabBanks-1:0][8:0] result;
-    logic [TabBankW-1:0]      delta;
-    logic [   RankW-4:0]      row;
-    for (int unsigned b = 0; b < TabBanks; b++) begin
-      delta       = 3'(b) - start[2:0];
-      row         = 6'((start + rank_t'(delta)) >> 3);
-      bank_sym[b] = (row < 6'(SortRows)) ? sorted_q[row][b] : '0;
+  // Read one rank per lane, consecutive from start
+  function automatic logic [FillLanes-1:0][8:0] window(input rank_t start);
+    logic [  FillLanes-1:0][8:0] bank_sym;
+    logic [  FillLanes-1:0][8:0] result;
+    logic [      BankW-1:0]      delta;
+    logic [RankW-BankW-1:0]      row;
+    for (int unsigned b = 0; b < FillLanes; b++) begin
+      delta       = BankW'(b) - start[BankW-1:0];
+      row         = (RankW - BankW)'((start + rank_t'(delta)) >> BankW);
+      bank_sym[b] = (row < (RankW - BankW)'(SortRows)) ? sorted_q[row][b] : '0;
     end
-    for (int unsigned j = 0; j < TabBanks; j++) begin
-      result[j] = bank_sym[3'(start[2:0]+3'(j))];
+    for (int unsigned j = 0; j < FillLanes; j++) begin
+      result[j] = bank_sym[BankW'(start[BankW-1:0]+BankW'(j))];
     end
     return result;
   endfunction
@@ -181,8 +185,8 @@ module abz_inf_tab
     for (int unsigned j = 0; j < FillLanes; j++) begin
       if (s0_primary) begin
         s0_valid[j] = 1'b1;
-        s0_addr[j]  = TabAddrW'({word_q, 3'(j)});
-        s0_pos[j]   = pos_t'({word_q, 3'(j)}) << (MaxCodeBits - PrimaryBits);
+        s0_addr[j]  = TabAddrW'({word_q, BankW'(j)});
+        s0_pos[j]   = pos_t'({word_q, BankW'(j)}) << (MaxCodeBits - PrimaryBits);
       end else begin
         s0_valid[j] = (state_q == TabSub) && ((7'(sub_x_q) + 7'(j)) < (7'd1 << sub_bits));
         s0_addr[j] = TabAddrW'(PrimaryEntries) + sub_base_q + TabAddrW'(sub_x_q) + TabAddrW'(j);
@@ -235,7 +239,7 @@ module abz_inf_tab
   end
 
   // Stage 2: first symbol, secondary base, pair position
-  logic [ TabBanks-1:0][         8:0] window_first;
+  logic [FillLanes-1:0][         8:0] window_first;
   logic [FillLanes-1:0][         8:0] s1_sym;
   logic [FillLanes-1:0]               s1_long;
   logic [FillLanes-1:0][TabAddrW-1:0] s1_sub_base;
@@ -262,7 +266,7 @@ module abz_inf_tab
     window_first = window(s1_rank_q[0]);
     s1_alloc_sum = sub_alloc_q + s1_before[FillLanes-1] + s1_sub_size[FillLanes-1];
     for (int unsigned j = 0; j < FillLanes; j++) begin
-      s1_sym[j]      = window_first[3'(s1_rank_q[j]-s1_rank_q[0])];
+      s1_sym[j] = window_first[BankW'(s1_rank_q[j]-s1_rank_q[0])];
       s1_sub_base[j] = sub_alloc_q + s1_before[j];
       s1_pair_ok[j]  = s1_primary_q && s1_cov_q[j] && (s1_len_q[j] < 4'(PrimaryBits)) &&
                        !s1_sym[j][8];
@@ -349,21 +353,21 @@ module abz_inf_tab
   end
 
   // Stage 4: second symbol and the entry
-  logic       [ TabBanks-1:0][8:0] window_second;
+  logic       [FillLanes-1:0][8:0] window_second;
   rank_t                           second_start;
   tab_entry_t [FillLanes-1:0]      s3_entry;
 
   always_comb begin
-    second_start  = (s3_pair_ok_q[0] && (s3_len_q[0] <= 4'(PrimaryBits - 3))) ? s3_rank2_q[0] : '0;
+    second_start  = (s3_pair_ok_q[0] && (s3_len_q[0] <= 4'(PrimaryBits - BankW))) ? s3_rank2_q[0] : '0;
     window_second = window(second_start);
     for (int unsigned j = 0; j < FillLanes; j++) begin
       logic [8:0] sym2;
       logic       pair;
       logic [4:0] len_code;
-      sym2 = window_second[3'(s3_rank2_q[j]-second_start)];
+      sym2 = window_second[BankW'(s3_rank2_q[j]-second_start)];
       pair     = s3_pair_ok_q[j] && s3_cov2_q[j] &&
                  ((5'(s3_len_q[j]) + 5'(s3_len2_q[j])) <= 5'(PrimaryBits)) && !sym2[8] &&
-                 ((s3_rank2_q[j] - second_start) < rank_t'(TabBanks));
+                 ((s3_rank2_q[j] - second_start) < rank_t'(FillLanes));
       len_code = s3_sym_q[j][4:0] - 5'd1;
       s3_entry[j] = '0;
       if (!s3_cov_q[j]) begin
@@ -414,28 +418,27 @@ module abz_inf_tab
   end
 
   // Table banks; lanes hold consecutive addresses, so every bank takes at most one
-  logic [TabBanks-1:0]               bank_wr;
-  logic [TabBanks-1:0][ TabRowW-1:0] bank_addr;
-  logic [TabBanks-1:0][TabWordW-1:0] bank_wdata;
-  logic [TabBanks-1:0][TabWordW-1:0] bank_rdata;
-  logic [TabBankW-1:0]               rd_bank_q;
-  logic [TabWordW-1:0]               rd_word;
+  logic [FillLanes-1:0]               bank_wr;
+  logic [FillLanes-1:0][BankRowW-1:0] bank_addr;
+  logic [FillLanes-1:0][TabWordW-1:0] bank_wdata;
+  logic [FillLanes-1:0][TabWordW-1:0] bank_rdata;
+  logic [    BankW-1:0]               rd_bank_q;
+  logic [ TabWordW-1:0]               rd_word;
 
   always_comb begin
-    for (int unsigned b = 0; b < TabBanks; b++) begin
-      logic [TabBankW-1:0] lane;
-      lane = TabBankW'(3'(b) - s4_addr_q[0][2:0]);
-      bank_wr[b] = s4_valid_q[lane];
-      bank_addr[b]  = bank_wr[b] ? s4_addr_q[lane][TabAddrW-1:TabBankW]
-                                 : rd_addr_i[TabAddrW-1:TabBankW];
+    for (int unsigned b = 0; b < FillLanes; b++) begin
+      logic [BankW-1:0] lane;
+      lane          = BankW'(b) - s4_addr_q[0][BankW-1:0];
+      bank_wr[b]    = s4_valid_q[lane];
+      bank_addr[b]  = bank_wr[b] ? s4_addr_q[lane][TabAddrW-1:BankW] : rd_addr_i[TabAddrW-1:BankW];
       bank_wdata[b] = s4_word_q[lane];
     end
   end
 
-  for (genvar b = 0; b < TabBanks; b++) begin : gen_bank
+  for (genvar b = 0; b < FillLanes; b++) begin : gen_bank
     abz_ram_1rw #(
         .Width(TabWordW),
-        .Depth(TabRows)
+        .Depth(BankRows)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -451,7 +454,7 @@ module abz_inf_tab
     if (!rst_ni) begin
       rd_bank_q <= '0;
     end else if (rd_en_i) begin
-      rd_bank_q <= rd_addr_i[TabBankW-1:0];
+      rd_bank_q <= rd_addr_i[BankW-1:0];
     end
   end
 
@@ -591,7 +594,7 @@ module abz_inf_tab
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < SortLanes; i++) begin
       if (sort_valid[i]) begin
-        sorted_q[sort_rank[i][RankW-1:3]][sort_rank[i][2:0]] <= 9'(sort_idx_q + rank_t'(i));
+        sorted_q[sort_rank[i][RankW-1:BankW]][sort_rank[i][BankW-1:0]] <= 9'(sort_idx_q + rank_t'(i));
       end
     end
   end
@@ -606,6 +609,7 @@ module abz_inf_tab
       state_q == TabSub |-> int'(sub_base_q) + int'(sub_size) <= int'(TabEntries - PrimaryEntries))
   `ABZ_ASSERT(TabSortRank, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
   `ABZ_ASSERT_KNOWN(TabStateKnown, state_q)
+  `ABZ_STATIC_ASSERT(TabLanesPow2, FillLanes >= 2 && (1 << BankW) == FillLanes)
 
   for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
     `ABZ_ASSERT(

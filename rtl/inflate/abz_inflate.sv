@@ -5,7 +5,12 @@
 module abz_inflate
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned HistBytes = HistoryBytes,
+    parameter int unsigned TabLanes  = TabBanks,
+    parameter int unsigned SortLanes = TabSortLanes,
+    parameter int unsigned ClLanes   = ClPerCycle
+) (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      job_valid_i,
@@ -36,7 +41,11 @@ module abz_inflate
   logic   chunk_ready;
   chunk_t chunk;
 
-  abz_inf_dec u_dec (
+  abz_inf_dec #(
+      .TabLanes (TabLanes),
+      .SortLanes(SortLanes),
+      .ClLanes  (ClLanes)
+  ) u_dec (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .job_valid_i  (job_valid_i),
@@ -52,7 +61,9 @@ module abz_inflate
       .tab_par_evt_o(tab_par_evt_o)
   );
 
-  abz_inf_copy u_copy (
+  abz_inf_copy #(
+      .HistBytes(HistBytes)
+  ) u_copy (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tok_valid_i   (tok_valid),

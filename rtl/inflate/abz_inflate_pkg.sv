@@ -17,11 +17,9 @@ package abz_inflate_pkg;
   localparam int unsigned PrimaryBits = 10;
   localparam int unsigned PrimaryEntries = 1 << PrimaryBits;
   localparam int unsigned TabBanks = 8;
-  localparam int unsigned TabBankW = $clog2(TabBanks);
+  localparam int unsigned TabSortLanes = 8;
   localparam int unsigned TabEntries = 2048;
   localparam int unsigned TabAddrW = $clog2(TabEntries);
-  localparam int unsigned TabRows = TabEntries / TabBanks;
-  localparam int unsigned TabRowW = $clog2(TabRows);
   localparam int unsigned SubBitsW = 3;
   localparam int unsigned MaxSubBits = MaxCodeBits - PrimaryBits;
   localparam int unsigned NumLitLenFixed = 288;
@@ -38,16 +36,26 @@ package abz_inflate_pkg;
   // Code-length code
   localparam int unsigned ClBitsW = 14;
   localparam int unsigned ClPerCycle = 4;
-  localparam int unsigned ClWinW = ClPerCycle * ClBitsW;
 
   // Token FIFO
   localparam int unsigned TokDepth = 8;
 
-  // History
-  localparam int unsigned HistWords = HistoryBytes / 8;
-  localparam int unsigned HistBankWords = HistWords / 2;
-  localparam int unsigned HistAddrW = $clog2(HistoryBytes);
+  // Recent output bytes in the copier
   localparam int unsigned RecentBytes = 32;
+
+  // Decoder steps
+  typedef enum logic [4:0] {
+    DecIdle,
+    DecFrame,
+    DecBlkHdr,
+    DecStoredLen,
+    DecStored,
+    DecDynHdr,
+    DecDynWait,
+    DecDecode,
+    DecTrailer,
+    DecDrain
+  } dec_state_e;
 
   typedef enum logic [2:0] {
     EntLit1 = 3'd0,

@@ -1321,7 +1321,7 @@ module tb_inflate;
   int history_copies;
 
   always @(posedge clk_i) begin
-    if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == u_dut.u_dec.DecDecode &&
+    if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == abz_inflate_pkg::DecDecode &&
         u_dut.u_dec.entry.kind == abz_inflate_pkg::EntLit2) begin
       pair_tokens++;
     end
@@ -1340,7 +1340,7 @@ module tb_inflate;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (u_dut.u_dec.state_q inside {u_dut.u_dec.DecDynHdr, u_dut.u_dec.DecDynWait}) begin
+      if (u_dut.u_dec.state_q inside {abz_inflate_pkg::DecDynHdr, abz_inflate_pkg::DecDynWait}) begin
         dyn_run++;
       end else if (dyn_run != 0) begin
         dyn_blocks++;
@@ -1384,11 +1384,11 @@ module tb_inflate;
     end else if (phase_job >= 0 && phase_job >= done_job && cases[phase_job].perf) begin
       int p;
       case (u_dut.u_dec.state_q)
-        u_dut.u_dec.DecFrame: p = 1;
-        u_dut.u_dec.DecBlkHdr, u_dut.u_dec.DecStoredLen, u_dut.u_dec.DecStored: p = 2;
-        u_dut.u_dec.DecDynHdr: p = 3;
-        u_dut.u_dec.DecDynWait: p = 4;
-        u_dut.u_dec.DecDecode: begin
+        abz_inflate_pkg::DecFrame: p = 1;
+        abz_inflate_pkg::DecBlkHdr, abz_inflate_pkg::DecStoredLen, abz_inflate_pkg::DecStored: p = 2;
+        abz_inflate_pkg::DecDynHdr: p = 3;
+        abz_inflate_pkg::DecDynWait: p = 4;
+        abz_inflate_pkg::DecDecode: begin
           if (u_dut.u_dec.emit) p = 5;
           else if (u_dut.u_dec.sub_read) p = 6;
           else if (!u_dut.u_dec.entry_valid_q) p = 7;
@@ -1397,7 +1397,7 @@ module tb_inflate;
           else if (!u_dut.u_dec.can_emit) p = 9;
           else p = 10;
         end
-        u_dut.u_dec.DecTrailer, u_dut.u_dec.DecDrain: p = 11;
+        abz_inflate_pkg::DecTrailer, abz_inflate_pkg::DecDrain: p = 11;
         default: p = phase_ended ? 12 : 0;
       endcase
       cases[phase_job].phase[p]++;
