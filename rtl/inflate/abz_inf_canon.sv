@@ -20,19 +20,19 @@ module abz_inf_canon #(
 
   logic [MaxLen:1]           hit;
   logic [MaxLen:1]           first;
-  logic [MaxLen:1][MaxLen:0] index_at;
-  logic [MaxLen:0]           index;
+  logic [MaxLen:1][IdxW-1:0] rank_at;
 
   // Compare every length at once, then pick the shortest hit with an AND-OR select so that
-  // the result does not pass through a fifteen-deep priority chain
+  // the result does not pass through a fifteen-deep priority chain. The rank is formed in IdxW
+  // bits only, because a hit in an accepted code set always has a rank below NumSyms.
   always_comb begin
     logic [MaxLen:0] code;
     logic            seen;
     code = '0;
     for (int unsigned l = 1; l <= MaxLen; l++) begin
-      code        = {code[MaxLen-1:0], bits_i[l-1]};
-      hit[l]      = code < limit_i[l];
-      index_at[l] = code + index_base_i[l];
+      code       = {code[MaxLen-1:0], bits_i[l-1]};
+      hit[l]     = code < limit_i[l];
+      rank_at[l] = IdxW'(code) + IdxW'(index_base_i[l]);
     end
 
     seen = 1'b0;
@@ -43,13 +43,12 @@ module abz_inf_canon #(
 
     valid_o = seen;
     len_o   = '0;
-    index   = '0;
+    rank_o  = '0;
     for (int unsigned l = 1; l <= MaxLen; l++) begin
-      len_o = len_o | ({4{first[l]}} & 4'(l));
-      index = index | ({(MaxLen + 1) {first[l]}} & index_at[l]);
+      len_o  = len_o | ({4{first[l]}} & 4'(l));
+      rank_o = rank_o | ({IdxW{first[l]}} & rank_at[l]);
     end
-    rank_o = IdxW'(index);
-    sym_o  = (index < (MaxLen + 1)'(NumSyms)) ? sorted_i[IdxW'(index)] : '0;
+    sym_o = (32'(rank_o) < NumSyms) ? sorted_i[rank_o] : '0;
   end
 
   `ABZ_STATIC_ASSERT(CanonLenFits, MaxLen <= 15)

@@ -116,7 +116,12 @@ module abz_inf_dec
   err_e                                              dtab_err;
   logic       [       MaxDistOffset:1]               dist_ok;
   logic       [       MaxDistOffset:1][ConsumeW-1:0] dist_step;
-  logic       [       MaxDistOffset:1][   DistW-1:0] dist_value;
+  logic       [       MaxDistOffset:1][         3:0] dist_len;
+  logic       [       MaxDistOffset:1][         4:0] dist_rank;
+  logic       [                   4:0]               match_rank_q;
+  logic       [                   5:0]               match_skip_q;
+  logic       [      MaxTokenBits-1:0]               match_bits_q;
+  logic       [             DistW-1:0]               match_dist;
   logic                                              ll_started_q;
   logic                                              ll_started_d;
   logic                                              fixed_tab_q;
@@ -199,17 +204,21 @@ module abz_inf_dec
   );
 
   abz_inf_dtab u_dtab (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (dtab_start),
-      .lens_i  (d_len_q),
-      .counts_i(d_cnt_q),
-      .done_o  (dtab_done),
-      .err_o   (dtab_err),
-      .window_i(win_q[MaxDistOffset+DistBitsW-1:1]),
-      .ok_o    (dist_ok),
-      .step_o  (dist_step),
-      .dist_o  (dist_value)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (dtab_start),
+      .lens_i      (d_len_q),
+      .counts_i    (d_cnt_q),
+      .done_o      (dtab_done),
+      .err_o       (dtab_err),
+      .window_i    (win_q[MaxDistOffset+MaxCodeBits-1:1]),
+      .ok_o        (dist_ok),
+      .step_o      (dist_step),
+      .len_o       (dist_len),
+      .rank_o      (dist_rank),
+      .value_rank_i(match_rank_q),
+      .value_bits_i(13'(match_bits_q >> match_skip_q)),
+      .value_o     (match_dist)
   );
 
   // Refill the window while it has room for eight bytes
@@ -437,7 +446,7 @@ module abz_inf_dec
             match_len = entry.payload[8:0] + 9'(len_extra);
             step_bits = dist_step[dist_off];
             emit_tok.kind = TokMatch;
-            emit_tok.data = 64'({dist_value[dist_off], 7'd0, match_len});
+            emit_tok.data = 64'(match_len);
           end
           EntSub:  step_bits = '0;
           default: step_bits = ConsumeW'(entry.nbits);
@@ -575,6 +584,9 @@ module abz_inf_dec
       consume_q         <= '0;
       tok_stage_valid_q <= 1'b0;
       tok_stage_q       <= '0;
+      match_rank_q      <= '0;
+      match_skip_q      <= '0;
+      match_bits_q      <= '0;
       stored_rem_q      <= '0;
       tab_rd_addr_q     <= '0;
       entry_valid_q     <= 1'b0;
@@ -598,9 +610,14 @@ module abz_inf_dec
       ll_started_q      <= ll_started_d;
       fixed_tab_q       <= fixed_tab_d;
 
-      // Token stage; its position is known one cycle later
+      // Token stage; its position and distance are known one cycle later
       tok_stage_valid_q <= emit;
       if (emit) tok_stage_q <= emit_tok;
+      if (emit && emit_tok.kind == TokMatch) begin
+        match_rank_q <= dist_rank[dist_off];
+        match_skip_q <= 6'(dist_off) + 6'(dist_len[dist_off]);
+        match_bits_q <= win_q[MaxTokenBits-1:0];
+      end
 
       if (state_q == DecIdle && state_d != DecIdle) begin
         framing_q <= job_i.framing;
@@ -620,6 +637,7 @@ module abz_inf_dec
   always_comb begin
     push_tok          = tok_stage_q;
     push_tok.pos_bits = bitpos_q + PosW'(consume_q);
+    if (tok_stage_q.kind == TokMatch) push_tok.data[31:16] = match_dist;
     if (tok_stage_q.kind == TokEnd && trunc_q) push_tok.pos_bits = {src_total, 3'd0};
   end
 

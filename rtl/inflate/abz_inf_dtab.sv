@@ -6,17 +6,21 @@ module abz_inf_dtab
   import abz_pkg::*;
   import abz_inflate_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             start_i,
-    input  logic [           NumDistFixed-1:0][         3:0] lens_i,
-    input  logic [              MaxCodeBits:1][DistCntW-1:0] counts_i,
-    output logic                                             done_o,
-    output err_e                                             err_o,
-    input  logic [MaxDistOffset+DistBitsW-1:1]               window_i,
-    output logic [            MaxDistOffset:1]               ok_o,
-    output logic [            MaxDistOffset:1][ConsumeW-1:0] step_o,
-    output logic [            MaxDistOffset:1][   DistW-1:0] dist_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               start_i,
+    input  logic [             NumDistFixed-1:0][         3:0] lens_i,
+    input  logic [                MaxCodeBits:1][DistCntW-1:0] counts_i,
+    output logic                                               done_o,
+    output err_e                                               err_o,
+    input  logic [MaxDistOffset+MaxCodeBits-1:1]               window_i,
+    output logic [              MaxDistOffset:1]               ok_o,
+    output logic [              MaxDistOffset:1][ConsumeW-1:0] step_o,
+    output logic [              MaxDistOffset:1][         3:0] len_o,
+    output logic [              MaxDistOffset:1][         4:0] rank_o,
+    input  logic [                          4:0]               value_rank_i,
+    input  logic [                         12:0]               value_bits_i,
+    output logic [                    DistW-1:0]               value_o
 );
 
   localparam int unsigned SymW = 5;
@@ -40,6 +44,7 @@ module abz_inf_dtab
   logic      [   MaxCodeBits:1][LimitW-1:0] index_base_q;
   logic      [NumDistFixed-1:0][  SymW-1:0] sorted_q;
   logic      [NumDistFixed-1:0][       4:0] total_q;
+  logic      [NumDistFixed-1:0]             usable_q;
 
   logic      [      SpaceW-1:0]             first_plus;
   logic                                     kraft_over;
@@ -68,6 +73,7 @@ module abz_inf_dtab
       index_base_q <= '0;
       sorted_q     <= '0;
       total_q      <= '0;
+      usable_q     <= '0;
     end else if (start_i) begin
       state_q    <= DtLimits;
       err_q      <= ErrNone;
@@ -97,6 +103,7 @@ module abz_inf_dtab
             total_q[next_rank_q[sym_len][SymW-1:0]] <= 5'(sym_len) + 5'(dist_extra(
                 sym_q[SymW-1:0]
             ));
+            usable_q[next_rank_q[sym_len][SymW-1:0]] <= sym_q < (SymW + 1)'(NumDist);
             next_rank_q[sym_len] <= next_rank_q[sym_len] + 1'b1;
           end
           sym_q <= sym_q + 1'b1;
@@ -110,48 +117,55 @@ module abz_inf_dtab
   assign done_o = (state_q == DtDone);
   assign err_o  = err_q;
 
-  // Decode a distance at every offset it can start at
+  // Size a distance at every offset it can start at. Only the bit count and the symbol check
+  // are formed here, because the value is needed one cycle later and only at one offset.
   for (genvar o = 1; o <= MaxDistOffset; o++) begin : gen_offset
-    logic [DistBitsW-1:0] bits;
-    logic                 valid;
-    logic [          3:0] code_len;
-    logic [     SymW-1:0] rank;
-    logic [     SymW-1:0] sym;
-    logic [          3:0] extra;
-    logic [         12:0] after_code;
-    logic [         12:0] extra_value;
+    logic [MaxCodeBits-1:0] bits;
+    logic                   valid;
+    logic [            3:0] code_len;
+    logic [       SymW-1:0] rank;
+    logic [       SymW-1:0] unused_sym;
 
-    assign bits = window_i[o+:DistBitsW];
+    assign bits = window_i[o+:MaxCodeBits];
 
     abz_inf_canon #(
         .MaxLen (MaxCodeBits),
         .NumSyms(NumDistFixed),
         .SymW   (SymW)
     ) u_canon (
-        .bits_i      (bits[MaxCodeBits-1:0]),
+        .bits_i      (bits),
         .limit_i     (limit_q),
         .index_base_i(index_base_q),
         .sorted_i    (sorted_q),
         .valid_o     (valid),
         .len_o       (code_len),
         .rank_o      (rank),
-        .sym_o       (sym)
+        .sym_o       (unused_sym)
     );
 
     // The bit count takes the code length and extra bits of the rank straight from total_q,
-    // because it lies on the decoder's one-cycle loop and the symbol lookup does not
+    // because it lies on the decoder's one-cycle loop
     always_comb begin
-      extra       = dist_extra(sym);
-      after_code  = 13'(bits >> code_len);
-      extra_value = after_code & ((13'd1 << extra) - 13'd1);
-      ok_o[o]     = valid && (sym < SymW'(NumDist));
-      step_o[o]   = ConsumeW'(o) + (valid ? ConsumeW'(total_q[rank]) : ConsumeW'(1));
-      dist_o[o]   = dist_base(sym) + DistW'(extra_value);
+      ok_o[o]   = valid && usable_q[rank];
+      step_o[o] = ConsumeW'(o) + (valid ? ConsumeW'(total_q[rank]) : ConsumeW'(1));
+      len_o[o]  = code_len;
+      rank_o[o] = rank;
     end
 
     `ABZ_ASSERT(DtabStepMatches,
                 done_o && err_q == ErrNone && valid |->
-                step_o[o] == ConsumeW'(o) + ConsumeW'(code_len) + ConsumeW'(extra))
+                step_o[o] == ConsumeW'(o) + ConsumeW'(code_len) + ConsumeW'(dist_extra(
+                    sorted_q[rank]
+                )))
+  end
+
+  // Distance of one rank from the bits that follow its code
+  always_comb begin
+    logic [SymW-1:0] sym;
+    logic [    12:0] mask;
+    sym     = sorted_q[value_rank_i];
+    mask    = (13'd1 << dist_extra(sym)) - 13'd1;
+    value_o = dist_base(sym) + DistW'(value_bits_i & mask);
   end
 
   // Checks

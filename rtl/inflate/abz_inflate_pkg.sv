@@ -30,7 +30,6 @@ package abz_inflate_pkg;
 
   // Distance decoding
   localparam int unsigned MaxDistOffset = 20;
-  localparam int unsigned DistBitsW = 28;
   localparam int unsigned DistW = 16;
 
   // Code-length code
