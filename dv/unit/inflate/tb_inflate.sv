@@ -1,7 +1,11 @@
 // Decompressor unit testbench
 
 
-module tb_inflate;
+module tb_inflate #(
+    parameter int unsigned TabLanes  = abz_inflate_pkg::TabBanks,
+    parameter int unsigned SortLanes = abz_inflate_pkg::TabSortLanes,
+    parameter int unsigned ClLanes   = abz_inflate_pkg::ClPerCycle
+);
 
   import abz_pkg::*;
   import abz_zlib_dpi_pkg::*;
@@ -1181,7 +1185,11 @@ module tb_inflate;
   int        stall_pct;
   longint    cycle;
 
-  abz_inflate u_dut (
+  abz_inflate #(
+      .TabLanes (TabLanes),
+      .SortLanes(SortLanes),
+      .ClLanes  (ClLanes)
+  ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_valid_i   (job_valid),
@@ -1770,6 +1778,8 @@ module tb_inflate;
     int     first;
     int     n_random;
     int     n_flips;
+    $display("tb_inflate: %0d table lanes, %0d sort lanes, %0d code-length lanes", TabLanes,
+             SortLanes, ClLanes);
     fails             = 0;
     verdict_total     = 0;
     verdict_match     = 0;
