@@ -92,6 +92,12 @@ module abz_inf_hdr
   logic       [   ClLanes-1:0][9:0] lw_start;
   logic       [   ClLanes-1:0][7:0] lw_count;
   logic       [   ClLanes-1:0][3:0] lw_value;
+  logic       [   ClLanes-1:0]      lw_valid_q;
+  logic       [   ClLanes-1:0][9:0] lw_start_q;
+  logic       [   ClLanes-1:0][7:0] lw_count_q;
+  logic       [   ClLanes-1:0][3:0] lw_value_q;
+  logic                             finish;
+  logic                             done_q;
 
   abz_inf_cl #(
       .ClLanes(ClLanes)
@@ -115,10 +121,10 @@ module abz_inf_hdr
       .clear_i   (lens_clear),
       .fixed_i   (fixed_i),
       .nlen_i    (nlen_q),
-      .wr_valid_i(lw_valid),
-      .wr_start_i(lw_start),
-      .wr_count_i(lw_count),
-      .wr_value_i(lw_value),
+      .wr_valid_i(lw_valid_q),
+      .wr_start_i(lw_start_q),
+      .wr_count_i(lw_count_q),
+      .wr_value_i(lw_value_q),
       .ll_len_o  (ll_len_o),
       .d_len_o   (d_len_o),
       .ll_cnt_o  (ll_cnt_o),
@@ -156,7 +162,7 @@ module abz_inf_hdr
     cl_go      = 1'b0;
     cl_used    = '0;
     lens_total = 10'(nlen_q) + 10'(ndist_q);
-    done_o     = 1'b0;
+    finish     = 1'b0;
 
     unique case (state_q)
       HdrIdle: ;
@@ -211,14 +217,14 @@ module abz_inf_hdr
             end
           end
           consume = cl_used;
-          done_o  = (err == ErrNone) && (have_d == lens_total);
+          finish  = (err == ErrNone) && (have_d == lens_total);
         end
       end
 
       default: state_d = HdrIdle;
     endcase
 
-    if (err != ErrNone || done_o) state_d = HdrIdle;
+    if (err != ErrNone || finish) state_d = HdrIdle;
   end
 
   assign consume_o = consume;
@@ -226,6 +232,7 @@ module abz_inf_hdr
   assign clear_o = lens_clear;
   assign nlen_o = nlen_q;
   assign ll_known_o = (state_q == HdrLens) && (have_q >= 10'(nlen_q));
+  assign done_o = done_q;
   assign stall_o    = (state_q inside {HdrCounts, HdrCl, HdrLens}) && (consume == '0) &&
                       (err == ErrNone);
 
@@ -238,12 +245,24 @@ module abz_inf_hdr
       have_q     <= '0;
       prev_len_q <= '0;
       cl_len_q   <= '0;
+      lw_valid_q <= '0;
+      lw_start_q <= '0;
+      lw_count_q <= '0;
+      lw_value_q <= '0;
+      done_q     <= 1'b0;
     end else begin
       if (start_i) state_q <= HdrCounts;
       else if (abort_i) state_q <= HdrIdle;
       else state_q <= state_d;
       have_q     <= have_d;
       prev_len_q <= prev_len_d;
+
+      // Write the lengths one cycle later, and report the end once the last ones are in
+      lw_valid_q <= lw_valid;
+      lw_start_q <= lw_start;
+      lw_count_q <= lw_count;
+      lw_value_q <= lw_value;
+      done_q     <= finish && !abort_i;
 
       // Load the counts and the code-length code
       if (lens_clear) begin
