@@ -74,6 +74,36 @@ asynchronous and active low.
 The ``last`` output beat of a job carries the job's error code in ``err``
 (``ErrNone`` on success). It may carry 0 bytes.
 
+Parameters
+----------
+
+The parameters of ``abz_inflate`` set the size of the unit. The engine uses the
+defaults, and smaller values are meant for laying out the unit on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``HistBytes``
+     - 32768
+     - History of the copier in bytes, a power of two. A
+       smaller window rejects every distance beyond it with ``ErrDistTooFar``
+   * - ``TabLanes``
+     - 8
+     - Entries written per cycle in the literal/length table build, and the
+       number of table banks. A power of two of at least 2
+   * - ``SortLanes``
+     - 8
+     - Symbols placed per cycle in the canonical sort of the table build
+   * - ``ClLanes``
+     - 4
+     - Code-length symbols decoded per cycle, 1 to 4
+
+Fewer lanes lengthen the header parsing and the table build but do not change
+any output, error code or byte count.
+
 Framing
 -------
 
@@ -168,10 +198,13 @@ is decoded from a small register table at every offset at which it can start,
 while the literal/length entry is being read. The table holds the code length
 plus extra bits of every rank, so each offset yields the bits that a token
 ending there consumes, and the loop holds one table read, a select and one
-shift. The window step and the next table read depend only on the entry kind,
-the window fill and the room in the token FIFO. The token checks (parity,
-truncation, unused codes) run beside them and only decide whether the token is
-sent and where the job stops.
+shift. Each offset gives only the bit count, the code length, the rank and
+whether the symbol is usable. The distance value is formed once, in the cycle
+after the token leaves the loop, from the window bits held with the token. The
+window step and the next table read depend only on the entry kind, the window
+fill and the room in the token FIFO. The token checks (parity, truncation,
+unused codes) run beside them and only decide whether the token is sent and
+where the job stops.
 
 The copier writes up to 8 bytes a cycle into the history and copies matches
 from it. The history is held as two banks of 8-byte words (even and odd
@@ -486,6 +519,11 @@ With ``+corpus=<dir>`` it also measures output bytes per cycle on the corpus
 level 6 with zlib framing, from job acceptance to completion with no
 backpressure.
 
+The testbench has the lane parameters of ``abz_inflate`` as its own
+(``TabLanes``, ``SortLanes`` and ``ClLanes``) and passes them on, so you can
+build it with ``-G`` options to run the same stimulus on fewer lanes. It always
+uses the full window, because its streams carry distances of 32,768.
+
 Measured results
 ----------------
 
@@ -516,14 +554,47 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 192 cycles on average, 289 at most (264 blocks)
      - at most 300
 
+The same testbench built with ``-GTabLanes=2 -GSortLanes=2 -GClLanes=1``
+(the make target has no switch for this, so it was built by hand with the flags
+of ``make test-inflate``) matched zlib on 273 of 273 streams, and header
+parsing and table build took 715 cycles on average and 982 at most.
+
 Binary files are the slowest whole files (2.4 to 2.7 bytes per cycle),
 because their literal codes are mostly too long to pair. The 4 KiB pieces
 fall below 2.5 because header parsing and table build take a larger share of
 a short stream.
 
-Timing of the decode loop at 3 ns has not been shown, because no run of the
-synthesis flow on ``abz_inflate`` (``make synth SYN_TOP=abz_inflate``) has
-completed yet. The loop from the table entry and the window back to the next
-table address holds the distance decoders (a compare per code length, the
-rank select and one lookup of the bit count), a 20-way select by the entry, the
-window shift and the address select.
+Synthesis
+---------
+
+The unit was synthesized at a reduced size with ``make synth
+SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes
+1"`` (ASAP7, slow corner, 3 ns, high-fanout nets buffered). This size keeps
+the decode loop, the 20 distance decoders, the table build and the copier, and
+its memories are macros. The full-size unit has not finished synthesis on this
+machine, so its timing at 3 ns has not been shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Reduced size
+   * - Cells
+     - 140,279
+   * - Area
+     - 21,447 um\ :sup:`2`
+   * - Macros
+     - 16 (8 ``fakeram7_256x32`` for the table, 8 ``fakeregfile_128x64`` for
+       the history)
+   * - Worst setup slack
+     - +180 ps, from a history macro through the ECC decoder and the byte
+       select to the CRC-32 input of the checksum unit
+
+No path of the decode loop is among the ten worst. The loop runs from the
+window register through the distance bit count of one offset, the select by
+the table entry and the window shift to the address of the table macros.
+
+The reduced unit is still above 40,000 cells, because most of its logic does
+not scale with the parameters. The 20 distance decoders, the length registers
+and table build for 288 symbols, the 192-bit window and the two checksum units
+are present at every setting.
