@@ -5,7 +5,9 @@
 module abz_inf_hdr
   import abz_pkg::*;
   import abz_inflate_pkg::*;
-(
+#(
+    parameter int unsigned ClLanes = ClPerCycle
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    start_i,
@@ -76,43 +78,53 @@ module abz_inf_hdr
   // Code-length decoder
   logic                             cl_build;
   err_e                             cl_err;
-  logic       [ClPerCycle-1:0][4:0] cl_sym;
-  logic       [ClPerCycle-1:0][7:0] cl_count;
-  logic       [ClPerCycle-1:0][5:0] cl_end;
-  logic       [ClPerCycle-1:0][9:0] have_before;
-  logic       [ClPerCycle-1:0][9:0] have_after;
-  logic       [ClPerCycle-1:0][3:0] cl_value;
+  logic       [   ClLanes-1:0][4:0] cl_sym;
+  logic       [   ClLanes-1:0][7:0] cl_count;
+  logic       [   ClLanes-1:0][5:0] cl_end;
+  logic       [   ClLanes-1:0][9:0] have_before;
+  logic       [   ClLanes-1:0][9:0] have_after;
+  logic       [   ClLanes-1:0][3:0] cl_value;
   logic                             cl_go;
   logic       [  ConsumeW-1:0]      cl_used;
 
   // Length writes
-  logic       [ClPerCycle-1:0]      lw_valid;
-  logic       [ClPerCycle-1:0][9:0] lw_start;
-  logic       [ClPerCycle-1:0][7:0] lw_count;
-  logic       [ClPerCycle-1:0][3:0] lw_value;
+  logic       [   ClLanes-1:0]      lw_valid;
+  logic       [   ClLanes-1:0][9:0] lw_start;
+  logic       [   ClLanes-1:0][7:0] lw_count;
+  logic       [   ClLanes-1:0][3:0] lw_value;
+  logic       [   ClLanes-1:0]      lw_valid_q;
+  logic       [   ClLanes-1:0][9:0] lw_start_q;
+  logic       [   ClLanes-1:0][7:0] lw_count_q;
+  logic       [   ClLanes-1:0][3:0] lw_value_q;
+  logic                             finish;
+  logic                             done_q;
 
-  abz_inf_cl u_cl (
+  abz_inf_cl #(
+      .ClLanes(ClLanes)
+  ) u_cl (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .build_i(cl_build),
       .lens_i (cl_len_q),
       .err_o  (cl_err),
-      .bits_i (bits_i[ClWinW-1:0]),
+      .bits_i (bits_i[ClLanes*ClBitsW-1:0]),
       .sym_o  (cl_sym),
       .count_o(cl_count),
       .end_o  (cl_end)
   );
 
-  abz_inf_lens u_lens (
+  abz_inf_lens #(
+      .ClLanes(ClLanes)
+  ) u_lens (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (lens_clear),
       .fixed_i   (fixed_i),
       .nlen_i    (nlen_q),
-      .wr_valid_i(lw_valid),
-      .wr_start_i(lw_start),
-      .wr_count_i(lw_count),
-      .wr_value_i(lw_value),
+      .wr_valid_i(lw_valid_q),
+      .wr_start_i(lw_start_q),
+      .wr_count_i(lw_count_q),
+      .wr_value_i(lw_value_q),
       .ll_len_o  (ll_len_o),
       .d_len_o   (d_len_o),
       .ll_cnt_o  (ll_cnt_o),
@@ -125,7 +137,7 @@ module abz_inf_hdr
     logic [3:0] prev;
     run  = '0;
     prev = prev_len_q;
-    for (int unsigned k = 0; k < ClPerCycle; k++) begin
+    for (int unsigned k = 0; k < ClLanes; k++) begin
       have_before[k] = have_q + run;
       run            = run + 10'(cl_count[k]);
       have_after[k]  = have_q + run;
@@ -150,7 +162,7 @@ module abz_inf_hdr
     cl_go      = 1'b0;
     cl_used    = '0;
     lens_total = 10'(nlen_q) + 10'(ndist_q);
-    done_o     = 1'b0;
+    finish     = 1'b0;
 
     unique case (state_q)
       HdrIdle: ;
@@ -183,10 +195,10 @@ module abz_inf_hdr
       HdrLens: begin
         if (cl_err != ErrNone) begin
           err = cl_err;
-        end else if (nbits_i >= WinCntW'(ClWinW) || exhausted_i) begin
-          // Up to ClPerCycle symbols, stopping at an error, the last length or the last bit
+        end else if (nbits_i >= WinCntW'(ClLanes * ClBitsW) || exhausted_i) begin
+          // Up to ClLanes symbols, stopping at an error, the last length or the last bit
           cl_go = 1'b1;
-          for (int unsigned k = 0; k < ClPerCycle; k++) begin
+          for (int unsigned k = 0; k < ClLanes; k++) begin
             if (cl_go && have_before[k] < lens_total && WinCntW'(cl_end[k]) <= nbits_i) begin
               cl_used = ConsumeW'(cl_end[k]);
               if ((cl_sym[k] == 5'd16 && have_before[k] == '0) || (have_after[k] > lens_total)) begin
@@ -205,14 +217,14 @@ module abz_inf_hdr
             end
           end
           consume = cl_used;
-          done_o  = (err == ErrNone) && (have_d == lens_total);
+          finish  = (err == ErrNone) && (have_d == lens_total);
         end
       end
 
       default: state_d = HdrIdle;
     endcase
 
-    if (err != ErrNone || done_o) state_d = HdrIdle;
+    if (err != ErrNone || finish) state_d = HdrIdle;
   end
 
   assign consume_o = consume;
@@ -220,6 +232,7 @@ module abz_inf_hdr
   assign clear_o = lens_clear;
   assign nlen_o = nlen_q;
   assign ll_known_o = (state_q == HdrLens) && (have_q >= 10'(nlen_q));
+  assign done_o = done_q;
   assign stall_o    = (state_q inside {HdrCounts, HdrCl, HdrLens}) && (consume == '0) &&
                       (err == ErrNone);
 
@@ -232,12 +245,24 @@ module abz_inf_hdr
       have_q     <= '0;
       prev_len_q <= '0;
       cl_len_q   <= '0;
+      lw_valid_q <= '0;
+      lw_start_q <= '0;
+      lw_count_q <= '0;
+      lw_value_q <= '0;
+      done_q     <= 1'b0;
     end else begin
       if (start_i) state_q <= HdrCounts;
       else if (abort_i) state_q <= HdrIdle;
       else state_q <= state_d;
       have_q     <= have_d;
       prev_len_q <= prev_len_d;
+
+      // Write the lengths one cycle later, and report the end once the last ones are in
+      lw_valid_q <= lw_valid;
+      lw_start_q <= lw_start;
+      lw_count_q <= lw_count;
+      lw_value_q <= lw_value;
+      done_q     <= finish && !abort_i;
 
       // Load the counts and the code-length code
       if (lens_clear) begin

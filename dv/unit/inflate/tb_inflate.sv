@@ -1,7 +1,11 @@
 // Decompressor unit testbench
 
 
-module tb_inflate;
+module tb_inflate #(
+    parameter int unsigned TabLanes  = abz_inflate_pkg::TabBanks,
+    parameter int unsigned SortLanes = abz_inflate_pkg::TabSortLanes,
+    parameter int unsigned ClLanes   = abz_inflate_pkg::ClPerCycle
+);
 
   import abz_pkg::*;
   import abz_zlib_dpi_pkg::*;
@@ -1181,7 +1185,11 @@ module tb_inflate;
   int        stall_pct;
   longint    cycle;
 
-  abz_inflate u_dut (
+  abz_inflate #(
+      .TabLanes (TabLanes),
+      .SortLanes(SortLanes),
+      .ClLanes  (ClLanes)
+  ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_valid_i   (job_valid),
@@ -1321,7 +1329,7 @@ module tb_inflate;
   int history_copies;
 
   always @(posedge clk_i) begin
-    if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == u_dut.u_dec.DecDecode &&
+    if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == abz_inflate_pkg::DecDecode &&
         u_dut.u_dec.entry.kind == abz_inflate_pkg::EntLit2) begin
       pair_tokens++;
     end
@@ -1340,7 +1348,7 @@ module tb_inflate;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (u_dut.u_dec.state_q inside {u_dut.u_dec.DecDynHdr, u_dut.u_dec.DecDynWait}) begin
+      if (u_dut.u_dec.state_q inside {abz_inflate_pkg::DecDynHdr, abz_inflate_pkg::DecDynWait}) begin
         dyn_run++;
       end else if (dyn_run != 0) begin
         dyn_blocks++;
@@ -1384,11 +1392,11 @@ module tb_inflate;
     end else if (phase_job >= 0 && phase_job >= done_job && cases[phase_job].perf) begin
       int p;
       case (u_dut.u_dec.state_q)
-        u_dut.u_dec.DecFrame: p = 1;
-        u_dut.u_dec.DecBlkHdr, u_dut.u_dec.DecStoredLen, u_dut.u_dec.DecStored: p = 2;
-        u_dut.u_dec.DecDynHdr: p = 3;
-        u_dut.u_dec.DecDynWait: p = 4;
-        u_dut.u_dec.DecDecode: begin
+        abz_inflate_pkg::DecFrame: p = 1;
+        abz_inflate_pkg::DecBlkHdr, abz_inflate_pkg::DecStoredLen, abz_inflate_pkg::DecStored: p = 2;
+        abz_inflate_pkg::DecDynHdr: p = 3;
+        abz_inflate_pkg::DecDynWait: p = 4;
+        abz_inflate_pkg::DecDecode: begin
           if (u_dut.u_dec.emit) p = 5;
           else if (u_dut.u_dec.sub_read) p = 6;
           else if (!u_dut.u_dec.entry_valid_q) p = 7;
@@ -1397,7 +1405,7 @@ module tb_inflate;
           else if (!u_dut.u_dec.can_emit) p = 9;
           else p = 10;
         end
-        u_dut.u_dec.DecTrailer, u_dut.u_dec.DecDrain: p = 11;
+        abz_inflate_pkg::DecTrailer, abz_inflate_pkg::DecDrain: p = 11;
         default: p = phase_ended ? 12 : 0;
       endcase
       cases[phase_job].phase[p]++;
@@ -1770,6 +1778,8 @@ module tb_inflate;
     int     first;
     int     n_random;
     int     n_flips;
+    $display("tb_inflate: %0d table lanes, %0d sort lanes, %0d code-length lanes", TabLanes,
+             SortLanes, ClLanes);
     fails             = 0;
     verdict_total     = 0;
     verdict_match     = 0;
