@@ -110,9 +110,11 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - The distance is decoded at every offset it can start at while the table
        read is in flight, leaving the RAM, one add, a select and a shift in
        the loop.
-     - Synthesis timing of the decoder at 3 ns (``make synth
-       SYN_TOP=abz_inflate``), which has not finished on this machine (listed
-       in the known issues)
+     - Synthesis timing of the decoder at 3 ns at a reduced size (``make
+       synth SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2
+       SortLanes 2 ClLanes 1"``): +179.7 ps, and no path of the loop is among
+       the ten worst. The full size has not finished synthesis on this machine
+       (listed in the known issues)
    * - DR-10
      - At one token a cycle with 650 header and table cycles a block, 4 KiB
        level-6 streams decode at under 2.5 bytes a cycle.

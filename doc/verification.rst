@@ -1257,8 +1257,9 @@ the token buffer, the checksum unit, the verify path and the integrity manager, 
 Each draw was committed before any of its rows ran. Each row names the file, the line, the old
 and the new text and the test that must fail. Later draws only add rows, and a row leaves the
 table only if it does not build or its line is gone. A row whose line has moved is applied at
-the one place its old text occurs, and three rows (M10, M14 and M37) follow their line into
-its retimed form with the same operator change.
+the one place its old text occurs, and four rows follow their line into a new form with the
+same operator change: M10, M14 and M37 into retimed code, and M22 into the hash line as the
+match finder's size parameters rewrote it.
 
 ``make mutants`` first runs each listed test on the unchanged tree, then applies each row to a
 copy under ``build/mutants`` and runs its test, stopping the test at its first failing check.
@@ -1333,7 +1334,17 @@ Running the flow
 ``SYN_TOP=<unit>``, and times the netlist at both corners. It ends by printing
 a table of cells, area, macros and worst setup slack (WC) for each unit and
 for the whole run, which names the command and the commit it came from. Build
-files are placed under ``build/syn``.
+files are placed under ``build/syn``. ``SYN_PARAMS="Name value ..."``
+overrides parameters of the synthesized top module, as ``PNR_PARAMS`` does for
+a layout.
+
+The timing report first prints the worst slack of the netlist as it leaves
+Yosys. Nets are not buffered at that point, so a single gate that drives a
+RAM write bus or a job-start clear into hundreds of loads gives a large
+negative figure there. The report then buffers every net to a fanout of 24
+with ``repair_design``, as placement would, and the table and paths that
+follow are timed after that step. Reset recovery is not in the figures,
+because the reset net is not buffered until placement.
 
 ``make pnr PNR_TOP=<unit>`` takes one unit through the whole flow to a routed
 and filled layout, with ``PNR_CORES`` threads (3 by default). The engine is
@@ -1356,19 +1367,16 @@ when all of the following hold:
   constraints.
 
 It also prints the placed cells, the flow's run time and its peak memory. Run
-one layout at a time on a shared machine. A unit of 4,600 cells needed 3.6 GB
-in detailed routing.
+one layout at a time on a shared machine. Detailed routing needed 3.6 GB for a
+unit of 4,700 cells and more than 7.5 GB for one of 22,000 cells.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-Each row comes from its own ``make synth SYN_TOP=<unit>`` run. Slack is the worst path of
-``clk_i`` at WC before placement, in picoseconds, with the port budgets above. Reset recovery
-is not in it, because the reset net is not buffered until placement. The rows were measured
-before the timing report buffered high-fanout nets first, so the two negative figures come
-from single gates that drive a RAM write bus or a job-start clear into hundreds of loads. With
-those nets buffered to a fanout of 24, the same match finder netlist had +990 ps. The last
-column says which RTL was synthesized.
+Each row comes from its own ``make synth SYN_TOP=<unit>`` run at the default
+size. Slack is the worst path of ``clk_i`` at WC after buffering, in
+picoseconds, with the port budgets above. The commit column names the RTL that
+was synthesized. Commit 56861aa has the same RTL as 866d1f0.
 
 .. list-table::
    :header-rows: 1
@@ -1378,61 +1386,61 @@ column says which RTL was synthesized.
      - Area (um2)
      - Macros
      - Worst setup slack (ps)
-     - RTL
+     - Commit
    * - ``abz_cksum``
-     - 4,643
-     - 582
+     - 5,011
+     - 571
      - 0
-     - +617
-     - current
+     - +485.8
+     - 866d1f0
    * - ``abz_verify``
-     - 21,105
-     - 2,835
+     - 22,142
+     - 2,875
      - 0
-     - +537
-     - current
+     - +486.2
+     - 866d1f0
    * - ``abz_cmd``
-     - 70,183
-     - 9,436
+     - 76,058
+     - 9,735
      - 0
-     - +827
-     - current
+     - +738.7
+     - 866d1f0
    * - ``abz_dma_wr``
-     - 79,758
-     - 10,218
+     - 85,440
+     - 10,447
      - 0
-     - +50
-     - current
+     - +572.6
+     - ec72367
    * - ``abz_enc``
-     - 98,398
-     - 21,987
+     - 107,425
+     - 22,826
      - 34
-     - +593
-     - current
+     - +549.8
+     - 866d1f0
    * - ``abz_dma_rd``
-     - 162,570
-     - 24,124
+     - 176,143
+     - 25,255
      - 8
-     - +657
-     - current
-   * - ``abz_lz_match``
-     - 261,305
-     - 139,808
-     - 384
-     - -7,570 (+990 buffered)
-     - before the full-window and row-flag changes
-   * - ``abz_tok_buf``
-     - 373,395
-     - 146,787
-     - 352
-     - -11,917
-     - before the free-pointer register
+     - +637.7
+     - 56861aa
    * - ``abz_huff_tree``
-     - not finished
-     -
-     -
-     -
-     -
+     - 225,850
+     - 28,164
+     - 7
+     - +578.8
+     - 866d1f0
+   * - ``abz_lz_match``
+     - 309,367
+     - 146,533
+     - 384
+     - +990.7
+     - 866d1f0
+   * - ``abz_tok_buf``
+     - 421,316
+     - 155,235
+     - 352
+     - +255.7
+     - 866d1f0
    * - ``abz_inflate``
      - not finished
      -
@@ -1446,10 +1454,101 @@ column says which RTL was synthesized.
      -
      -
 
-``abz_top`` was stopped by the operating system for memory twice while other builds shared
-the machine, the first time after 34 minutes in technology mapping at 7.5 GB.
-``abz_huff_tree`` and ``abz_inflate`` were also stopped for memory, or were still in ABC
-after an hour, so they have no row.
+Every unit's worst path is a port path, and in each case it has the 1,000 ps
+port budget on one side. At 866d1f0 the write engine failed by 48.9 ps on three
+paths from a channel's input beat to its own ready output (``rec_i`` to
+``rec_ready_o``, ``dout_i`` to ``dout_ready_o``, ``cout_i`` to
+``cout_ready_o``). The channel now decides whether to take the next beat from
+the beat it holds, and the row above is the run after that change. No listed
+path of the match finder, the tree builder or the decoder loop (design review
+DR-09) is among the ten worst paths of its unit.
+
+``abz_inflate`` at full size was still in technology mapping after more than
+two hours, so it has no row. Its timing comes from the reduced size in the next
+table. The units of 866d1f0 have been given size parameters since. Their defaults
+build the same logic, and the unit and top-level tests give the same cycle
+counts, but only the rows whose commit is later than 866d1f0 were synthesized
+again. Two changes were made after these runs. The tree builder now registers
+the rank in its length lookup, which was synthesized as a block (next table),
+not as part of ``abz_huff_tree``. The decoder forms the distance value a stage
+after its loop.
+
+``abz_top`` did not finish. Three runs were made, and each was stopped for
+memory or still in technology mapping after more than an hour, with a peak
+above 7.5 GB. The whole engine is therefore synthesized unit by unit from the
+same configuration.
+
+Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` for layout and
+for the timing of single blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top and parameters
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Commit
+   * - ``abz_huff_build``, ``Symbols 30 NumRd 3`` (distance build)
+     - 29,301
+     - 0
+     - +981.2
+     - 8ab28e1
+   * - ``abz_huff_build``, ``Symbols 286 NumRd 2`` (literal/length build)
+     - 165,605
+     - 0
+     - +775.5
+     - 7713191
+   * - ``abz_cmd``, ``Queues 2 Tags 4``
+     - 28,131
+     - 0
+     - +1,023.5
+     - 6b8c57d
+   * - ``abz_dma_wr``, ``DecompWrite 0 RecordWrite 0``
+     - 30,922
+     - 0
+     - +654.0
+     - bb86cff
+   * - ``abz_dma_rd``, ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4 SrcInfoDepth 4``
+     - 37,690
+     - 4
+     - +684.7
+     - 6ae81ea
+   * - ``abz_enc_pipe``
+     - 38,749
+     - 0
+     - +1,270.6
+     - c3bcc7b
+   * - ``abz_enc_pack``, ``OutDepth 8``
+     - 23,320
+     - 0
+     - +683.0
+     - c3bcc7b
+   * - ``abz_lz_match``, ``TableBanks 4 TableRows 128 WindowSize 64``
+     - 130,995
+     - 4
+     - +992.5
+     - 0b79e09
+   * - ``abz_inflate``, ``HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes 1``
+     - 140,279
+     - 16
+     - +180
+     - 8c86e72
+   * - ``abz_tok_buf``, ``RawRingRows 64``
+     - 361,896
+     - 8
+     - +294.2
+     - 7713191
+
+The reduced sizes of the match finder, the decoder and the token buffer stay
+far above what a layout run can take, because most of their logic does not
+scale with the parameters. In the match finder these are the eight window
+copies with their SECDED decoders, the eight compare lanes, the 40-group output
+FIFO and about 58,000 cells of row-valid flags. In the token buffer they are
+the 57,344 bits of literal counters, which stay in flops because each counter
+RAM (256 by 14 bits) is under the wrappers' 4,096-bit macro limit. Commit
+0b79e09 differs from the shipped match finder only in the form of the hash
+multiply, which was taken back because it gave the same cell count.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1472,36 +1571,50 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +408.9, +1,275.5
      - +11.3, +46.9
      - 61 min, 3.6 GB
-   * - ``abz_huff_build``, distance build (``Symbols`` 30, ``NumRd`` 3)
-     - 25,878 after synthesis
+   * - ``abz_verify``, full (``make pnr PNR_TOP=abz_verify``), commit 866d1f0
+     - 23,676
+     - all nets, 0
+     - +203.8, +610.1
+     - +41.8, +47.6
+     - 117 min, 8.1 GB
+   * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``), commit 8ab28e1
+     - 29,301 after synthesis
      - not finished
-     - -200.0, +421.2 after global routing
-     - +34.9, +36.6 after global routing
-     - 73 min to global routing, 0.94 GB
+     - +798.6, +1,390.7 after global routing
+     - +41.3, +36.6 after global routing
+     - 38 min for the first detailed routing pass, 7.9 GB
 
-The distance build is the instance that ``abz_huff_tree`` itself uses, so it is
-laid out at its own size. The literal/length build (``Symbols`` 286) is about
-117,000 cells. Its figures after global routing come from
-``make pnr-report PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 30 NumRd 3"
-PNR_STAGE=5_1_grt`` with parasitics estimated from the global routes. The run
-was stopped during detailed routing, before the first pass ended. After clock
-tree synthesis the same command with ``PNR_STAGE=4_cts`` gave -169.0 ps setup
-at WC. The 12 failing endpoints are all bits of ``rd_len_o``, reached from
-``rd_sym_i`` through the code length lookup, which is combinational inside the
-block. With the port delays above this path has 1,000 ps, and it takes about
-1,200 ps at WC. Paths into flops had at least +905 ps after clock tree
-synthesis. Whether the path also fails inside ``abz_huff_tree`` depends on the
-logic around the block there, which this run does not time.
+``abz_verify`` passes ``make pnr-check``. Its detailed routing was started a
+second time from the global routes, because the first run was stopped by the
+operating system when other jobs ran the machine out of memory. The run time is
+the sum of the stages that finished.
 
-No other unit has been laid out. The read engine (``abz_dma_rd``) has 162,570
-cells. The match finder (``abz_lz_match``) and the decoder (``abz_inflate``)
-have not been synthesized alone in this flow, and their sizes are set by
-package constants (hash rows, window bytes, table entries). None of these
-three units has a parameter of its top module that sets its size, so
-``PNR_PARAMS`` cannot reduce them. Either those sizes become parameters of the
-top module, or the units are laid out sub-block by sub-block. Neither of the
-two units laid out contains a RAM macro, so macro placement has not yet been
-through a complete run.
+The distance build of the tree builder is the instance that ``abz_huff_tree``
+itself uses, so it is laid out at its own size. Its first layout had -200 ps
+setup at WC after global routing, on the combinational path from ``rd_sym_i``
+through the code length lookup to ``rd_len_o``, which the port budgets give
+1,000 ps. The lookup now registers the symbol's rank, and the second layout has
++798.6 ps at the same stage (``make pnr-report PNR_TOP=abz_huff_build
+PNR_PARAMS="Symbols 30 NumRd 3" PNR_STAGE=5_1_grt``). It was stopped in
+detailed routing with 8,168 violations after the first pass, when there was no
+time left to finish it.
+
+The other units have not been laid out:
+
+* The reduced command processor (``Queues 2 Tags 4``), write engine
+  (``DecompWrite 0 RecordWrite 0``) and read engine (``SqeRead 0 DecompRead 0
+  DstWalks 0 ListDepth 4 SrcInfoDepth 4``, with four macros) were started and
+  then stopped during synthesis and floorplanning when the machine ran short of
+  memory. They were not restarted.
+* The match finder, the decoder and the token buffer stay above 130,000 cells
+  at their smallest parameter settings (Synthesis results), far beyond a
+  layout run on this machine.
+* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pipe``
+  (38,749 cells) and ``abz_enc_pack`` with ``OutDepth 8`` (23,320 cells) could
+  be laid out alone, but have not been.
+* The literal/length build of the tree builder has 165,605 cells.
+
+No layout with a RAM macro has finished.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

@@ -82,6 +82,8 @@ the time of each target.
 
 `make synth` (whole engine, or `SYN_TOP=<unit>`), `make pnr PNR_TOP=<unit>` and
 `make gate` run the ASAP7 flow in `$FLOW_HOME` and are not part of CI.
+`SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
+size.
 
 ## Measured results
 
@@ -110,29 +112,45 @@ same data.
 
 ### Synthesis
 
-Post-synthesis figures at 3 ns on ASAP7, slow corner, from `make synth
-SYN_TOP=<unit>` for each unit alone. Slack is for `clk_i` paths with the port
-budgets of `syn/constraint.sdc`. The whole engine has not finished synthesis on
-this machine (see the known issues), so there is no row for `abz_top`.
+Post-synthesis figures at 3 ns on ASAP7, slow corner, after buffering nets to a
+fanout of 24, from `make synth SYN_TOP=<unit>` for each unit alone at its
+default size. Slack is for `clk_i` paths with the port budgets of
+`syn/constraint.sdc`. The whole engine did not finish synthesis on this machine
+(see the known issues), so there is no row for `abz_top`.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | RTL |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---:|---:|---:|---:|---|
-| `abz_cksum` | 4,643 | 582 | 0 | +617 | current |
-| `abz_verify` | 21,105 | 2,835 | 0 | +537 | current |
-| `abz_cmd` | 70,183 | 9,436 | 0 | +827 | current |
-| `abz_dma_wr` | 79,758 | 10,218 | 0 | +50 | current |
-| `abz_enc` | 98,398 | 21,987 | 34 | +593 | current |
-| `abz_dma_rd` | 162,570 | 24,124 | 8 | +657 | current |
-| `abz_lz_match` | 261,305 | 139,808 | 384 | -7,570 unbuffered, +990 with high-fanout nets buffered | before the full-window and flag-timing changes |
-| `abz_tok_buf` | 373,395 | 146,787 | 352 | -11,917 unbuffered | before the pointer register |
-| `abz_huff_tree` | not finished | | | | |
+| `abz_cksum` | 5,011 | 571 | 0 | +485.8 | 866d1f0 |
+| `abz_verify` | 22,142 | 2,875 | 0 | +486.2 | 866d1f0 |
+| `abz_cmd` | 76,058 | 9,735 | 0 | +738.7 | 866d1f0 |
+| `abz_dma_wr` | 85,440 | 10,447 | 0 | +572.6 | ec72367 |
+| `abz_enc` | 107,425 | 22,826 | 34 | +549.8 | 866d1f0 |
+| `abz_dma_rd` | 176,143 | 25,255 | 8 | +637.7 | 866d1f0 |
+| `abz_huff_tree` | 225,850 | 28,164 | 7 | +578.8 | 866d1f0 |
+| `abz_lz_match` | 309,367 | 146,533 | 384 | +990.7 | 866d1f0 |
+| `abz_tok_buf` | 421,316 | 155,235 | 352 | +255.7 | 866d1f0 |
 | `abz_inflate` | not finished | | | | |
+
+Every worst path above is a port path with the 1,000 ps port budget on one
+side. Since 866d1f0 the units have gained size parameters whose defaults keep
+the logic, the tree builder registers the rank in its length lookup, and the
+decoder forms the distance value a stage after its loop. Those units were not
+synthesized again at full size. The tree builder's builds and the decoder at a
+reduced size were, with no negative slack, and the reduced-size and block runs
+are listed in the verification document (Synthesis results).
 
 ### Layout
 
-`make pnr PNR_TOP=abz_cksum` routed every net with no DRC violation, with setup
-slack +409 ps (WC) and +1,276 ps (BC) and hold slack +11 ps (WC) and +47 ps (BC),
-and passes `make pnr-check`. No other unit has a finished layout.
+Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` and passes
+`make pnr-check` where marked.
+
+| Unit and size | Cells | Routed, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Check |
+|---|---:|---|---|---|---|
+| `abz_cksum`, full | 4,727 | all nets, 0 | +408.9, +1,275.5 | +11.3, +46.9 | passes |
+| `abz_verify`, full | 23,676 | all nets, 0 | +203.8, +610.1 | +41.8, +47.6 | passes |
+| `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 29,301 | not finished | +798.6, +1,390.7 after global routing | +41.3, +36.6 after global routing | not run |
+
+No other unit has been laid out (see the known issues).
 
 ## Known issues
 
@@ -142,11 +160,11 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Whole-engine synthesis (`make synth`) | check not complete | Two runs of `abz_top` were stopped by the operating system for memory while other builds shared the machine, the first after 34 minutes in technology mapping at 7.5 GB. The units were synthesized alone instead, and `abz_huff_tree` and `abz_inflate` did not finish either (killed for memory, or still in ABC after an hour) |
-| Timing at 3 ns | not shown | Every unit with a result meets 3 ns except `abz_lz_match` and `abz_tok_buf`, whose failing paths are single gates driving a RAM write bus or a job-start clear into hundreds of loads before buffering. With those nets buffered (the timing report now does this first) the match finder had +990 ps. The match finder's window, row-flag and forwarding changes, the token buffer's pointer register, the tree builder's RAM and limiter changes and the decoder's loop changes were made for timing but have not been synthesized. The decoder loop (design review DR-09) has no timing result |
-| Area | design | `abz_tok_buf` tiles its 128 KiB raw ring and its match ring over 352 small 1R1W register-file macros and keeps 57,344 bits of literal counters in flops, because each counter RAM is under the 4,096-bit macro limit. `abz_dma_rd` (162,570 cells) and `abz_dma_wr` keep their per-client buffers and W FIFOs in flops for the same reason. Moving them to single-port macros, or sharing RAMs between clients, is not done |
-| Layout (`make pnr`) | check not complete | Only `abz_cksum` is laid out. The distance build of the tree builder (`abz_huff_build`, 25,878 cells) reached global routing with -200 ps setup at WC on `rd_sym_i` to `rd_len_o`, a combinational path through the block that the port budgets give 1,000 ps, and was stopped in detailed routing. The match finder, the decoder and the read engine have no top parameter that sets a reduced size, so they cannot be laid out unit by unit yet. No layout with a RAM macro has finished |
-| Gate-level checks (`make gate`) | check not complete | Started from X in Icarus, the `abz_dma_rd` netlist left reset with every ready and valid known. The `smoke` test on the netlist of the whole engine has not run, because that netlist does not exist yet |
+| Whole-engine synthesis (`make synth`) | check not complete | Three runs of `abz_top` were stopped for memory or were still in technology mapping after more than an hour, with a peak above 7.5 GB. The engine is synthesized unit by unit from the same configuration instead. `abz_inflate` at full size was still in technology mapping after two hours, so its timing comes from a reduced size (`HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes 1`, 140,279 cells, +179.7 ps) |
+| Timing at 3 ns | partly shown | Every unit synthesized at full size meets 3 ns (table above). The rows are for commit 866d1f0 except the write engine. The full-size `abz_inflate`, and `abz_huff_tree` with its registered lookup, have not been synthesized at their current RTL |
+| Area | design | `abz_tok_buf` keeps 57,344 bits of literal counters in flops, because each counter RAM (256 by 14 bits) is under the 4,096-bit macro limit, and tiles its rings over 352 small register-file macros. The match finder spends about 58,000 cells on its row-valid flags and 30,000 on a 40-group output FIFO in flops. `abz_dma_rd` keeps five 8-beat channel buffers in flops (2,048 bits each). A lower macro limit for these arrays, or shared RAMs, is not done |
+| Layout (`make pnr`) | check not complete | Three units have layouts, and two of them pass `make pnr-check` (`abz_cksum` and `abz_verify`, full size). The distance build of the tree builder (`abz_huff_build`) was laid out twice. The first run had -200 ps setup at WC after global routing, and the second, with the registered lookup, has +798.6 ps there. The second run was stopped in detailed routing with 8,168 violations after the first pass. The reduced command processor, write engine and read engine were started and stopped when the machine ran short of memory. The match finder, decoder and token buffer stay above 130,000 cells at their smallest parameter settings. The encoder has no setting under 35,000 cells, and the literal/length build has 165,605 cells. No layout with a RAM macro has finished |
+| Gate-level checks (`make gate`) | check not complete | Seven unit netlists (`abz_cksum`, `abz_verify`, `abz_cmd`, `abz_dma_wr`, `abz_enc`, `abz_huff_tree`, `abz_lz_match`, commit 866d1f0) each passed `smoke` inside the engine with every other unit in RTL. Six of them left reset from X with every ready, valid and irq output known. `abz_cksum` has no such output, so its reset check fails. `abz_tok_buf`, `abz_dma_rd`, `abz_inflate` and `abz_top` have not run. No run has used a `fakeram` macro model |
 | CI on 2 cores | aim missed | In the last `.ci/run` on this 8-core machine (a synthesis run shared it at low priority), lint took 38 s, test 871 s, elab 122 s, coverage 5 s and formal 402 s. The last complete mutant run took 3,352 s on a more heavily shared machine. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
