@@ -1291,11 +1291,9 @@ reason), or if a row did not run.
        single-bit error in the unused word after a copy that ends at a word boundary, which
        no test injects
 
-The last full ``make mutants`` ran on the tree before ``axi_errors`` checked the reads that
-follow a failed source beat. It killed 33 rows, proved 4 equivalent, waived M30 and left M03
-and M21 alive, in 3,352 s on a shared machine. M03 (the read engine's abort after a failed
-beat) was then killed by ``axi_errors`` (``MUTANT_ONLY=M03 make mutants``), and M21 was
-waived. Every row therefore ends killed (34), proved equivalent (4) or waived (2).
+The last full ``make mutants`` (commit d41d4e1, in ``.ci/run`` on a shared 8-core machine)
+killed 34 rows, proved 4 equivalent and waived 2, in 1,634 s. No row survived or failed to
+run.
 
 Synthesis and layout
 --------------------
