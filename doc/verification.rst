@@ -1725,9 +1725,21 @@ and Cells counts every instance in the netlist, RAM macros included.
      - 883
      - Passed in 16 s
      - Passed, 3 bits
+   * - ``abz_dma_rd``
+     - 162,779
+     - 400
+     - Passed in 13 s
+     - Passed, 12 bits
+   * - ``abz_tok_buf``
+     - 374,168
+     - 726
+     - Passed in 16 s
+     - Passed, 3 bits
 
-``abz_tok_buf`` (374,168 cells), ``abz_dma_rd`` and ``abz_inflate`` have not
-been run. The netlist of ``abz_tok_buf`` was written too late for these
-checks, and synthesis of ``abz_dma_rd`` and ``abz_inflate`` had not finished.
-``abz_top`` has no netlist, so ``make gate`` with the default top has not run
-either.
+The ``abz_dma_rd`` and ``abz_tok_buf`` netlists (commit 866d1f0) were run later
+than the others, with the rest of the engine in the RTL of commit 7272bf7,
+which differs from 866d1f0 in size parameters and timing changes of other
+units.
+``abz_inflate`` has not been run, because its synthesis at full size did not
+finish. ``abz_top`` has no netlist, so ``make gate`` with the default top has
+not run either.

@@ -164,7 +164,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | partly shown | Every unit synthesized at full size meets 3 ns (table above). The rows are for commit 866d1f0 except the write engine. The full-size `abz_inflate`, and `abz_huff_tree` with its registered lookup, have not been synthesized at their current RTL |
 | Area | design | `abz_tok_buf` keeps 57,344 bits of literal counters in flops, because each counter RAM (256 by 14 bits) is under the 4,096-bit macro limit, and tiles its rings over 352 small register-file macros. The match finder spends about 58,000 cells on its row-valid flags and 30,000 on a 40-group output FIFO in flops. `abz_dma_rd` keeps five 8-beat channel buffers in flops (2,048 bits each). A lower macro limit for these arrays, or shared RAMs, is not done |
 | Layout (`make pnr`) | check not complete | Three units were laid out, and two of those layouts finished and pass `make pnr-check` (`abz_cksum` and `abz_verify`, full size). The distance build of the tree builder (`abz_huff_build`) was laid out twice. The first run had -200 ps setup at WC after global routing, and the second, with the registered lookup, has +798.6 ps there. The second run was stopped in detailed routing with 8,168 violations after the first pass. The reduced command processor, write engine and read engine were started and stopped when the machine ran short of memory. The match finder, decoder and token buffer stay above 130,000 cells at their smallest parameter settings. The encoder has no setting under 35,000 cells, and the literal/length build has 165,605 cells. No layout with a RAM macro has finished |
-| Gate-level checks (`make gate`) | check not complete | Seven unit netlists (`abz_cksum`, `abz_verify`, `abz_cmd`, `abz_dma_wr`, `abz_enc`, `abz_huff_tree`, `abz_lz_match`, commit 866d1f0) each passed `smoke` inside the engine with every other unit in RTL. Six of them left reset from X with every ready, valid and irq output known. `abz_cksum` has no such output, so its reset check fails. `abz_tok_buf`, `abz_dma_rd`, `abz_inflate` and `abz_top` have not run. No run has used a `fakeram` macro model |
+| Gate-level checks (`make gate`) | check not complete | Nine unit netlists of commit 866d1f0 (`abz_cksum`, `abz_verify`, `abz_cmd`, `abz_dma_wr`, `abz_enc`, `abz_dma_rd`, `abz_huff_tree`, `abz_lz_match`, `abz_tok_buf`) each passed `smoke` inside the engine with every other unit in RTL. Eight of them left reset from X with every ready, valid and irq output known. `abz_cksum` has no such output, so its reset check fails. `abz_inflate` (no full-size netlist) and `abz_top` have not run. No run has used a `fakeram` macro model, and `smoke` does not exercise the CRC error path |
 | CI on 2 cores | aim missed | The last `.ci/run` on a clean clone (commit d41d4e1, this 8-core machine, shared with two layout runs) took 2,752 s: lint 37 s, test 697 s, elab 92 s, coverage 4 s, formal 280 s and mutants 1,634 s. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
