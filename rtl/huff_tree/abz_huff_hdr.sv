@@ -96,7 +96,7 @@ module abz_huff_hdr
     prefix[9:5]   = hdist_i;
     prefix[13:10] = 4'(hclen_q - 5'd4);
     for (int i = 0; i < NumCodeLen; i++) begin
-      prefix[14+3*i+:3] = cl_code_q[cl_order(i)].len;
+      prefix[14+3*i+:3] = cl_code_q[ClOrder[i]].len;
     end
     prefix_len = (ChunkLenW + 2)'(14) + (ChunkLenW + 2)'(hclen_q) * 3;
   end
@@ -303,7 +303,7 @@ module abz_huff_hdr
   always_comb begin
     hclen_d = 5'd4;
     for (int i = 4; i < NumCodeLen; i++) begin
-      if (cl_code_q[cl_order(i)].len != '0) begin
+      if (cl_code_q[ClOrder[i]].len != '0) begin
         hclen_d = 5'(i + 1);
       end
     end

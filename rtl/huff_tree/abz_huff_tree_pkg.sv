@@ -82,33 +82,6 @@ package abz_huff_tree_pkg;
     return 4'd8;
   endfunction
 
-  // Code-length symbol at a position of the header order
-  function automatic logic [ClSymW-1:0] cl_order(input int unsigned pos);
-    logic [NumCodeLen-1:0][ClSymW-1:0] order;
-    order = {
-      5'd15,
-      5'd1,
-      5'd14,
-      5'd2,
-      5'd13,
-      5'd3,
-      5'd12,
-      5'd4,
-      5'd11,
-      5'd5,
-      5'd10,
-      5'd6,
-      5'd9,
-      5'd7,
-      5'd8,
-      5'd0,
-      5'd18,
-      5'd17,
-      5'd16
-    };
-    return order[pos];
-  endfunction
-
   // Reverse the low len bits of a code
   function automatic logic [MaxCodeBits-1:0] reverse_code(input logic [MaxCodeBits-1:0] code,
                                                           input logic [CodeLenW-1:0] len);

@@ -37,29 +37,6 @@ module abz_inf_hdr
     HdrLens
   } hdr_state_e;
 
-  // Code-length code order
-  localparam logic [NumCodeLen-1:0][4:0] ClOrder = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   hdr_state_e                       state_q;
   hdr_state_e                       state_d;
   logic       [           8:0]      nlen_q;

@@ -50,6 +50,30 @@ package abz_pkg;
   localparam int unsigned NumLitLen = 286;
   localparam int unsigned NumDist = 30;
   localparam int unsigned NumCodeLen = 19;
+  localparam int unsigned ClSymBits = 5;
+
+  // Code-length symbols in header order, with entry 0 at the right
+  localparam logic [NumCodeLen-1:0][ClSymBits-1:0] ClOrder = {
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
+  };
   localparam int unsigned EobSym = 256;
   localparam int unsigned MaxCodeBits = 15;
   localparam int unsigned MaxClCodeBits = 7;
