@@ -7,6 +7,7 @@ rtl/huff_tree/abz_huff_tree_pkg.sv
 rtl/inflate/abz_inflate_pkg.sv
 rtl/lz_match/abz_lz_match_pkg.sv
 rtl/prim/abz_fifo.sv
+rtl/prim/abz_fifo_ram.sv
 rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_ram_1r1w_ecc.sv
 rtl/prim/abz_ram_1rw.sv

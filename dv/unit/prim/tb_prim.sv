@@ -125,6 +125,54 @@ module tb_prim;
     .rd_uncorrectable_o(ram_uncorr)
   );
 
+  // Flop and RAM FIFOs compared cycle by cycle
+  localparam int unsigned Pairs = 7;
+  logic [Pairs-1:0] pair_done;
+  int               pair_errors[Pairs];
+
+  tb_fifo_pair #(.Width(8), .Depth(2)) u_pair_2x8 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[0]),
+    .errors_o(pair_errors[0])
+  );
+  tb_fifo_pair #(.Width(16), .Depth(3)) u_pair_3x16 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[1]),
+    .errors_o(pair_errors[1])
+  );
+  tb_fifo_pair #(.Width(8), .Depth(5)) u_pair_5x8 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[2]),
+    .errors_o(pair_errors[2])
+  );
+  tb_fifo_pair #(.Width(130), .Depth(5)) u_pair_5x130 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[3]),
+    .errors_o(pair_errors[3])
+  );
+  tb_fifo_pair #(.Width(12), .Depth(40)) u_pair_40x12 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[4]),
+    .errors_o(pair_errors[4])
+  );
+  tb_fifo_pair #(.Width(130), .Depth(40)) u_pair_40x130 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[5]),
+    .errors_o(pair_errors[5])
+  );
+  tb_fifo_pair #(.Width(33), .Depth(200)) u_pair_200x33 (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .done_o  (pair_done[6]),
+    .errors_o(pair_errors[6])
+  );
+
   task automatic fail(string what);
     errors++;
     $display("ERROR: %s", what);
@@ -266,6 +314,11 @@ module tb_prim;
       if (addr < 2 && ram_rd_data != 32'hA5A5_0000 + 32'(addr)) fail("ecc ram data");
       if (ram_corr != (addr == 1)) fail($sformatf("ecc ram corrected flag at %0d", addr));
       if (ram_uncorr != (addr == 2)) fail($sformatf("ecc ram uncorrectable flag at %0d", addr));
+    end
+
+    wait (pair_done == '1);
+    for (int pair = 0; pair < Pairs; pair++) begin
+      errors += pair_errors[pair];
     end
 
     if (errors == 0) begin
