@@ -1,9 +1,10 @@
 // Two-port RAM wrapper
 
 module abz_ram_1r1w #(
-    parameter  int unsigned Width = 32,
-    parameter  int unsigned Depth = 1024,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width     = 32,
+    parameter  int unsigned Depth     = 1024,
+    parameter  bit          FlopsOnly = 1'b0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -20,22 +21,34 @@ module abz_ram_1r1w #(
 
   `include "abz_assert.svh"
 
+  // A read that meets a write to the same address in one cycle returns the old word, and
+  // rd_data_o keeps the last word read until the next read. The flop and macro paths agree.
+
+  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
+  localparam int unsigned FlopBitCost = 40;
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned FlopCost = Width * Depth * FlopBitCost;
+
+  // Macro footprints in 0.01 um2, from the LEF sizes
+  localparam int unsigned Cost128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64) * 28090;
+  localparam int unsigned Cost64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64) * 23408;
+  localparam int unsigned Cost32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46) * 10214;
+  localparam int unsigned Kind =
+      ((Cost32x46 < Cost128x64) && (Cost32x46 < Cost64x64)) ? 2 :
+      (Cost64x64 < Cost128x64) ? 1 : 0;
+  localparam int unsigned MacroCost = (Kind == 0) ? Cost128x64 :
+      ((Kind == 1) ? Cost64x64 : Cost32x46);
+
   // Pick flops or ASAP7 register-file macros
 `ifdef ABZ_ASAP7_MACROS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit MacrosAllowed = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacrosAllowed = 1'b0;
 `endif
+  localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
+      ((MacroCost < FlopCost) || ((Width * Depth) > MaxFlopBits));
 
   if (UseMacro) begin : g_macro
-    // Macro footprints in units of 0.01 um2, from the LEF sizes
-    localparam int unsigned Cost128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64) * 28090;
-    localparam int unsigned Cost64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64) * 23408;
-    localparam int unsigned Cost32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46) * 10214;
-    localparam int unsigned Kind =
-        ((Cost32x46 < Cost128x64) && (Cost32x46 < Cost64x64)) ? 2 :
-        (Cost64x64 < Cost128x64) ? 1 : 0;
     localparam int unsigned MacroDepth = (Kind == 0) ? 128 : ((Kind == 1) ? 64 : 32);
     localparam int unsigned MacroWidth = (Kind == 2) ? 46 : 64;
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
@@ -130,6 +143,43 @@ module abz_ram_1r1w #(
     end
 
     assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+
+`ifndef SYNTHESIS
+    // Model the flop path beside the macros
+    logic [Width-1:0] shadow_mem_q     [Depth];
+    logic [Depth-1:0] shadow_written_q;
+    logic [Width-1:0] shadow_rd_q;
+    logic             shadow_known_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_written_q <= '0;
+        shadow_known_q   <= 1'b0;
+      end else begin
+        if (wr_en_i) begin
+          shadow_written_q[wr_addr_i] <= 1'b1;
+        end
+        if (rd_en_i) begin
+          shadow_known_q <= shadow_written_q[rd_addr_i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        shadow_mem_q[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        shadow_rd_q <= shadow_mem_q[rd_addr_i];
+      end
+    end
+
+    // Check the old word on a same-address read and write, and the held word after a read
+    `ABZ_ASSERT(SameAddrOldWord_A,
+                rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i) && shadow_written_q[rd_addr_i]
+                |=> rd_data_o == shadow_rd_q)
+    `ABZ_ASSERT(ReadMatchesFlops_A, shadow_known_q |-> rd_data_o == shadow_rd_q)
+`endif
   end else begin : g_flops
     logic [Width-1:0] mem_q     [Depth];
     logic [Width-1:0] rd_data_q;

@@ -3,10 +3,11 @@
 module abz_ram_1r1w_ecc
   import abz_pkg::*;
 #(
-    parameter  int unsigned DataW = 64,
-    parameter  int unsigned Depth = 1024,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CodeW = abz_secded_pkg::hamming_width(DataW) + DataW + 1
+    parameter  int unsigned DataW     = 64,
+    parameter  int unsigned Depth     = 1024,
+    parameter  bit          FlopsOnly = 1'b0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CodeW     = abz_secded_pkg::hamming_width(DataW) + DataW + 1
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -55,8 +56,9 @@ module abz_ram_1r1w_ecc
   end
 
   abz_ram_1r1w #(
-      .Width(CodeW),
-      .Depth(Depth)
+      .Width    (CodeW),
+      .Depth    (Depth),
+      .FlopsOnly(FlopsOnly)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -1,9 +1,10 @@
 // Single-port RAM wrapper
 
 module abz_ram_1rw #(
-    parameter  int unsigned Width = 32,
-    parameter  int unsigned Depth = 1024,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width     = 32,
+    parameter  int unsigned Depth     = 1024,
+    parameter  bit          FlopsOnly = 1'b0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -19,24 +20,60 @@ module abz_ram_1rw #(
 
   `include "abz_assert.svh"
 
-  // Pick flops or ASAP7 SRAM macros
-`ifdef ABZ_ASAP7_MACROS
+  // A write cycle returns no data, and rdata_o keeps the last word read until the next read.
+  // The flop and macro paths agree.
+
+  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
+  localparam int unsigned FlopBitCost = 40;
   localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam int unsigned FlopCost = Width * Depth * FlopBitCost;
+
+  // Macro kinds with their shapes and LEF footprints in 0.01 um2. The two-port register
+  // files serve as one-port RAMs too, because they tile small arrays more densely.
+  localparam int unsigned Kinds = 6;
+  localparam int unsigned KindW = $clog2(Kinds);
+  localparam int unsigned Kind256x32 = 0;
+  localparam int unsigned Kind256x64 = 1;
+  localparam int unsigned Kind2048x39 = 2;
+  localparam int unsigned KindRf128x64 = 3;
+  localparam int unsigned KindRf64x64 = 4;
+  localparam int unsigned KindRf32x46 = 5;
+  localparam int unsigned KindDepth[Kinds] = '{256, 256, 2048, 128, 64, 32};
+  localparam int unsigned KindWidth[Kinds] = '{32, 64, 39, 64, 64, 46};
+  localparam int unsigned KindArea[Kinds] = '{35112, 70224, 338698, 28090, 23408, 10214};
+
+  // Tile one macro kind over the array
+  function automatic int unsigned tile_cost(logic [KindW-1:0] kind);
+    return ((Depth + KindDepth[kind] - 1) / KindDepth[kind]) *
+        ((Width + KindWidth[kind] - 1) / KindWidth[kind]) * KindArea[kind];
+  endfunction
+
+  // Find the kind with the smallest tiled footprint
+  function automatic int unsigned cheapest_kind();
+    logic [KindW-1:0] best = '0;
+    for (int kind = 1; kind < Kinds; kind++) begin
+      if (tile_cost(KindW'(kind)) < tile_cost(best)) begin
+        best = KindW'(kind);
+      end
+    end
+    return int'(best);
+  endfunction
+
+  localparam int unsigned Kind = cheapest_kind();
+  localparam int unsigned MacroCost = tile_cost(KindW'(Kind));
+
+  // Pick flops or ASAP7 macros
+`ifdef ABZ_ASAP7_MACROS
+  localparam bit MacrosAllowed = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacrosAllowed = 1'b0;
 `endif
+  localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
+      ((MacroCost < FlopCost) || ((Width * Depth) > MaxFlopBits));
 
   if (UseMacro) begin : g_macro
-    // Macro footprints in units of 0.01 um2, from the LEF sizes
-    localparam int unsigned Cost256x32 = ((Depth + 255) / 256) * ((Width + 31) / 32) * 35112;
-    localparam int unsigned Cost256x64 = ((Depth + 255) / 256) * ((Width + 63) / 64) * 70224;
-    localparam int unsigned Cost2048x39 = ((Depth + 2047) / 2048) * ((Width + 38) / 39) * 338698;
-    localparam int unsigned Kind =
-        ((Cost2048x39 < Cost256x32) && (Cost2048x39 < Cost256x64)) ? 2 :
-        (Cost256x64 < Cost256x32) ? 1 : 0;
-    localparam int unsigned MacroDepth = (Kind == 2) ? 2048 : 256;
-    localparam int unsigned MacroWidth = (Kind == 0) ? 32 : ((Kind == 1) ? 64 : 39);
+    localparam int unsigned MacroDepth = KindDepth[Kind];
+    localparam int unsigned MacroWidth = KindWidth[Kind];
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -63,34 +100,79 @@ module abz_ram_1rw #(
     // Tile macros over depth and width
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_256x32
+        logic                  row_en;
+        logic [MacroWidth-1:0] tile_wdata;
+        logic [MacroWidth-1:0] tile_rdata;
+
+        assign row_en     = en_i && (row == RowW'(r));
+        assign tile_wdata = wdata_pad[c*MacroWidth+:MacroWidth];
+
+        if (Kind == Kind256x32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
-              .ce_in  (en_i && (row == RowW'(r))),
+              .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(word),
-              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .rd_out (row_data[r][c*MacroWidth+:MacroWidth])
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
           );
-        end else if (Kind == 1) begin : g_256x64
+        end else if (Kind == Kind256x64) begin : g_256x64
           fakeram_256x64 u_macro (
               .clk    (clk_i),
-              .ce_in  (en_i && (row == RowW'(r))),
+              .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(word),
-              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .rd_out (row_data[r][c*MacroWidth+:MacroWidth])
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
           );
-        end else begin : g_2048x39
+        end else if (Kind == Kind2048x39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk_i),
-              .ce_in  (en_i && (row == RowW'(r))),
+              .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(word),
-              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .rd_out (row_data[r][c*MacroWidth+:MacroWidth])
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else if (Kind == KindRf128x64) begin : g_rf128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (row_en && we_i),
+              .waddr_in (word),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_en && !we_i),
+              .raddr_in (word),
+              .rdata_out(tile_rdata)
+          );
+        end else if (Kind == KindRf64x64) begin : g_rf64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (row_en && we_i),
+              .waddr_in (word),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_en && !we_i),
+              .raddr_in (word),
+              .rdata_out(tile_rdata)
+          );
+        end else begin : g_rf32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (row_en && we_i),
+              .waddr_in (word),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_en && !we_i),
+              .raddr_in (word),
+              .rdata_out(tile_rdata)
           );
         end
+
+        assign row_data[r][c*MacroWidth+:MacroWidth] = tile_rdata;
       end
     end
 
@@ -115,6 +197,36 @@ module abz_ram_1rw #(
     end
 
     assign rdata_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+
+`ifndef SYNTHESIS
+    // Model the flop path beside the macros
+    logic [Width-1:0] shadow_mem_q     [Depth];
+    logic [Depth-1:0] shadow_written_q;
+    logic [Width-1:0] shadow_rd_q;
+    logic             shadow_known_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_written_q <= '0;
+        shadow_known_q   <= 1'b0;
+      end else if (en_i && we_i) begin
+        shadow_written_q[addr_i] <= 1'b1;
+      end else if (en_i) begin
+        shadow_known_q <= shadow_written_q[addr_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && we_i) begin
+        shadow_mem_q[addr_i] <= wdata_i;
+      end else if (en_i) begin
+        shadow_rd_q <= shadow_mem_q[addr_i];
+      end
+    end
+
+    // Check the word read and its hold through write and idle cycles
+    `ABZ_ASSERT(ReadMatchesFlops_A, shadow_known_q |-> rdata_o == shadow_rd_q)
+`endif
   end else begin : g_flops
     logic [Width-1:0] mem_q   [Depth];
     logic [Width-1:0] rdata_q;
@@ -134,6 +246,7 @@ module abz_ram_1rw #(
     assign rdata_o = rdata_q;
   end
 
+  `ABZ_STATIC_ASSERT(KindKnown_A, Kind <= KindRf32x46)
   `ABZ_ASSERT_ALWAYS(AddrInRange_A, en_i |-> (int'(addr_i) < Depth))
 
 endmodule
