@@ -1,9 +1,9 @@
 // Flop and RAM FIFO side by side
 
 module tb_fifo_pair #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4,
-    parameter int unsigned Cycles = 20000,
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned Cycles = 20000,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic clk_i,
@@ -20,17 +20,17 @@ module tb_fifo_pair #(
   localparam int unsigned PushPercent[Phases] = '{95, 5, 50, 100, 100, 60, 80, 0};
   localparam int unsigned PopPercent[Phases] = '{5, 95, 50, 100, 60, 100, 80, 100};
 
-  logic              in_valid;
-  data_t             in_data;
-  logic              out_ready;
-  logic              ref_in_ready;
-  logic              ref_out_valid;
-  data_t             ref_out_data;
-  logic [CountW-1:0] ref_count;
-  logic              dut_in_ready;
-  logic              dut_out_valid;
-  data_t             dut_out_data;
-  logic [CountW-1:0] dut_count;
+  logic               in_valid;
+  data_t              in_data;
+  logic               out_ready;
+  logic               ref_in_ready;
+  logic               ref_out_valid;
+  data_t              ref_out_data;
+  logic  [CountW-1:0] ref_count;
+  logic               dut_in_ready;
+  logic               dut_out_valid;
+  data_t              dut_out_data;
+  logic  [CountW-1:0] dut_count;
 
   abz_fifo #(
       .T    (data_t),
@@ -62,7 +62,7 @@ module tb_fifo_pair #(
       .count_o    (dut_count)
   );
 
-  data_t expected_q[$];
+  data_t expected_q     [$];
   int    pushes;
   int    pops;
   int    full_push_pop;

@@ -1,12 +1,12 @@
 // RAM wrapper against a reference and its flop twin
 
 module tb_ram_check #(
-    parameter string       Wrapper     = "1r1w",
-    parameter int unsigned Width       = 32,
-    parameter int unsigned Depth       = 64,
-    parameter bit          ExpectMacro = 1'b1,
-    parameter int unsigned Cycles      = 6000,
-    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  string       Wrapper     = "1r1w",
+    parameter  int unsigned Width       = 32,
+    parameter  int unsigned Depth       = 64,
+    parameter  bit          ExpectMacro = 1'b1,
+    parameter  int unsigned Cycles      = 6000,
+    localparam int unsigned AddrW       = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -159,15 +159,15 @@ module tb_ram_check #(
         .rd_uncorrectable_o(twin_uncorrectable)
     );
 
-    assign dut_macro = u_dut.u_ram.UseMacro;
-    assign dut_kind  = int'(u_dut.u_ram.Kind);
+    assign dut_macro  = u_dut.u_ram.UseMacro;
+    assign dut_kind   = int'(u_dut.u_ram.Kind);
     assign dut_flags  = dut_corrected || dut_uncorrectable;
     assign twin_flags = twin_corrected || twin_uncorrectable;
   end
 
   // Reference: old word on a same-address write, last word held between reads
-  data_t ref_mem     [Depth];
-  bit    ref_written [Depth];
+  data_t ref_mem      [Depth];
+  bit    ref_written  [Depth];
   data_t ref_rd_data;
   bit    ref_known;
   int    checks;
@@ -234,8 +234,8 @@ module tb_ram_check #(
     write_checks = 0;
     burst_reads  = 0;
     hot_base     = '0;
-    prev_rd_en = 1'b0;
-    prev_wr_en = 1'b0;
+    prev_rd_en   = 1'b0;
+    prev_wr_en   = 1'b0;
     for (int word = 0; word < Depth; word++) begin
       ref_written[word] = 1'b0;
     end
