@@ -372,6 +372,7 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyAsmClean,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite, !(hist_wr[0] && hist_wr[1]))
+  `ABZ_STATIC_ASSERT(HistBytesPow2_A, HistBytes == 2 ** $clog2(HistBytes))
   `ABZ_ASSERT(
       CopyHistBehind,
       b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)

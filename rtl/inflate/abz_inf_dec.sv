@@ -126,6 +126,8 @@ module abz_inf_dec
   logic                                              ll_started_d;
   logic                                              fixed_tab_q;
   logic                                              fixed_tab_d;
+  logic                                              fixed_start_q;
+  logic                                              waited_q;
 
   abz_inf_src u_src (
       .clk_i      (clk_i),
@@ -341,7 +343,6 @@ module abz_inf_dec
               ll_started_d = 1'b1;
               if (!fixed_tab_q) begin
                 lens_fixed  = 1'b1;
-                tab_start   = 1'b1;
                 dtab_start  = 1'b1;
                 fixed_tab_d = 1'b1;
               end
@@ -408,10 +409,19 @@ module abz_inf_dec
       end
 
       DecDynWait: begin
-        if (!ll_started_q) begin
-          tab_start    = 1'b1;
-          ll_started_d = 1'b1;
-          fixed_tab_d  = 1'b0;
+        // Start the literal/length table once the fixed lengths are in, as the table reads the
+        // counts in its start cycle
+        if (fixed_start_q) begin
+          tab_start = 1'b1;
+        end else if (!ll_started_q) begin
+          // A header whose last write also ends the literal/length set starts the table on the
+          // second cycle of the wait. A start one cycle sooner would also be correct, but would
+          // change the block times.
+          if (waited_q) begin
+            tab_start    = 1'b1;
+            ll_started_d = 1'b1;
+            fixed_tab_d  = 1'b0;
+          end
         end else if (tab_done && dtab_done && !tab_start) begin
           if (ll_len_q[EobSym] == 4'd0) begin
             err_d   = ErrNoEob;
@@ -592,6 +602,8 @@ module abz_inf_dec
       entry_valid_q     <= 1'b0;
       ll_started_q      <= 1'b0;
       fixed_tab_q       <= 1'b0;
+      fixed_start_q     <= 1'b0;
+      waited_q          <= 1'b0;
     end else begin
       state_q           <= state_d;
       err_q             <= err_d;
@@ -609,6 +621,8 @@ module abz_inf_dec
       entry_valid_q     <= entry_valid_d;
       ll_started_q      <= ll_started_d;
       fixed_tab_q       <= fixed_tab_d;
+      fixed_start_q     <= lens_fixed;
+      waited_q          <= (state_q == DecDynWait);
 
       // Token stage; its position and distance are known one cycle later
       tok_stage_valid_q <= emit;
@@ -671,6 +685,7 @@ module abz_inf_dec
       state_q == DecDecode && state_d inside {DecDecode, DecBlkHdr, DecTrailer} |-> shift == consume)
   `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
   `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
+  `ABZ_ASSERT(DecFixedStartWaits, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
   `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
 
 endmodule

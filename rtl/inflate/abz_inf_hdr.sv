@@ -75,6 +75,8 @@ module abz_inf_hdr
   logic       [   ClLanes-1:0][3:0] lw_value_q;
   logic                             finish;
   logic                             done_q;
+  logic                             ll_known_q;
+  logic                             ll_pending;
 
   abz_inf_cl #(
       .ClLanes(ClLanes)
@@ -208,7 +210,7 @@ module abz_inf_hdr
   assign err_o = err;
   assign clear_o = lens_clear;
   assign nlen_o = nlen_q;
-  assign ll_known_o = (state_q == HdrLens) && (have_q >= 10'(nlen_q));
+  assign ll_known_o = ll_known_q;
   assign done_o = done_q;
   assign stall_o    = (state_q inside {HdrCounts, HdrCl, HdrLens}) && (consume == '0) &&
                       (err == ErrNone);
@@ -227,6 +229,7 @@ module abz_inf_hdr
       lw_count_q <= '0;
       lw_value_q <= '0;
       done_q     <= 1'b0;
+      ll_known_q <= 1'b0;
     end else begin
       if (start_i) state_q <= HdrCounts;
       else if (abort_i) state_q <= HdrIdle;
@@ -240,6 +243,9 @@ module abz_inf_hdr
       lw_count_q <= lw_count;
       lw_value_q <= lw_value;
       done_q     <= finish && !abort_i;
+
+      // Report the literal/length set a cycle after its last write, once the write has landed
+      ll_known_q <= (state_q == HdrLens) && (have_q >= 10'(nlen_q)) && !abort_i;
 
       // Load the counts and the code-length code
       if (lens_clear) begin
@@ -255,7 +261,17 @@ module abz_inf_hdr
     end
   end
 
+  // Literal/length writes still on their way to the arrays
+  always_comb begin
+    ll_pending = 1'b0;
+    for (int unsigned k = 0; k < ClLanes; k++) begin
+      if (lw_valid_q[k] && lw_start_q[k] < 10'(nlen_q)) ll_pending = 1'b1;
+    end
+  end
+
   // Checks
+  `ABZ_ASSERT(HdrLlLanded, ll_known_o |-> !ll_pending)
+  `ABZ_ASSERT(HdrDoneLanded, done_o |=> lw_valid_q == '0)
   `ABZ_ASSERT(HdrHaveBound, state_q == HdrLens |-> have_q <= 10'(nlen_q) + 10'(ndist_q))
   `ABZ_ASSERT(HdrStartIdle, start_i |-> state_q == HdrIdle)
   `ABZ_ASSERT(HdrConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_i)

@@ -117,7 +117,9 @@ module abz_inf_tab
     return result;
   endfunction
 
-  // Limits, three lengths a cycle
+  // Limits, three lengths a cycle. The start cycle takes the first three, from counts that
+  // must be in place when the build starts.
+  logic [           3:0]             lim_len;
   logic [LimitLanes-1:0][PosW15-1:0] lim_start;
   logic [LimitLanes-1:0][PosW15-1:0] lim_end;
   logic [LimitLanes-1:0][ RankW-1:0] lim_offs;
@@ -132,11 +134,12 @@ module abz_inf_tab
     logic [SpaceW+MaxCodeBits-1:0] start_wide;
     logic [SpaceW+MaxCodeBits-1:0] end_wide;
     logic [                   3:0] l;
-    lim_first     = first_q;
-    lim_offs_next = offs_run_q;
+    lim_len       = start_i ? 4'd1 : len_q;
+    lim_first     = start_i ? '0 : first_q;
+    lim_offs_next = start_i ? '0 : offs_run_q;
     kraft         = '0;
     for (int unsigned k = 0; k < LimitLanes; k++) begin
-      l = len_q + 4'(k);
+      l = lim_len + 4'(k);
       first_plus = lim_first + SpaceW'(counts_i[l]);
       start_wide = (SpaceW + MaxCodeBits)'(lim_first) << (4'(MaxCodeBits) - l);
       end_wide = (SpaceW + MaxCodeBits)'(first_plus) << (4'(MaxCodeBits) - l);
@@ -536,21 +539,22 @@ module abz_inf_tab
       if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
       if (state_q == TabSort && state_d == TabPrimary) sub_alloc_q <= '0;
 
-      unique case (state_q)
-        TabLimits: begin
-          for (int unsigned k = 0; k < LimitLanes; k++) begin
-            start15_q[len_q+4'(k)]   <= lim_start[k];
-            end15_q[len_q+4'(k)]     <= lim_end[k];
-            offs_q[len_q+4'(k)]      <= lim_offs[k];
-            next_rank_q[len_q+4'(k)] <= lim_offs[k];
-          end
-          offs_run_q <= lim_offs_next;
-          first_q    <= lim_first;
-          len_q      <= len_q + 4'(LimitLanes);
-          if (len_q == 4'(MaxCodeBits - LimitLanes + 1)) begin
-            err_q <= kraft_over ? ErrLitOversub : (kraft_under ? ErrLitIncomplete : ErrNone);
-          end
+      if (start_i || state_q == TabLimits) begin
+        for (int unsigned k = 0; k < LimitLanes; k++) begin
+          start15_q[lim_len+4'(k)]   <= lim_start[k];
+          end15_q[lim_len+4'(k)]     <= lim_end[k];
+          offs_q[lim_len+4'(k)]      <= lim_offs[k];
+          next_rank_q[lim_len+4'(k)] <= lim_offs[k];
         end
+        offs_run_q <= lim_offs_next;
+        first_q    <= lim_first;
+        len_q      <= lim_len + 4'(LimitLanes);
+        if (!start_i && len_q == 4'(MaxCodeBits - LimitLanes + 1)) begin
+          err_q <= kraft_over ? ErrLitOversub : (kraft_under ? ErrLitIncomplete : ErrNone);
+        end
+      end
+
+      unique case (state_q)
         TabSort: begin
           sort_idx_q  <= sort_idx_q + rank_t'(SortLanes);
           next_rank_q <= next_rank_d;
@@ -576,9 +580,6 @@ module abz_inf_tab
         err_q       <= ErrNone;
         inj_build_q <= inj_armed_q || par_inj_i;
         inj_armed_q <= 1'b0;
-        len_q       <= 4'd1;
-        first_q     <= '0;
-        offs_run_q  <= '0;
         sort_idx_q  <= '0;
         word_q      <= '0;
         sub_alloc_q <= '0;
@@ -609,7 +610,9 @@ module abz_inf_tab
       state_q == TabSub |-> int'(sub_base_q) + int'(sub_size) <= int'(TabEntries - PrimaryEntries))
   `ABZ_ASSERT(TabSortRank, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
   `ABZ_ASSERT_KNOWN(TabStateKnown, state_q)
-  `ABZ_STATIC_ASSERT(TabLanesPow2, FillLanes >= 2 && (1 << BankW) == FillLanes)
+  `ABZ_STATIC_ASSERT(TabLanesPow2_A, FillLanes == 2 ** $clog2(FillLanes))
+  `ABZ_STATIC_ASSERT(TabTwoLanes, FillLanes >= 2)
+  `ABZ_STATIC_ASSERT(TabLimitSteps, MaxCodeBits > LimitLanes)
 
   for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
     `ABZ_ASSERT(

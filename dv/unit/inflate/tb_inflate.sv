@@ -1065,6 +1065,79 @@ module tb_inflate #(
     add_data("long_then_short", 1, 6, d);
     binary_data(65536, d);
     add_data("binary_64k_level6", 1, 6, d);
+
+    // Last literal/length write ending at HLIT, by a repeat or a plain length, with the distance
+    // lengths in three or eight more symbols
+    rle_cl(cl);
+    ll = new[258];
+    foreach (ll[i]) ll[i] = 0;
+    for (int i = 97; i <= 100; i++) ll[i] = 3;
+    for (int i = 254; i <= 257; i++) ll[i] = 3;
+    dl = new[8];
+    foreach (dl[i]) dl[i] = 3;
+    bc = new(ll, dl);
+    for (int k = 0; k < 3; k++) begin
+      int produced;
+      seq = '{18, 3, 16, 18, 18, 3, 16};
+      ext = '{86, 0, 0, 127, 4, 0, 0};
+      if (k == 0) begin
+        seq.push_back(3);
+        seq.push_back(16);
+        seq.push_back(3);
+        ext.push_back(0);
+        ext.push_back(3);
+        ext.push_back(0);
+      end else begin
+        repeat (8) begin
+          seq.push_back(3);
+          ext.push_back(0);
+        end
+      end
+      if (k == 2) begin
+        seq[6] = 3;
+        seq.insert(7, 3);
+        seq.insert(7, 3);
+        ext.insert(7, 0);
+        ext.insert(7, 0);
+      end
+      w = new();
+      dyn_header(w, 1, ll, dl, cl, seq, ext);
+      produced = 0;
+      for (int i = 0; i < 60; i++) begin
+        bc.lit(w, (i % 3 == 2) ? 254 + (i % 2) : 97 + (i % 4));
+        produced++;
+        if (i >= 16 && i % 4 == 0) begin
+          bc.match(w, 3, DistBase[i%8]);
+          produced += 3;
+        end
+      end
+      bc.eob(w);
+      w.get(s);
+      add($sformatf("ll_end_meets_start_%0d", k), 0, s, produced, ErrNone);
+    end
+
+    // Last write runs from the literal/length lengths through every distance length
+    w = new();
+    w.put(0, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 4; i++) fc.lit(w, 8'h77 + i);
+    fc.eob(w);
+    ll = new[258];
+    foreach (ll[i]) ll[i] = 0;
+    ll[256] = 1;
+    ll[257] = 1;
+    dl      = new[2];
+    dl      = '{1, 1};
+    bc      = new(ll, dl);
+    seq     = '{18, 18, 1, 16};
+    ext     = '{127, 107, 0, 0};
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    for (int i = 0; i < 10; i++) bc.match(w, 3, 1 + (i % 2));
+    bc.eob(w);
+    w.get(s);
+    add("ll_end_finishes_header", 0, s, 34, ErrNone);
+    seq.delete();
+    ext.delete();
   endfunction
 
   // Fault injection and source errors, one job per batch
@@ -1338,6 +1411,31 @@ module tb_inflate #(
       if (u_dut.u_copy.b_q.from_hist) history_copies++;
       else bypass_copies++;
     end
+  end
+
+  // Table starts against the literal/length writes still in flight
+  int early_starts;
+  int landing_starts;
+  bit ll_pending_q;
+
+  always @(posedge clk_i) begin
+    bit pending;
+    pending = 1'b0;
+    for (int k = 0; k < ClLanes; k++) begin
+      if (u_dut.u_dec.u_hdr.lw_valid_q[k] &&
+          u_dut.u_dec.u_hdr.lw_start_q[k] < 10'(u_dut.u_dec.u_hdr.nlen_q)) begin
+        pending = 1'b1;
+      end
+    end
+    if (rst_ni && u_dut.u_dec.tab_start) begin
+      if (pending) begin
+        early_starts++;
+        $display("FAIL table start at cycle %0d while a literal/length write is in flight", cycle);
+      end else if (ll_pending_q) begin
+        landing_starts++;
+      end
+    end
+    ll_pending_q <= pending && rst_ni;
   end
 
   // Header and table cycles of dynamic blocks
@@ -1798,6 +1896,8 @@ module tb_inflate #(
     dyn_cycles        = 0;
     dyn_max           = 0;
     dyn_run           = 0;
+    early_starts      = 0;
+    landing_starts    = 0;
     rst_ni            = 1'b0;
     job_valid         = 1'b0;
     job               = '0;
@@ -1859,6 +1959,12 @@ module tb_inflate #(
     if (pair_tokens == 0 || sub_reads == 0 || history_copies == 0 || bypass_copies == 0) begin
       fails++;
       $display("FAIL a decode path was never exercised");
+    end
+    $display("table starts as the last literal/length write lands: %0d, before it lands: %0d",
+             landing_starts, early_starts);
+    if (early_starts != 0 || landing_starts == 0) begin
+      fails++;
+      $display("FAIL table start against the literal/length writes");
     end
     $display("dynamic headers: %0d blocks, %0d cycles average, %0d most (target 300)", dyn_blocks,
              (dyn_blocks == 0) ? 0 : dyn_cycles / dyn_blocks, dyn_max);
