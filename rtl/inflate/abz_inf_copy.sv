@@ -64,6 +64,7 @@ module abz_inf_copy
   logic                                 b_drop_q;
   err_e                                 b_err_q;
   logic     [       PosW-1:0]           b_err_pos_q;
+  // Flops, as the bypass shifts in up to eight bytes and reads eight bytes in every cycle
   logic     [RecentBytes-1:0][     7:0] recent_q;
   logic     [           63:0]           asm_q;
   logic     [          127:0]           asm_merged;

@@ -655,6 +655,7 @@ module abz_inf_dec
     if (tok_stage_q.kind == TokEnd && trunc_q) push_tok.pos_bits = {src_total, 3'd0};
   end
 
+  // Flops, as abz_fifo_ram would keep three head tokens in flops and six in RAM, more than eight
   abz_fifo #(
       .T    (token_t),
       .Depth(TokDepth)

@@ -42,6 +42,7 @@ module abz_inf_dtab
   logic      [          SymW:0]             sym_q;
   logic      [   MaxCodeBits:1][LimitW-1:0] limit_q;
   logic      [   MaxCodeBits:1][LimitW-1:0] index_base_q;
+  // Flops, as every offset decoder reads the rank arrays in the same cycle
   logic      [NumDistFixed-1:0][  SymW-1:0] sorted_q;
   logic      [NumDistFixed-1:0][       4:0] total_q;
   logic      [NumDistFixed-1:0]             usable_q;

@@ -92,6 +92,7 @@ module abz_inf_hdr
       .end_o  (cl_end)
   );
 
+  // Flops, as one write covers a run of up to 138 lengths and the sort reads SortLanes a cycle
   abz_inf_lens #(
       .ClLanes(ClLanes)
   ) u_lens (

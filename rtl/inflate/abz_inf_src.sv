@@ -23,6 +23,7 @@ module abz_inf_src
   localparam int unsigned BufBytes = 2 * BeatBytes;
   localparam int unsigned CountW = $clog2(BufBytes + 1);
 
+  // Flops, as the buffer shifts down by up to eight bytes in every cycle
   logic [8*BufBytes-1:0] buf_q;
   logic [8*BufBytes-1:0] buf_d;
   logic [    CountW-1:0] count_q;

@@ -63,7 +63,8 @@ module abz_inf_tab
   logic       [      RankW-1:0]             offs_run_q;
   logic       [            3:0]             len_q;
 
-  // Symbols in canonical order, banked by the low rank bits
+  // Symbols in canonical order, banked by the low rank bits. Flops, as the sort writes SortLanes
+  // ranks anywhere in the array and the fill reads two FillLanes windows in every cycle.
   logic       [            8:0]             sorted_q    [SortRows][FillLanes];
   logic       [      RankW-1:0]             sort_idx_q;
 

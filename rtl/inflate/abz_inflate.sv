@@ -197,6 +197,7 @@ module abz_inflate
       .adler32_o(adler32)
   );
 
+  // Two-entry FIFOs stay in flops, because abz_fifo_ram holds its first three entries there too
   abz_fifo #(
       .T    (beat_t),
       .Depth(2)
