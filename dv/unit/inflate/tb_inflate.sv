@@ -1066,8 +1066,7 @@ module tb_inflate #(
     binary_data(65536, d);
     add_data("binary_64k_level6", 1, 6, d);
 
-    // Last literal/length write ending at HLIT, by a repeat or a plain length, with the distance
-    // lengths in three or eight more symbols
+    // Last literal/length write ending at HLIT, with the distance lengths after it
     rle_cl(cl);
     ll = new[258];
     foreach (ll[i]) ll[i] = 0;
@@ -1078,8 +1077,16 @@ module tb_inflate #(
     bc = new(ll, dl);
     for (int k = 0; k < 3; k++) begin
       int produced;
-      seq = '{18, 3, 16, 18, 18, 3, 16};
-      ext = '{86, 0, 0, 127, 4, 0, 0};
+      seq = '{18, 3, 16, 18, 18, 3};
+      ext = '{86, 0, 0, 127, 4, 0};
+
+      // Symbols 255 to 257 by one repeat, or by three lengths
+      repeat ((k == 2) ? 3 : 1) begin
+        seq.push_back((k == 2) ? 3 : 16);
+        ext.push_back(0);
+      end
+
+      // Eight distance lengths in three symbols, or in eight
       if (k == 0) begin
         seq.push_back(3);
         seq.push_back(16);
@@ -1092,13 +1099,6 @@ module tb_inflate #(
           seq.push_back(3);
           ext.push_back(0);
         end
-      end
-      if (k == 2) begin
-        seq[6] = 3;
-        seq.insert(7, 3);
-        seq.insert(7, 3);
-        ext.insert(7, 0);
-        ext.insert(7, 0);
       end
       w = new();
       dyn_header(w, 1, ll, dl, cl, seq, ext);
