@@ -31,57 +31,20 @@ module abz_tok_hist
   localparam int unsigned HistBanks = 2;
   localparam int unsigned LitSyms = 256;
   localparam int unsigned LitAddrW = 8;
+  localparam int unsigned RowCounts = 4;
+  localparam int unsigned LitSlotW = $clog2(RowCounts);
+  localparam int unsigned LitRows = LitSyms / RowCounts;
+  localparam int unsigned LitRowAddrW = $clog2(LitRows);
+  localparam int unsigned LitRowW = RowCounts * LitCntW;
 
   logic                init_done_q;
   logic [LitAddrW-1:0] init_addr_q;
 
   assign init_done_o = init_done_q;
 
-  // Literal counting, read as the group is taken and written one cycle later
-  logic [    Lanes-1:0]                            cnt_rd_en;
-  logic [    Lanes-1:0][LitAddrW-1:0]              cnt_addr;
-  logic [    Lanes-1:0]                            cnt_hit;
-  logic [    Lanes-1:0]                            c1_valid_q;
-  logic [    Lanes-1:0][LitAddrW-1:0]              c1_addr_q;
-  logic [    Lanes-1:0]                            c1_hit_q;
-  logic                                            c1_bank_q;
-  logic [    Lanes-1:0][ LitCntW-1:0]              c1_wr_data;
-  logic [    Lanes-1:0][ LitCntW-1:0]              c1_wr_data_q;
-  logic [HistBanks-1:0][   Lanes-1:0][LitCntW-1:0] lit_rd_data;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      cnt_rd_en[i] = cnt_valid_i && cnt_lit_i[i];
-      cnt_addr[i]  = cnt_bytes_i[8*i+:8];
-      cnt_hit[i]   = c1_valid_q[i] && (c1_bank_q == cnt_bank_i) && (c1_addr_q[i] == cnt_addr[i]);
-    end
-  end
-
-  // Take the value being written this cycle when the read missed it
-  always_comb begin
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      c1_wr_data[i] = (c1_hit_q[i] ? c1_wr_data_q[i] : lit_rd_data[c1_bank_q][i]) + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= '0;
-      c1_hit_q   <= '0;
-      c1_bank_q  <= 1'b0;
-    end else begin
-      c1_valid_q <= cnt_rd_en;
-      c1_hit_q   <= cnt_hit;
-      c1_bank_q  <= cnt_bank_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    c1_addr_q    <= cnt_addr;
-    c1_wr_data_q <= c1_wr_data;
-  end
-
   // Clear the counters after reset before the first group
+  // Every counter address is walked, so each word is cleared four times and reset still takes
+  // 256 cycles as specified.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
@@ -92,77 +55,165 @@ module abz_tok_hist
     end
   end
 
-  // Histogram reads from the tree builder, cleared as they are read
-  logic hist_lit;
+  // Literal requests
+  logic [    Lanes-1:0]                            cnt_rd_en;
+  logic [    Lanes-1:0][LitAddrW-1:0]              cnt_addr;
+  logic                                            hist_lit;
+  logic [HistBanks-1:0][   Lanes-1:0][LitCntW-1:0] lit_cnt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      cnt_rd_en[i] = cnt_valid_i && cnt_lit_i[i];
+      cnt_addr[i]  = cnt_bytes_i[8*i+:8];
+    end
+  end
+
   assign hist_lit = hist_rd_en_i && (hist_rd_ll_sym_i < LitLenSymW'(LitSyms));
 
+  // One counter RAM per bank and lane, four counters to a word
+  // A count or a tree-builder read is a read-modify-write of one word. The word is read in the
+  // request cycle and written back in the next, with the counter incremented or cleared. The
+  // RAM returns the old word when the next request reads the row being written, so the counter
+  // written in the previous cycle is patched into the word read.
   for (genvar b = 0; b < HistBanks; b++) begin : g_bank
     for (genvar i = 0; i < Lanes; i++) begin : g_lane
-      logic                rd_en;
-      logic [LitAddrW-1:0] rd_addr;
-      logic                wr_en;
-      logic [LitAddrW-1:0] wr_addr;
-      logic [ LitCntW-1:0] wr_data;
+      logic                                req_count;
+      logic                                req_clear;
+      logic                                req;
+      logic [   LitAddrW-1:0]              req_addr;
+      logic                                req_same_row;
+      logic                                c1_valid_q;
+      logic                                c1_count_q;
+      logic [   LitAddrW-1:0]              c1_addr_q;
+      logic                                c1_fwd_q;
+      logic [   LitSlotW-1:0]              c1_fwd_slot_q;
+      logic [    LitCntW-1:0]              c1_fwd_cnt_q;
+      logic [    LitRowW-1:0]              ram_row;
+      logic [  RowCounts-1:0][LitCntW-1:0] row;
+      logic [  RowCounts-1:0][LitCntW-1:0] new_row;
+      logic [    LitCntW-1:0]              cnt_old;
+      logic [    LitCntW-1:0]              cnt_new;
+      logic                                wr_en;
+      logic [LitRowAddrW-1:0]              wr_addr;
+      logic [    LitRowW-1:0]              wr_data;
 
+      // Take a count or a tree-builder read for this bank
       always_comb begin
-        rd_en   = 1'b0;
-        rd_addr = cnt_addr[i];
-        wr_en   = 1'b0;
-        wr_addr = c1_addr_q[i];
-        wr_data = c1_wr_data[i];
-        if (cnt_rd_en[i] && (cnt_bank_i == 1'(b))) begin
-          rd_en = 1'b1;
-        end else if (hist_lit && (rd_bank_i == 1'(b))) begin
-          rd_en   = 1'b1;
-          rd_addr = hist_rd_ll_sym_i[LitAddrW-1:0];
+        req_count = cnt_rd_en[i] && (cnt_bank_i == 1'(b));
+        req_clear = hist_lit && (rd_bank_i == 1'(b));
+        req = req_count || req_clear;
+        req_addr = req_count ? cnt_addr[i] : hist_rd_ll_sym_i[LitAddrW-1:0];
+        req_same_row = c1_valid_q && (req_addr[LitAddrW-1:LitSlotW] ==
+                                      c1_addr_q[LitAddrW-1:LitSlotW]);
+      end
+
+      // Patch the word and update one counter
+      always_comb begin
+        row = ram_row;
+        if (c1_fwd_q) begin
+          row[c1_fwd_slot_q] = c1_fwd_cnt_q;
         end
-        if (!init_done_q) begin
-          wr_en   = 1'b1;
-          wr_addr = init_addr_q;
-          wr_data = '0;
-        end else if (c1_valid_q[i] && (c1_bank_q == 1'(b))) begin
-          wr_en = 1'b1;
-        end else if (hist_lit && (rd_bank_i == 1'(b))) begin
-          wr_en   = 1'b1;
-          wr_addr = hist_rd_ll_sym_i[LitAddrW-1:0];
-          wr_data = '0;
+        cnt_old                          = row[c1_addr_q[LitSlotW-1:0]];
+        cnt_new                          = c1_count_q ? cnt_old + 1'b1 : '0;
+        new_row                          = row;
+        new_row[c1_addr_q[LitSlotW-1:0]] = cnt_new;
+      end
+
+      assign lit_cnt[b][i] = cnt_old;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          c1_valid_q <= 1'b0;
+          c1_count_q <= 1'b0;
+          c1_fwd_q   <= 1'b0;
+        end else begin
+          c1_valid_q <= req;
+          c1_count_q <= req_count;
+          c1_fwd_q   <= req && req_same_row;
         end
       end
 
+      always_ff @(posedge clk_i) begin
+        c1_addr_q     <= req_addr;
+        c1_fwd_slot_q <= c1_addr_q[LitSlotW-1:0];
+        c1_fwd_cnt_q  <= cnt_new;
+      end
+
+      // Write back, or clear during initialization
+      always_comb begin
+        wr_en   = !init_done_q || c1_valid_q;
+        wr_addr = init_done_q ? c1_addr_q[LitAddrW-1:LitSlotW] : init_addr_q[LitAddrW-1:LitSlotW];
+        wr_data = init_done_q ? LitRowW'(new_row) : '0;
+      end
+
       abz_ram_1r1w #(
-          .Width(LitCntW),
-          .Depth(LitSyms)
+          .Width(LitRowW),
+          .Depth(LitRows)
       ) u_lit_cnt (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
           .wr_en_i  (wr_en),
           .wr_addr_i(wr_addr),
           .wr_data_i(wr_data),
-          .rd_en_i  (rd_en),
-          .rd_addr_i(rd_addr),
-          .rd_data_o(lit_rd_data[b][i])
+          .rd_en_i  (req),
+          .rd_addr_i(req_addr[LitAddrW-1:LitSlotW]),
+          .rd_data_o(ram_row)
       );
 
-      `ABZ_ASSERT(CountAndReadApart_A,
-                  !((cnt_rd_en[i] || c1_valid_q[i]) && hist_lit && (rd_bank_i == 1'(b)) &&
-                    ((cnt_rd_en[i] && cnt_bank_i == 1'(b)) ||
-                     (c1_valid_q[i] && c1_bank_q == 1'(b)))))
+`ifndef SYNTHESIS
+      // Keep a reference copy of the counters to check every word read
+      logic [  LitCntW-1:0]              shadow_q   [LitSyms];
+      logic [RowCounts-1:0][LitCntW-1:0] shadow_row;
+
+      always_ff @(posedge clk_i) begin
+        if (!init_done_q) begin
+          shadow_q[init_addr_q] <= '0;
+        end else if (c1_valid_q) begin
+          shadow_q[c1_addr_q] <= cnt_new;
+        end
+      end
+
+      always_comb begin
+        for (int unsigned s = 0; s < RowCounts; s++) begin
+          shadow_row[s] = shadow_q[{c1_addr_q[LitAddrW-1:LitSlotW], LitSlotW'(s)}];
+        end
+      end
+
+      `ABZ_ASSERT(RowMatchesShadow_A, c1_valid_q |-> row == shadow_row)
+`endif
+
+      // Keep counts and tree-builder reads of one bank a cycle apart, so a bank switch never
+      // lands between the read and the write-back of a word
+      `ABZ_ASSERT(CountOrClear_A, !(req_count && req_clear))
+      `ABZ_ASSERT(KindAfterKind_A, req && c1_valid_q |-> req_count == c1_count_q)
+      `ABZ_ASSERT(NoRequestInInit_A, req |-> init_done_q)
+      `ABZ_ASSERT(CountNoWrap_A, c1_valid_q && c1_count_q |-> cnt_old != '1)
+      `ABZ_COVER(CountSameRow_C,
+                 req_count && req_same_row && c1_count_q &&
+                 (req_addr[LitSlotW-1:0] != c1_addr_q[LitSlotW-1:0]))
+      `ABZ_COVER(CountSameCounter_C,
+                 req_count && c1_valid_q && c1_count_q && (req_addr == c1_addr_q))
+      `ABZ_COVER(ClearSameRow_C, req_clear && req_same_row && !c1_count_q)
     end
   end
 
   // Length and distance counters
+  // They stay in flops because the three starts of a group can update three of them at once.
   logic [     HistBanks-1:0][ LenSyms-1:0][FreqW-1:0] len_cnt_q;
   logic [     HistBanks-1:0][ NumDist-1:0][FreqW-1:0] dist_cnt_q;
+  logic                                               c1_bank_q;
   logic [MaxMatchStarts-1:0]                          c1_tok_valid_q;
   logic [MaxMatchStarts-1:0][ LenSymW-1:0]            c1_len_sym_q;
   logic [MaxMatchStarts-1:0][DistSymW-1:0]            c1_dist_sym_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      c1_bank_q      <= 1'b0;
       c1_tok_valid_q <= '0;
       c1_len_sym_q   <= '0;
       c1_dist_sym_q  <= '0;
     end else begin
+      c1_bank_q <= cnt_bank_i;
       for (int unsigned j = 0; j < MaxMatchStarts; j++) begin
         c1_tok_valid_q[j] <= cnt_valid_i && cnt_match_i[j];
         c1_len_sym_q[j]   <= len_code(cnt_starts_i[j].len).index;
@@ -241,7 +292,7 @@ module abz_tok_hist
     hr_dist_cnt = '0;
     if (hr_lit_q) begin
       for (int unsigned i = 0; i < Lanes; i++) begin
-        hr_ll_cnt = hr_ll_cnt + FreqW'(lit_rd_data[hr_bank_q][i]);
+        hr_ll_cnt = hr_ll_cnt + FreqW'(lit_cnt[hr_bank_q][i]);
       end
     end else if (hr_ll_sym_q == LitLenSymW'(EobSym)) begin
       hr_ll_cnt = FreqW'(1);
