@@ -434,9 +434,8 @@ module abz_tok_buf
   `ABZ_ASSERT(JobInfo_A, accept |-> job_valid_i)
   `ABZ_ASSERT(RawUsed_A, raw_used <= RawPtrW'(RawRingRows))
   `ABZ_ASSERT(MatchUsed_A, match_used <= MatchPtrW'(MatchRingRows))
-  `ABZ_STATIC_ASSERT(
-      RingSize_S,
-      RawRingRows >= 2 && RawRingRows <= RawRows && (RawRingRows & (RawRingRows - 1)) == 0)
+  `ABZ_STATIC_ASSERT(RingRowsRange_A, RawRingRows >= 2 && RawRingRows <= RawRows)
+  `ABZ_STATIC_ASSERT(RingRowsPower_A, RawRingRows == 2 ** $clog2(RawRingRows))
   `ABZ_ASSERT(BlockBytes_A, accept |-> blk_bytes_d <= BlkPosW'(BlockMaxBytes))
   `ABZ_ASSERT(BlockTokens_A, accept |-> blk_toks_d <= TokCntW'(BlockMaxTokens))
   `ABZ_ASSERT(HistReadOwned_A, hist_rd_en_i |-> tree_owned_q[rd_bank_q])
