@@ -55,7 +55,7 @@ module abz_tok_hist
     end
   end
 
-  // Literal requests
+  // Decode the literal requests
   logic [    Lanes-1:0]                            cnt_rd_en;
   logic [    Lanes-1:0][LitAddrW-1:0]              cnt_addr;
   logic                                            hist_lit;
@@ -70,11 +70,10 @@ module abz_tok_hist
 
   assign hist_lit = hist_rd_en_i && (hist_rd_ll_sym_i < LitLenSymW'(LitSyms));
 
-  // One counter RAM per bank and lane, four counters to a word
-  // A count or a tree-builder read is a read-modify-write of one word. The word is read in the
-  // request cycle and written back in the next, with the counter incremented or cleared. The
-  // RAM returns the old word when the next request reads the row being written, so the counter
-  // written in the previous cycle is patched into the word read.
+  // Keep four counters to a word in one RAM per bank and lane
+  // Each count or tree-builder read writes its word back a cycle after reading it. The RAM
+  // returns the old word when the next request reads the row being written, so the counter
+  // written in that cycle is patched into the word read.
   for (genvar b = 0; b < HistBanks; b++) begin : g_bank
     for (genvar i = 0; i < Lanes; i++) begin : g_lane
       logic                                req_count;
@@ -182,12 +181,13 @@ module abz_tok_hist
       `ABZ_ASSERT(RowMatchesShadow_A, c1_valid_q |-> row == shadow_row)
 `endif
 
-      // Keep counts and tree-builder reads of one bank a cycle apart, so a bank switch never
-      // lands between the read and the write-back of a word
+      // Check bank ownership and counter range
       `ABZ_ASSERT(CountOrClear_A, !(req_count && req_clear))
       `ABZ_ASSERT(KindAfterKind_A, req && c1_valid_q |-> req_count == c1_count_q)
       `ABZ_ASSERT(NoRequestInInit_A, req |-> init_done_q)
       `ABZ_ASSERT(CountNoWrap_A, c1_valid_q && c1_count_q |-> cnt_old != '1)
+
+      // Record back-to-back updates of one word
       `ABZ_COVER(CountSameRow_C,
                  req_count && req_same_row && c1_count_q &&
                  (req_addr[LitSlotW-1:0] != c1_addr_q[LitSlotW-1:0]))
