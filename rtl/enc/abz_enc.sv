@@ -55,6 +55,7 @@ module abz_enc
   // Code bank state
   logic     [       Banks-1:0]               full_q;
   cb_done_t [       Banks-1:0]               bank_info_q;
+  // Keep the length and distance codes in flops, because a cycle reads three of each
   code_t    [       Banks-1:0][HighSyms-1:0] ll_hi_q;
   code_t    [       Banks-1:0][ NumDist-1:0] dist_q;
   code_t    [       Banks-1:0]               eob_code;
@@ -243,6 +244,7 @@ module abz_enc
       FlushDepth + 1
   ))'(FlushDepth));
 
+  // Keep the four job ends in flops, which take less area than the three macros of their width
   abz_fifo #(
       .T    (flush_info_t),
       .Depth(FlushDepth)

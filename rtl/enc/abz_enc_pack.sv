@@ -145,6 +145,7 @@ module abz_enc_pack
 
   assign flush_ready_o = is_flush;
 
+  // Keep the four results in flops, which take less area than the four macros of their width
   abz_fifo #(
       .T    (job_done_t),
       .Depth(EncDoneDepth)

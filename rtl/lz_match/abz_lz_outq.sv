@@ -49,6 +49,7 @@ module abz_lz_outq
       .count_o    (grp_count)
   );
 
+  // Keep the lengths in flops, because 288 bits fill less than a fifth of the smallest macro
   abz_fifo #(
       .T    (logic [MatchLenW-1:0]),
       .Depth(LenDepth)

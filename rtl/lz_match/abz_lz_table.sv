@@ -37,6 +37,7 @@ module abz_lz_table
     hash_row_t          data;
   } fwd_t;
 
+  // Keep the row-valid flags in flops, because a job start clears all of them in one cycle
   logic       [ TableRows-1:0] row_valid_q      [TableBanks];
   logic       [   JobSeqW-1:0] epoch_q;
   logic                        clear;

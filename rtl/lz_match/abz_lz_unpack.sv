@@ -35,6 +35,7 @@ module abz_lz_unpack
   logic                  job_active_q;
   tag_t                  job_tag_q;
   logic  [  JobSeqW-1:0] job_seq_q;
+  // Keep both beats in flops, because the head and the beat behind it are read every cycle
   slot_t                 slot_q       [Slots];
   slot_t                 slot_d       [Slots];
   logic  [          1:0] count_q;
