@@ -114,7 +114,7 @@ module abz_enc_pack
     end
   end
 
-  abz_fifo #(
+  abz_fifo_ram #(
       .T    (beat_t),
       .Depth(OutDepth)
   ) u_beat_fifo (

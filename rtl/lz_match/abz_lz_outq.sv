@@ -34,7 +34,7 @@ module abz_lz_outq
   logic      [  LenCntW-1:0] len_count;
 
   // Hold each group until the open match that starts in it has its length
-  abz_fifo #(
+  abz_fifo_ram #(
       .T    (lz_group_t),
       .Depth(OutDepth)
   ) u_grp_fifo (
