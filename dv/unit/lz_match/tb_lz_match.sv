@@ -101,7 +101,7 @@ module tb_lz_match;
   end
 
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   abz_lz_model model;
   lz_job       pending             [ $];
@@ -657,7 +657,7 @@ module tb_lz_match;
 
     model         = new();
     errors        = 0;
-    rst_n         = 1'b0;
+    rst_n         = 1'b1;
     job_valid     = 1'b0;
     job           = '0;
     src_valid     = 1'b0;
@@ -670,6 +670,11 @@ module tb_lz_match;
     hash_inj      = '0;
     src_stall_pct = 0;
     out_stall_pct = 0;
+
+    // Drop rst_n before the first clock edge, so that flops with a random initial state see a
+    // falling edge
+    #2;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
