@@ -26,7 +26,21 @@ module abz_huff_build
   `include "abz_assert.svh"
 
   localparam int unsigned NodeSlots = (Symbols + 1) / 2;
-  localparam int unsigned SlotW = $clog2(NodeSlots);
+  localparam int unsigned NodeBanks = 4;
+  localparam int unsigned NodeRing = ((NodeSlots + NodeBanks - 1) / NodeBanks) * NodeBanks;
+  localparam int unsigned NodeRows = NodeRing / NodeBanks;
+  localparam int unsigned NodeRowW = (NodeRows > 1) ? $clog2(NodeRows) : 1;
+  localparam int unsigned BankSelW = $clog2(NodeBanks);
+  localparam int unsigned SlotW = $clog2(NodeRing);
+  localparam int unsigned Steps = Symbols - 1;
+  localparam int unsigned EvenSteps = (Steps + 1) / 2;
+  localparam int unsigned OddSteps = (Steps > 1) ? Steps / 2 : 1;
+  localparam int unsigned EvenStepW = (EvenSteps > 1) ? $clog2(EvenSteps) : 1;
+  localparam int unsigned OddStepW = (OddSteps > 1) ? $clog2(OddSteps) : 1;
+  localparam int unsigned EvenSyms = (Symbols + 1) / 2;
+  localparam int unsigned OddSyms = Symbols / 2;
+  localparam int unsigned EvenSymW = (EvenSyms > 1) ? $clog2(EvenSyms) : 1;
+  localparam int unsigned OddSymW = (OddSyms > 1) ? $clog2(OddSyms) : 1;
   localparam int unsigned KraftW = CountW + Limit + 1;
   localparam int unsigned SetupLevels = 3;
   localparam int unsigned LenCntW = $clog2(Limit + SetupLevels + 1);
@@ -54,17 +68,14 @@ module abz_huff_build
   logic   [            1:0]                  head_valid;
   leaf_t  [            1:0]                  head;
   logic   [        RankW:0]                  used_q;
-  logic   [    Symbols-1:0]                  sym_used_q;
-  logic   [    Symbols-1:0][      RankW-1:0] rank_q;
+  logic   [        RankW:0]                  loaded_q;
 
   // Merge
-  logic   [    WeightW-1:0]                  node_weight_q  [NodeSlots];
   logic   [      SlotW-1:0]                  node_head_q;
   logic   [      SlotW-1:0]                  node_second_q;
   logic   [      SlotW-1:0]                  node_tail_q;
   logic   [        SlotW:0]                  node_count_q;
   logic   [        SlotW:0]                  node_count_d;
-  logic   [    Symbols-2:0][            1:0] kinds_q;
   logic   [      RankW-1:0]                  step_q;
   logic   [      RankW-1:0]                  step_d;
   logic   [      RankW-1:0]                  next_rank_q;
@@ -94,7 +105,6 @@ module abz_huff_build
   logic   [     DepthW-1:0]                  depth;
   logic   [        RankW:0]                  at_depth;
   logic   [        RankW:0]                  below;
-  logic   [      RankW-1:0]                  step;
 
   // Limit and canonical setup
   logic                                      limit_apply_q;
@@ -121,14 +131,52 @@ module abz_huff_build
   logic   [  MaxCodeBits:0]                  code_q;
   logic   [        Limit:1][        RankW:0] thresh_q;
   logic   [        Limit:1][MaxCodeBits-1:0] first_code_q;
-  logic   [      NumRd-1:0][      RankW-1:0] rd_rank_q;
-  logic   [      NumRd-1:0]                  rd_used_q;
+  rank_entry_t [NumRd-1:0]                   rd_entry;
+
+  // Node queue banks
+  logic   [      SlotW-1:0]                  node_slot2;
+  logic   [      SlotW-1:0]                  node_slot3;
+  logic   [  NodeBanks-1:0][   NodeRowW-1:0] node_rd_row;
+  logic   [  NodeBanks-1:0][    WeightW-1:0] node_rd_weight;
+  logic                                      node_last_wr_q;
+  logic   [      SlotW-1:0]                  node_last_slot_q;
+  logic   [    WeightW-1:0]                  node_last_weight_q;
+
+  // Step record banks
+  logic   [      RankW-1:0]                  kind_rd_step;
+  logic                                      kind_rd_en;
+  logic   [      RankW-1:0]                  kind_odd_step;
+  logic   [            1:0]                  kind_even_data;
+  logic   [            1:0]                  kind_odd_data;
+  logic   [            1:0]                  kind_last_q;
+  logic                                      replay_first_q;
+  logic   [            1:0][            1:0] kind_pair;
+
+  // Sorted order and rank table
+  logic   [      RankW-1:0]                  pop_rank_odd;
+  logic                                      order_even_wr;
+  logic                                      order_odd_wr;
+  logic   [      SymW-1:0]                   order_even_sym;
+  logic   [      SymW-1:0]                   order_odd_sym;
+  logic   [      RankW-1:0]                  order_even_rank;
+  logic                                      copy_rd;
+  logic   [      RankW-1:0]                  copy_next_q;
+  logic                                      copy_valid_q;
+  logic   [      RankW-1:0]                  copy_rank_q;
+  logic                                      copy_odd_q;
+  logic   [      SymW-1:0]                   order_even_data;
+  logic   [      SymW-1:0]                   order_odd_data;
+  logic   [    SymIdxW-1:0]                  copy_sym;
+  logic                                      table_wr;
+  logic   [    SymIdxW-1:0]                  table_sym;
+  rank_entry_t                               table_entry;
 
   // Advance a node slot with wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
     return (slot == SlotW'(NodeSlots - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  // Keep the sort cells in flops, because every insert compares the new leaf with all of them
   abz_huff_sorter #(
       .Cells(Symbols)
   ) u_sorter (
@@ -185,9 +233,23 @@ module abz_huff_build
   // Keep the two head weights of the node queue in registers
   // The weights behind them are read a step ahead, so the compares never wait on the queue read.
   // A node merged in this step becomes a head at once when fewer than two nodes remain.
-  assign node2_weight = node_weight_q[next_slot(node_second_q)];
-  assign node3_weight = node_weight_q[next_slot(next_slot(node_second_q))];
+  assign node_slot2   = next_slot(node_second_q);
+  assign node_slot3   = next_slot(node_slot2);
   assign node_left    = node_count_q - (SlotW + 1)'(nodes_taken);
+
+  // Take the weights behind the heads from the reads of the last cycle
+  // A node written in the last cycle is taken from its register, because the read saw the old
+  // word.
+  always_comb begin
+    node2_weight = node_rd_weight[node_slot2[BankSelW-1:0]];
+    node3_weight = node_rd_weight[node_slot3[BankSelW-1:0]];
+    if (node_last_wr_q && node_last_slot_q == node_slot2) begin
+      node2_weight = node_last_weight_q;
+    end
+    if (node_last_wr_q && node_last_slot_q == node_slot3) begin
+      node3_weight = node_last_weight_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (merge_step) begin
@@ -287,16 +349,14 @@ module abz_huff_build
     depth      = depth_q;
     at_depth   = at_depth_q;
     below      = below_q;
-    step       = step_q;
     bl_count_d = bl_count_q;
     excess_d   = excess_q;
     step_d     = step_q;
     if (state_q == StReplay) begin
       for (int i = 0; i < 2; i++) begin
         if (i == 0 || step_q != '0) begin
-          step                = step_q - RankW'(i);
-          bl_count_d[depth+1] = bl_count_d[depth+1] + CountW'(kinds_q[step]);
-          below               = below + (RankW + 1)'(2'd2 - kinds_q[step]);
+          bl_count_d[depth+1] = bl_count_d[depth+1] + CountW'(kind_pair[i]);
+          below               = below + (RankW + 1)'(2'd2 - kind_pair[i]);
           at_depth            = at_depth - 1'b1;
           if (at_depth == '0) begin
             depth    = depth + 1'b1;
@@ -377,6 +437,7 @@ module abz_huff_build
     if (!rst_ni) begin
       state_q       <= StLoad;
       used_q        <= '0;
+      loaded_q      <= '0;
       step_q        <= '0;
       next_rank_q   <= '0;
       node_head_q   <= '0;
@@ -397,6 +458,7 @@ module abz_huff_build
       state_q <= state_d;
       if (start_i) begin
         used_q        <= '0;
+        loaded_q      <= '0;
         step_q        <= '0;
         next_rank_q   <= '0;
         node_head_q   <= '0;
@@ -410,6 +472,9 @@ module abz_huff_build
       end else begin
         if (sort_insert) begin
           used_q <= used_q + 1'b1;
+        end
+        if (state_q == StLoad && load_valid_i) begin
+          loaded_q <= loaded_q + 1'b1;
         end
         bl_count_q   <= bl_count_d;
         excess_q     <= excess_d;
@@ -492,42 +557,234 @@ module abz_huff_build
     end
   end
 
-  // Node queue and step record
-  always_ff @(posedge clk_i) begin
-    if (merge_step) begin
-      node_weight_q[node_tail_q] <= merged_weight;
-      kinds_q[step_q]            <= leaves_taken;
+  // Read the four slots that can follow the heads in the next cycle
+  // The heads move by at most two slots a step, so slots head + 2 to head + 5 cover both
+  // weights behind them, one slot in each bank.
+  always_comb begin
+    for (int b = 0; b < NodeBanks; b++) begin
+      logic [NodeRowW:0] row;
+      row = (NodeRowW + 1)'(node_slot2 >> BankSelW);
+      if (BankSelW'(b) < node_slot2[BankSelW-1:0]) begin
+        row = row + 1'b1;
+      end
+      if (row == (NodeRowW + 1)'(NodeRows)) begin
+        row = '0;
+      end
+      node_rd_row[b] = NodeRowW'(row);
     end
   end
 
-  // Symbols in use and their ranks
+  for (genvar b = 0; b < NodeBanks; b++) begin : g_node_bank
+    abz_ram_1r1w #(
+        .Width(WeightW),
+        .Depth(NodeRows)
+    ) u_node (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (merge_step && node_tail_q[BankSelW-1:0] == BankSelW'(b)),
+        .wr_addr_i(NodeRowW'(node_tail_q >> BankSelW)),
+        .wr_data_i(merged_weight),
+        .rd_en_i  (state_q == StMerge),
+        .rd_addr_i(node_rd_row[b]),
+        .rd_data_o(node_rd_weight[b])
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sym_used_q <= '0;
-    end else if (start_i) begin
-      sym_used_q <= '0;
-    end else if (sort_insert) begin
-      sym_used_q[load_sym_i] <= 1'b1;
+      node_last_wr_q <= 1'b0;
+    end else begin
+      node_last_wr_q <= merge_step;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sort_pop != 2'd0) begin
-      rank_q[head[0].sym[SymIdxW-1:0]] <= next_rank_q;
+    if (merge_step) begin
+      node_last_slot_q   <= node_tail_q;
+      node_last_weight_q <= merged_weight;
     end
-    if (sort_pop == 2'd2) begin
-      rank_q[head[1].sym[SymIdxW-1:0]] <= next_rank_q + 1'b1;
+  end
+
+  // Record each step in two banks, even and odd steps
+  for (genvar k = 0; k < 2; k++) begin : g_kind_bank
+    localparam int unsigned Depth = (k == 0) ? EvenSteps : OddSteps;
+    localparam int unsigned AddrW = (k == 0) ? EvenStepW : OddStepW;
+
+    logic [AddrW-1:0] rd_row;
+    logic [      1:0] rd_data;
+
+    assign rd_row = (k == 0) ? AddrW'(kind_rd_step >> 1) : AddrW'(kind_odd_step >> 1);
+
+    abz_ram_1r1w #(
+        .Width(2),
+        .Depth(Depth)
+    ) u_kind (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (merge_step && step_q[0] == 1'(k)),
+        .wr_addr_i(AddrW'(step_q >> 1)),
+        .wr_data_i(leaves_taken),
+        .rd_en_i  (kind_rd_en && (k == 0 || kind_rd_step != '0)),
+        .rd_addr_i(rd_row),
+        .rd_data_o(rd_data)
+    );
+
+    if (k == 0) begin : g_even
+      assign kind_even_data = rd_data;
+    end else begin : g_odd
+      assign kind_odd_data = rd_data;
+    end
+  end
+
+  // Read the two steps that the replay takes in the next cycle
+  always_comb begin
+    kind_rd_step  = (state_q == StMerge) ? RankW'(used_q - 2) : step_d;
+    kind_rd_en    = (state_d == StReplay);
+    kind_odd_step = kind_rd_step[0] ? kind_rd_step : kind_rd_step - 1'b1;
+  end
+
+  // Take the last merge step from its register, because its write and read share a cycle
+  always_comb begin
+    kind_pair[0] = step_q[0] ? kind_odd_data : kind_even_data;
+    kind_pair[1] = step_q[0] ? kind_even_data : kind_odd_data;
+    if (replay_first_q) begin
+      kind_pair[0] = kind_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_first_q <= 1'b0;
+    end else begin
+      replay_first_q <= (state_q == StMerge) && (state_d == StReplay);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_step) begin
+      kind_last_q <= leaves_taken;
+    end
+  end
+
+  // Write the sorted order, one bank for even ranks and one for odd
+  // Two leaves taken together have consecutive ranks, so each bank takes one of them.
+  assign pop_rank_odd    = next_rank_q + 1'b1;
+  assign order_even_wr   = (sort_pop != 2'd0 && !next_rank_q[0]) || (sort_pop == 2'd2 && next_rank_q[0]);
+  assign order_odd_wr    = (sort_pop != 2'd0 && next_rank_q[0]) || (sort_pop == 2'd2 && !next_rank_q[0]);
+  assign order_even_sym  = next_rank_q[0] ? head[1].sym : head[0].sym;
+  assign order_odd_sym   = next_rank_q[0] ? head[0].sym : head[1].sym;
+  assign order_even_rank = next_rank_q[0] ? pop_rank_odd : next_rank_q;
+
+  // Copy each rank into the symbol-indexed table, one a cycle behind the merge
+  // A merge takes at least one leaf more than it has steps, so the copy ends a few cycles after
+  // the merge and long before the lookups start.
+  assign copy_rd = (copy_next_q != next_rank_q);
+
+  abz_ram_1r1w #(
+      .Width(SymW),
+      .Depth(EvenSyms)
+  ) u_order_even (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (order_even_wr),
+      .wr_addr_i(EvenSymW'(order_even_rank >> 1)),
+      .wr_data_i(order_even_sym),
+      .rd_en_i  (copy_rd && !copy_next_q[0]),
+      .rd_addr_i(EvenSymW'(copy_next_q >> 1)),
+      .rd_data_o(order_even_data)
+  );
+
+  abz_ram_1r1w #(
+      .Width(SymW),
+      .Depth(OddSyms)
+  ) u_order_odd (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (order_odd_wr),
+      .wr_addr_i(OddSymW'(next_rank_q >> 1)),
+      .wr_data_i(order_odd_sym),
+      .rd_en_i  (copy_rd && copy_next_q[0]),
+      .rd_addr_i(OddSymW'(copy_next_q >> 1)),
+      .rd_data_o(order_odd_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_next_q  <= '0;
+      copy_valid_q <= 1'b0;
+    end else if (start_i) begin
+      copy_next_q  <= '0;
+      copy_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= copy_rd;
+      if (copy_rd) begin
+        copy_next_q <= copy_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_rd) begin
+      copy_rank_q <= copy_next_q;
+      copy_odd_q  <= copy_next_q[0];
+    end
+  end
+
+  assign copy_sym = SymIdxW'(copy_odd_q ? order_odd_data : order_even_data);
+
+  // Write every symbol as it loads, so a symbol left out of the tree reads as unused
+  always_comb begin
+    table_wr          = 1'b0;
+    table_sym         = load_sym_i;
+    table_entry.used  = (load_weight_i != '0);
+    table_entry.rank  = '0;
+    if (state_q == StLoad && load_valid_i) begin
+      table_wr = 1'b1;
+    end else if (copy_valid_q) begin
+      table_wr         = 1'b1;
+      table_sym        = copy_sym;
+      table_entry.used = 1'b1;
+      table_entry.rank = copy_rank_q;
     end
   end
 
   // Look up ranks, registered
-  // The register splits the path from rd_sym_i to rd_len_o, which the port budgets leave too
-  // short for the rank select and the compares together.
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NumRd; p++) begin
-      rd_rank_q[p] <= rank_q[rd_sym_i[p]];
-      rd_used_q[p] <= sym_used_q[rd_sym_i[p]];
+  // Ports 0 and 1 always read an even symbol and the odd one after it, so each reads its own
+  // half of the table. A further port reads a full copy.
+  for (genvar p = 0; p < NumRd; p++) begin : g_rank_port
+    localparam bit Half = (NumRd >= 2) && (p < 2);
+    localparam int unsigned Depth = !Half ? Symbols : ((p == 0) ? EvenSyms : OddSyms);
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
+
+    logic             wr_en;
+    logic [AddrW-1:0] wr_addr;
+    logic [AddrW-1:0] rd_addr;
+
+    if (Half) begin : g_half
+      assign wr_en   = table_wr && (table_sym[0] == 1'(p));
+      assign wr_addr = AddrW'(table_sym >> 1);
+      assign rd_addr = AddrW'(rd_sym_i[p] >> 1);
+    end else begin : g_full
+      assign wr_en   = table_wr;
+      assign wr_addr = AddrW'(table_sym);
+      assign rd_addr = AddrW'(rd_sym_i[p]);
     end
+
+    abz_ram_1r1w #(
+        .Width($bits(rank_entry_t)),
+        .Depth(Depth)
+    ) u_rank (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(table_entry),
+        .rd_en_i  (1'b1),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_entry[p])
+    );
+
+    `ABZ_ASSERT(LookupInTable_A, int'(rd_sym_i[p]) < Symbols)
   end
 
   // Turn ranks into lengths
@@ -539,7 +796,7 @@ module abz_huff_build
       longer    = '0;
       longer[0] = 1'b1;
       for (int l = 1; l < Limit; l++) begin
-        longer[l] = (RankW + 1)'(rd_rank_q[p]) < thresh_q[l];
+        longer[l] = (RankW + 1)'(rd_entry[p].rank) < thresh_q[l];
       end
       rd_len_o[p] = '0;
       for (int l = 1; l <= Limit; l++) begin
@@ -547,7 +804,7 @@ module abz_huff_build
           rd_len_o[p] = rd_len_o[p] | CodeLenW'(l);
         end
       end
-      if (!rd_used_q[p]) begin
+      if (!rd_entry[p].used) begin
         rd_len_o[p] = '0;
       end
     end
@@ -566,6 +823,16 @@ module abz_huff_build
       merge_step |-> 3'(head_valid[0]) + 3'(head_valid[1]) + ((node_count_q > 1) ? 3'd2 : 3'(node_count_q)) >= 3'd2)
   `ABZ_ASSERT(ReplayDepth_A, state_q == StReplay |-> depth_q < DepthW'(MaxDepth - 1))
   `ABZ_ASSERT(AllLeavesRanked_A, state_q == StReplay |-> !head_valid[0])
+  `ABZ_ASSERT(AllSymbolsLoaded_A,
+              state_q == StLoad && build_i |-> loaded_q + (RankW + 1)'(load_valid_i) == (RankW + 1)'(Symbols))
+  `ABZ_ASSERT(TableOneWrite_A, !(state_q == StLoad && load_valid_i && copy_valid_q))
+  `ABZ_ASSERT(CopyBehindMerge_A, copy_next_q <= next_rank_q)
+  `ABZ_ASSERT(RanksCopied_A, done_o |-> !copy_rd && !copy_valid_q)
+  if (NumRd >= 2) begin : g_pair_check
+    `ABZ_ASSERT(PairedPorts_A, !rd_sym_i[0][0] && rd_sym_i[1] == (rd_sym_i[0] | SymIdxW'(1)))
+  end
+  `ABZ_STATIC_ASSERT(EvenPairs_A, NumRd < 2 || Symbols % 2 == 0)
+  `ABZ_STATIC_ASSERT(NodeBanksPower_A, NodeBanks == 2 ** $clog2(NodeBanks))
 
   // Check the limited counts keep the Kraft sum at exactly one
   logic [KraftW-1:0] kraft_done;

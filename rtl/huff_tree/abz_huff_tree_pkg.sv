@@ -23,6 +23,7 @@ package abz_huff_tree_pkg;
   localparam int unsigned SymBufPtrW = $clog2(SymBufDepth + 1);
   localparam int unsigned ItemsPerCycle = 3;
   localparam int unsigned HdrItemsPerCycle = 4;
+  localparam int unsigned HdrItemsShift = $clog2(HdrItemsPerCycle);
   localparam int unsigned SymBufRows = SymBufDepth / HdrItemsPerCycle;
   localparam int unsigned SymBufRowW = $clog2(SymBufRows);
   localparam int unsigned ClRepeatSym = 16;
@@ -42,6 +43,12 @@ package abz_huff_tree_pkg;
     logic [WeightW-1:0] weight;
     logic [SymW-1:0]    sym;
   } leaf_t;
+
+  // Rank of a symbol in the sorted order, and whether it is in use
+  typedef struct packed {
+    logic             used;
+    logic [RankW-1:0] rank;
+  } rank_entry_t;
 
   // Run-length symbol, where a length symbol 0..15 keeps its repeat count minus one in val[0]
   typedef struct packed {
