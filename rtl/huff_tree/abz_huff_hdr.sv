@@ -49,6 +49,7 @@ module abz_huff_hdr
   state_e                                           state_q;
   state_e                                           state_d;
   logic     [          ClSymW-1:0]                  cl_sym_q;
+  logic                                             cl_sym_last;
   logic     [     MaxClCodeBits:1][MaxCodeBits-1:0] cl_next_q;
   cl_code_t [      NumCodeLen-1:0]                  cl_code_q;
   logic     [                 4:0]                  hclen_q;
@@ -80,11 +81,14 @@ module abz_huff_hdr
 
   // Look up each code-length symbol a cycle ahead
   // The build registers its lookup, so the symbol sent is the one that StCodes will hold next.
+  // The symbol stops at the last entry, because the table holds nothing past it.
+  assign cl_sym_last = (cl_sym_q == ClSymW'(NumCodeLen - 1));
+
   always_comb begin
     cl_rd_sym_o = cl_sym_q;
     if (start_i) begin
       cl_rd_sym_o = '0;
-    end else if (state_q == StCodes) begin
+    end else if (state_q == StCodes && !cl_sym_last) begin
       cl_rd_sym_o = cl_sym_q + 1'b1;
     end
   end
@@ -179,7 +183,7 @@ module abz_huff_hdr
         end
       end
       StCodes: begin
-        if (cl_sym_q == ClSymW'(NumCodeLen - 1)) begin
+        if (cl_sym_last) begin
           state_d = StPrefix;
         end
       end
@@ -243,7 +247,9 @@ module abz_huff_hdr
       end else begin
         // Assign code-length codes in symbol order
         if (state_q == StCodes) begin
-          cl_sym_q <= cl_sym_q + 1'b1;
+          if (!cl_sym_last) begin
+            cl_sym_q <= cl_sym_q + 1'b1;
+          end
           if (cl_rd_len_i != '0) begin
             cl_code_q[cl_sym_q].len <= ClLenW'(cl_rd_len_i);
             cl_code_q[cl_sym_q].code <= ClCodeW'(reverse_code(cl_next_q[cl_rd_len_i], cl_rd_len_i));
@@ -324,6 +330,8 @@ module abz_huff_hdr
 
   `ABZ_ASSERT(WordsInRange_A, word_valid_q |-> word_addr_q < 6'(HdrWordsMax))
   `ABZ_ASSERT(ClLimit_A, state_q == StCodes |-> cl_rd_len_i <= CodeLenW'(MaxClCodeBits))
+  `ABZ_ASSERT(ClLookupInTable_A, cl_rd_sym_o < ClSymW'(NumCodeLen))
+  `ABZ_ASSERT(ClSymInTable_A, cl_sym_q < ClSymW'(NumCodeLen))
   `ABZ_ASSERT(HeaderBound_A, total_q <= HdrBitsW'(14 + 3 * NumCodeLen + 7 * (NumLitLen + NumDist)))
 
 endmodule

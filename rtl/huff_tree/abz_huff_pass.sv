@@ -197,7 +197,7 @@ module abz_huff_pass
   assign issue_dist = (pair_q >= PairW'(LlPairs));
   assign dist_pair = pair_q - PairW'(LlPairs);
   assign sym_even = issue_dist ? LitLenSymW'({dist_pair, 1'b0}) : LitLenSymW'({pair_q, 1'b0});
-  assign dist_sym_even = issue_dist ? DistSymW'({dist_pair, 1'b0}) : '0;
+  assign dist_sym_even = (issue_dist && pair_q != PairW'(Pairs)) ? DistSymW'({dist_pair, 1'b0}) : '0;
   assign ll_sym_even = issue_dist ? '0 : LitLenSymW'({pair_q, 1'b0});
 
   assign ll_rd_sym_o[0] = ll_sym_even;

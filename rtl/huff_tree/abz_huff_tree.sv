@@ -424,13 +424,18 @@ module abz_huff_tree
                           !dist_walk_valid_q;
 
   // Look up the symbol that the walk will hold next, because the lookup is registered
+  // The lookup stops at the last symbol, because the walk ends one past it.
+  logic [DistSymW:0] dist_walk_next;
+
   always_comb begin
-    dist_walk_rd_sym = DistSymW'(dist_walk_sym_q);
+    dist_walk_next = dist_walk_sym_q;
     if (build_start) begin
-      dist_walk_rd_sym = '0;
+      dist_walk_next = '0;
     end else if (dist_walk_load) begin
-      dist_walk_rd_sym = DistSymW'(dist_walk_sym_q) + 1'b1;
+      dist_walk_next = dist_walk_sym_q + 1'b1;
     end
+    dist_walk_rd_sym = (dist_walk_next < (DistSymW + 1)'(NumDist)) ? DistSymW'(dist_walk_next)
+                                                                   : DistSymW'(NumDist - 1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
