@@ -320,7 +320,7 @@ module abz_huff_hdr
                                               : item_idx_q;
 
   assign item_rd_en_o = (state_d == StItems);
-  assign item_rd_row_o = SymBufRowW'(item_idx_next >> 2);
+  assign item_rd_row_o = SymBufRowW'(item_idx_next >> HdrItemsShift);
 
   assign word_valid_o = word_valid_q;
   assign word_addr_o = word_addr_q;

@@ -138,7 +138,7 @@ module abz_huff_pass
       scratch_wr_data = ScratchW'(dist_wr_data_q);
     end else if (item_row_wr) begin
       scratch_wr_en   = 1'b1;
-      scratch_wr_addr = ScratchAddrW'(ItemBase) + ScratchAddrW'(item_wr_q >> 2);
+      scratch_wr_addr = ScratchAddrW'(ItemBase) + ScratchAddrW'(item_wr_q >> HdrItemsShift);
       scratch_wr_data = ScratchW'(item_row_full ? item_join[HdrItemsPerCycle-1:0] : item_row_q);
     end
   end
@@ -409,20 +409,21 @@ module abz_huff_pass
   always_comb begin
     item_join = '0;
     for (int k = 0; k < HdrItemsPerCycle; k++) begin
-      if (k < int'(item_wr_q[1:0])) begin
+      if (k < int'(item_wr_q[HdrItemsShift-1:0])) begin
         item_join[k] = item_row_q[k];
       end
     end
     for (int k = 0; k < ItemsPerCycle; k++) begin
       if (k < int'(slot_count_q)) begin
-        item_join[int'(item_wr_q[1:0])+k] = slot_q[k];
+        item_join[int'(item_wr_q[HdrItemsShift-1:0])+k] = slot_q[k];
       end
     end
   end
 
   // Write each full row, and the last partial row as the pass finishes
-  assign item_row_full = running_q && (3'(item_wr_q[1:0]) + slot_count_q >= 3'(HdrItemsPerCycle));
-  assign item_row_wr   = !start_i && (item_row_full || (finish_q && item_wr_q[1:0] != '0));
+  assign item_row_full = running_q &&
+                         (3'(item_wr_q[HdrItemsShift-1:0]) + slot_count_q >= 3'(HdrItemsPerCycle));
+  assign item_row_wr   = !start_i && (item_row_full || (finish_q && item_wr_q[HdrItemsShift-1:0] != '0));
 
   always_ff @(posedge clk_i) begin
     slot_q <= slot;
@@ -447,9 +448,9 @@ module abz_huff_pass
 
   `ABZ_ASSERT(ItemsPerCycle_A, slot_count <= 3'(ItemsPerCycle))
   `ABZ_ASSERT(ItemsFit_A, item_wr_q <= SymBufPtrW'(SymBufDepth))
-  `ABZ_STATIC_ASSERT(
-      BanksPerRead_S,
-      HdrItemsPerCycle == 4 && ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
+  `ABZ_STATIC_ASSERT(RowItemsPower_A, HdrItemsPerCycle == 2 ** $clog2(HdrItemsPerCycle))
+  `ABZ_STATIC_ASSERT(RowItemsRange_A,
+                     ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
   `ABZ_ASSERT(FlushOnce_A, flush_q |=> !flush_q)
   `ABZ_ASSERT(StartIdle_A, start_i |-> !running_q)
   `ABZ_ASSERT(
