@@ -57,119 +57,121 @@ module abz_huff_build
     StDone
   } state_e;
 
-  state_e                                    state_q;
-  state_e                                    state_d;
+  state_e                                         state_q;
+  state_e                                         state_d;
 
   // Leaves
-  logic                                      sort_clear;
-  logic                                      sort_insert;
-  leaf_t                                     sort_leaf;
-  logic   [            1:0]                  sort_pop;
-  logic   [            1:0]                  head_valid;
-  leaf_t  [            1:0]                  head;
-  logic   [        RankW:0]                  used_q;
-  logic   [        RankW:0]                  loaded_q;
+  logic                                           sort_clear;
+  logic                                           sort_insert;
+  leaf_t                                          sort_leaf;
+  logic        [            1:0]                  sort_pop;
+  logic        [            1:0]                  head_valid;
+  leaf_t       [            1:0]                  head;
+  logic        [        RankW:0]                  used_q;
+  logic        [        RankW:0]                  loaded_q;
 
   // Merge
-  logic   [      SlotW-1:0]                  node_head_q;
-  logic   [      SlotW-1:0]                  node_second_q;
-  logic   [      SlotW-1:0]                  node_tail_q;
-  logic   [        SlotW:0]                  node_count_q;
-  logic   [        SlotW:0]                  node_count_d;
-  logic   [      RankW-1:0]                  step_q;
-  logic   [      RankW-1:0]                  step_d;
-  logic   [      RankW-1:0]                  next_rank_q;
-  logic   [    WeightW-1:0]                  node0_weight_q;
-  logic   [    WeightW-1:0]                  node1_weight_q;
-  logic   [    WeightW-1:0]                  node2_weight;
-  logic   [    WeightW-1:0]                  node3_weight;
-  logic   [        SlotW:0]                  node_left;
-  logic                                      first_leaf;
-  logic                                      second_leaf;
-  logic   [    WeightW-1:0]                  merged_weight;
-  logic   [            1:0]                  leaves_taken;
-  logic   [            1:0]                  nodes_taken;
-  logic                                      merge_step;
-  logic                                      merge_single;
+  logic        [      SlotW-1:0]                  node_head_q;
+  logic        [      SlotW-1:0]                  node_second_q;
+  logic        [      SlotW-1:0]                  node_tail_q;
+  logic        [        SlotW:0]                  node_count_q;
+  logic        [        SlotW:0]                  node_count_d;
+  logic        [      RankW-1:0]                  step_q;
+  logic        [      RankW-1:0]                  step_d;
+  logic        [      RankW-1:0]                  next_rank_q;
+  logic        [    WeightW-1:0]                  node0_weight_q;
+  logic        [    WeightW-1:0]                  node1_weight_q;
+  logic        [    WeightW-1:0]                  node2_weight;
+  logic        [    WeightW-1:0]                  node3_weight;
+  logic        [        SlotW:0]                  node_left;
+  logic                                           first_leaf;
+  logic                                           second_leaf;
+  logic        [    WeightW-1:0]                  merged_weight;
+  logic        [            1:0]                  leaves_taken;
+  logic        [            1:0]                  nodes_taken;
+  logic                                           merge_step;
+  logic                                           merge_single;
 
   // Replay
-  logic   [     DepthW-1:0]                  depth_q;
-  logic   [     DepthW-1:0]                  depth_d;
-  logic   [        RankW:0]                  at_depth_q;
-  logic   [        RankW:0]                  at_depth_d;
-  logic   [        RankW:0]                  below_q;
-  logic   [        RankW:0]                  below_d;
-  logic   [     MaxDepth:0][     CountW-1:0] bl_count_q;
-  logic   [     MaxDepth:0][     CountW-1:0] bl_count_d;
+  logic        [     DepthW-1:0]                  depth_q;
+  logic        [     DepthW-1:0]                  depth_d;
+  logic        [        RankW:0]                  at_depth_q;
+  logic        [        RankW:0]                  at_depth_d;
+  logic        [        RankW:0]                  below_q;
+  logic        [        RankW:0]                  below_d;
+  // Keep the depth counts in flops, because the replay, limit and Kraft steps read them all at once
+  logic        [     MaxDepth:0][     CountW-1:0] bl_count_q;
+  logic        [     MaxDepth:0][     CountW-1:0] bl_count_d;
 
-  logic   [     DepthW-1:0]                  depth;
-  logic   [        RankW:0]                  at_depth;
-  logic   [        RankW:0]                  below;
+  logic        [     DepthW-1:0]                  depth;
+  logic        [        RankW:0]                  at_depth;
+  logic        [        RankW:0]                  below;
 
   // Limit and canonical setup
-  logic                                      limit_apply_q;
-  logic   [        Limit:1][     CountW-1:0] limit_delta;
-  logic   [        Limit:1][     CountW-1:0] limit_delta_q;
-  logic   [     CountW-1:0]                  limit_sub;
-  logic   [     CountW-1:0]                  limit_sub_q;
-  logic   [     CountW-1:0]                  limit_moved;
-  logic   [     DepthW-1:0]                  limit_split;
-  logic   [     DepthW-1:0]                  limit_steps;
-  logic   [            1:0]                  limit_tail;
-  logic   [     KraftW-1:0]                  kraft_lo_q;
-  logic   [     KraftW-1:0]                  kraft_lo_d;
-  logic   [     KraftW-1:0]                  kraft_hi_d;
-  logic   [     KraftW-1:0]                  kraft_hi_q;
-  logic   [     KraftW-1:0]                  excess_q;
-  logic   [     KraftW-1:0]                  excess_d;
-  logic   [    LenCntW-1:0]                  setup_len_q;
-  logic   [        RankW:0]                  setup_placed;
-  logic   [  MaxCodeBits:0]                  setup_code;
-  logic   [SetupLevels-1:0][        RankW:0] setup_thresh;
-  logic   [SetupLevels-1:0][MaxCodeBits-1:0] setup_first;
-  logic   [        RankW:0]                  placed_q;
-  logic   [  MaxCodeBits:0]                  code_q;
-  logic   [        Limit:1][        RankW:0] thresh_q;
-  logic   [        Limit:1][MaxCodeBits-1:0] first_code_q;
-  rank_entry_t [NumRd-1:0]                   rd_entry;
+  logic                                           limit_apply_q;
+  logic        [        Limit:1][     CountW-1:0] limit_delta;
+  logic        [        Limit:1][     CountW-1:0] limit_delta_q;
+  logic        [     CountW-1:0]                  limit_sub;
+  logic        [     CountW-1:0]                  limit_sub_q;
+  logic        [     CountW-1:0]                  limit_moved;
+  logic        [     DepthW-1:0]                  limit_split;
+  logic        [     DepthW-1:0]                  limit_steps;
+  logic        [            1:0]                  limit_tail;
+  logic        [     KraftW-1:0]                  kraft_lo_q;
+  logic        [     KraftW-1:0]                  kraft_lo_d;
+  logic        [     KraftW-1:0]                  kraft_hi_d;
+  logic        [     KraftW-1:0]                  kraft_hi_q;
+  logic        [     KraftW-1:0]                  excess_q;
+  logic        [     KraftW-1:0]                  excess_d;
+  logic        [    LenCntW-1:0]                  setup_len_q;
+  logic        [        RankW:0]                  setup_placed;
+  logic        [  MaxCodeBits:0]                  setup_code;
+  logic        [SetupLevels-1:0][        RankW:0] setup_thresh;
+  logic        [SetupLevels-1:0][MaxCodeBits-1:0] setup_first;
+  logic        [        RankW:0]                  placed_q;
+  logic        [  MaxCodeBits:0]                  code_q;
+  // Keep thresholds in flops, because every lookup compares against all of them
+  logic        [        Limit:1][        RankW:0] thresh_q;
+  logic        [        Limit:1][MaxCodeBits-1:0] first_code_q;
+  rank_entry_t [      NumRd-1:0]                  rd_entry;
 
   // Node queue banks
-  logic   [      SlotW-1:0]                  node_slot2;
-  logic   [      SlotW-1:0]                  node_slot3;
-  logic   [  NodeBanks-1:0][   NodeRowW-1:0] node_rd_row;
-  logic   [  NodeBanks-1:0][    WeightW-1:0] node_rd_weight;
-  logic                                      node_last_wr_q;
-  logic   [      SlotW-1:0]                  node_last_slot_q;
-  logic   [    WeightW-1:0]                  node_last_weight_q;
+  logic        [      SlotW-1:0]                  node_slot2;
+  logic        [      SlotW-1:0]                  node_slot3;
+  logic        [  NodeBanks-1:0][   NodeRowW-1:0] node_rd_row;
+  logic        [  NodeBanks-1:0][    WeightW-1:0] node_rd_weight;
+  logic                                           node_last_wr_q;
+  logic        [      SlotW-1:0]                  node_last_slot_q;
+  logic        [    WeightW-1:0]                  node_last_weight_q;
 
   // Step record banks
-  logic   [      RankW-1:0]                  kind_rd_step;
-  logic                                      kind_rd_en;
-  logic   [      RankW-1:0]                  kind_odd_step;
-  logic   [            1:0]                  kind_even_data;
-  logic   [            1:0]                  kind_odd_data;
-  logic   [            1:0]                  kind_last_q;
-  logic                                      replay_first_q;
-  logic   [            1:0][            1:0] kind_pair;
+  logic        [      RankW-1:0]                  kind_rd_step;
+  logic                                           kind_rd_en;
+  logic        [      RankW-1:0]                  kind_odd_step;
+  logic        [            1:0]                  kind_even_data;
+  logic        [            1:0]                  kind_odd_data;
+  logic        [            1:0]                  kind_last_q;
+  logic                                           replay_first_q;
+  logic        [            1:0][            1:0] kind_pair;
 
   // Sorted order and rank table
-  logic   [      RankW-1:0]                  pop_rank_odd;
-  logic                                      order_even_wr;
-  logic                                      order_odd_wr;
-  logic   [      SymW-1:0]                   order_even_sym;
-  logic   [      SymW-1:0]                   order_odd_sym;
-  logic   [      RankW-1:0]                  order_even_rank;
-  logic                                      copy_rd;
-  logic   [      RankW-1:0]                  copy_next_q;
-  logic                                      copy_valid_q;
-  logic   [      RankW-1:0]                  copy_rank_q;
-  logic                                      copy_odd_q;
-  logic   [      SymW-1:0]                   order_even_data;
-  logic   [      SymW-1:0]                   order_odd_data;
-  logic   [    SymIdxW-1:0]                  copy_sym;
-  logic                                      table_wr;
-  logic   [    SymIdxW-1:0]                  table_sym;
-  rank_entry_t                               table_entry;
+  logic        [      RankW-1:0]                  pop_rank_odd;
+  logic                                           order_even_wr;
+  logic                                           order_odd_wr;
+  logic        [       SymW-1:0]                  order_even_sym;
+  logic        [       SymW-1:0]                  order_odd_sym;
+  logic        [      RankW-1:0]                  order_even_rank;
+  logic                                           copy_rd;
+  logic        [      RankW-1:0]                  copy_next_q;
+  logic                                           copy_valid_q;
+  logic        [      RankW-1:0]                  copy_rank_q;
+  logic                                           copy_odd_q;
+  logic        [       SymW-1:0]                  order_even_data;
+  logic        [       SymW-1:0]                  order_odd_data;
+  logic        [    SymIdxW-1:0]                  copy_sym;
+  logic                                           table_wr;
+  logic        [    SymIdxW-1:0]                  table_sym;
+  rank_entry_t                                    table_entry;
 
   // Advance a node slot with wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
@@ -233,9 +235,9 @@ module abz_huff_build
   // Keep the two head weights of the node queue in registers
   // The weights behind them are read a step ahead, so the compares never wait on the queue read.
   // A node merged in this step becomes a head at once when fewer than two nodes remain.
-  assign node_slot2   = next_slot(node_second_q);
-  assign node_slot3   = next_slot(node_slot2);
-  assign node_left    = node_count_q - (SlotW + 1)'(nodes_taken);
+  assign node_slot2 = next_slot(node_second_q);
+  assign node_slot3 = next_slot(node_slot2);
+  assign node_left  = node_count_q - (SlotW + 1)'(nodes_taken);
 
   // Take the weights behind the heads from the reads of the last cycle
   // A node written in the last cycle is taken from its register, because the read saw the old
@@ -669,8 +671,8 @@ module abz_huff_build
   // Write the sorted order, one bank for even ranks and one for odd
   // Two leaves taken together have consecutive ranks, so each bank takes one of them.
   assign pop_rank_odd    = next_rank_q + 1'b1;
-  assign order_even_wr   = (sort_pop != 2'd0 && !next_rank_q[0]) || (sort_pop == 2'd2 && next_rank_q[0]);
-  assign order_odd_wr    = (sort_pop != 2'd0 && next_rank_q[0]) || (sort_pop == 2'd2 && !next_rank_q[0]);
+  assign order_even_wr   = (sort_pop != 2'd0) && (!next_rank_q[0] || sort_pop == 2'd2);
+  assign order_odd_wr    = (sort_pop != 2'd0) && (next_rank_q[0] || sort_pop == 2'd2);
   assign order_even_sym  = next_rank_q[0] ? head[1].sym : head[0].sym;
   assign order_odd_sym   = next_rank_q[0] ? head[0].sym : head[1].sym;
   assign order_even_rank = next_rank_q[0] ? pop_rank_odd : next_rank_q;
@@ -678,7 +680,7 @@ module abz_huff_build
   // Copy each rank into the symbol-indexed table, one a cycle behind the merge
   // A merge takes at least one leaf more than it has steps, so the copy ends a few cycles after
   // the merge and long before the lookups start.
-  assign copy_rd = (copy_next_q != next_rank_q);
+  assign copy_rd         = (copy_next_q != next_rank_q);
 
   abz_ram_1r1w #(
       .Width(SymW),
@@ -734,10 +736,10 @@ module abz_huff_build
 
   // Write every symbol as it loads, so a symbol left out of the tree reads as unused
   always_comb begin
-    table_wr          = 1'b0;
-    table_sym         = load_sym_i;
-    table_entry.used  = (load_weight_i != '0);
-    table_entry.rank  = '0;
+    table_wr         = 1'b0;
+    table_sym        = load_sym_i;
+    table_entry.used = (load_weight_i != '0);
+    table_entry.rank = '0;
     if (state_q == StLoad && load_valid_i) begin
       table_wr = 1'b1;
     end else if (copy_valid_q) begin
@@ -824,7 +826,7 @@ module abz_huff_build
   `ABZ_ASSERT(ReplayDepth_A, state_q == StReplay |-> depth_q < DepthW'(MaxDepth - 1))
   `ABZ_ASSERT(AllLeavesRanked_A, state_q == StReplay |-> !head_valid[0])
   `ABZ_ASSERT(AllSymbolsLoaded_A,
-              state_q == StLoad && build_i |-> loaded_q + (RankW + 1)'(load_valid_i) == (RankW + 1)'(Symbols))
+              state_q == StLoad && build_i |-> int'(loaded_q) + int'(load_valid_i) == Symbols)
   `ABZ_ASSERT(TableOneWrite_A, !(state_q == StLoad && load_valid_i && copy_valid_q))
   `ABZ_ASSERT(CopyBehindMerge_A, copy_next_q <= next_rank_q)
   `ABZ_ASSERT(RanksCopied_A, done_o |-> !copy_rd && !copy_valid_q)

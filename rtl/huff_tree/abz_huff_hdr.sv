@@ -51,6 +51,7 @@ module abz_huff_hdr
   logic     [          ClSymW-1:0]                  cl_sym_q;
   logic                                             cl_sym_last;
   logic     [     MaxClCodeBits:1][MaxCodeBits-1:0] cl_next_q;
+  // Keep the code-length codes in flops, because four symbols and the prefix read them each cycle
   cl_code_t [      NumCodeLen-1:0]                  cl_code_q;
   logic     [                 4:0]                  hclen_q;
   logic     [                 4:0]                  hclen_d;

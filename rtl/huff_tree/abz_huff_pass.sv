@@ -94,6 +94,7 @@ module abz_huff_pass
   logic     [           PairW-1:0]                  pairs_written_q;
 
   // Canonical codes
+  // Keep the next codes in flops, because two lengths read and advance them each cycle
   logic     [       MaxCodeBits:1][MaxCodeBits-1:0] ll_next_q;
   logic     [       MaxCodeBits:1][MaxCodeBits-1:0] next_upd;
   code_t    [                 1:0]                  code_pair;
@@ -110,6 +111,7 @@ module abz_huff_pass
   cl_item_t [       JoinItems-1:0]                  item_join;
   logic                                             item_row_full;
   logic                                             item_row_wr;
+  // Keep the symbol counts in flops, because up to three of them advance each cycle
   logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_q;
   logic     [      NumCodeLen-1:0][     CountW-1:0] cl_freq_d;
 
@@ -197,7 +199,7 @@ module abz_huff_pass
   assign issue_dist = (pair_q >= PairW'(LlPairs));
   assign dist_pair = pair_q - PairW'(LlPairs);
   assign sym_even = issue_dist ? LitLenSymW'({dist_pair, 1'b0}) : LitLenSymW'({pair_q, 1'b0});
-  assign dist_sym_even = (issue_dist && pair_q != PairW'(Pairs)) ? DistSymW'({dist_pair, 1'b0}) : '0;
+  assign dist_sym_even = (issue && issue_dist) ? DistSymW'({dist_pair, 1'b0}) : '0;
   assign ll_sym_even = issue_dist ? '0 : LitLenSymW'({pair_q, 1'b0});
 
   assign ll_rd_sym_o[0] = ll_sym_even;
@@ -423,7 +425,8 @@ module abz_huff_pass
   // Write each full row, and the last partial row as the pass finishes
   assign item_row_full = running_q &&
                          (3'(item_wr_q[HdrItemsShift-1:0]) + slot_count_q >= 3'(HdrItemsPerCycle));
-  assign item_row_wr   = !start_i && (item_row_full || (finish_q && item_wr_q[HdrItemsShift-1:0] != '0));
+  assign item_row_wr = !start_i &&
+                       (item_row_full || (finish_q && item_wr_q[HdrItemsShift-1:0] != '0));
 
   always_ff @(posedge clk_i) begin
     slot_q <= slot;
@@ -449,8 +452,9 @@ module abz_huff_pass
   `ABZ_ASSERT(ItemsPerCycle_A, slot_count <= 3'(ItemsPerCycle))
   `ABZ_ASSERT(ItemsFit_A, item_wr_q <= SymBufPtrW'(SymBufDepth))
   `ABZ_STATIC_ASSERT(RowItemsPower_A, HdrItemsPerCycle == 2 ** $clog2(HdrItemsPerCycle))
-  `ABZ_STATIC_ASSERT(RowItemsRange_A,
-                     ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
+  `ABZ_STATIC_ASSERT(
+      RowItemsRange_A,
+      ItemsPerCycle <= HdrItemsPerCycle && SymBufRows * HdrItemsPerCycle == SymBufDepth)
   `ABZ_ASSERT(FlushOnce_A, flush_q |=> !flush_q)
   `ABZ_ASSERT(StartIdle_A, start_i |-> !running_q)
   `ABZ_ASSERT(
