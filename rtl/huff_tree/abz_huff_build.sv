@@ -39,8 +39,8 @@ module abz_huff_build
   localparam int unsigned OddStepW = (OddSteps > 1) ? $clog2(OddSteps) : 1;
   localparam int unsigned EvenSyms = (Symbols + 1) / 2;
   localparam int unsigned OddSyms = Symbols / 2;
-  localparam int unsigned EvenSymW = (EvenSyms > 1) ? $clog2(EvenSyms) : 1;
-  localparam int unsigned OddSymW = (OddSyms > 1) ? $clog2(OddSyms) : 1;
+  localparam int unsigned OrderRows = (Symbols / 2 + 2) / 2;
+  localparam int unsigned OrderRowW = (OrderRows > 1) ? $clog2(OrderRows) : 1;
   localparam int unsigned KraftW = CountW + Limit + 1;
   localparam int unsigned SetupLevels = 3;
   localparam int unsigned LenCntW = $clog2(Limit + SetupLevels + 1);
@@ -172,6 +172,16 @@ module abz_huff_build
   logic                                           table_wr;
   logic        [    SymIdxW-1:0]                  table_sym;
   rank_entry_t                                    table_entry;
+
+  // Place a rank in its bank row, wrapping at the ring size
+  function automatic logic [OrderRowW-1:0] order_row(input logic [RankW-1:0] rank);
+    logic [RankW-1:0] row;
+    row = rank >> 1;
+    if (row >= RankW'(OrderRows)) begin
+      row = row - RankW'(OrderRows);
+    end
+    return OrderRowW'(row);
+  endfunction
 
   // Advance a node slot with wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
@@ -678,35 +688,36 @@ module abz_huff_build
   assign order_even_rank = next_rank_q[0] ? pop_rank_odd : next_rank_q;
 
   // Copy each rank into the symbol-indexed table, one a cycle behind the merge
-  // A merge takes at least one leaf more than it has steps, so the copy ends a few cycles after
-  // the merge and long before the lookups start.
+  // After k steps a merge has taken at least k + 1 leaves, so the copy never waits and ends a few
+  // cycles after the merge. At most Symbols / 2 + 1 ranks are then waiting, which sets the ring
+  // size of the two banks.
   assign copy_rd         = (copy_next_q != next_rank_q);
 
   abz_ram_1r1w #(
       .Width(SymW),
-      .Depth(EvenSyms)
+      .Depth(OrderRows)
   ) u_order_even (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_en_i  (order_even_wr),
-      .wr_addr_i(EvenSymW'(order_even_rank >> 1)),
+      .wr_addr_i(order_row(order_even_rank)),
       .wr_data_i(order_even_sym),
       .rd_en_i  (copy_rd && !copy_next_q[0]),
-      .rd_addr_i(EvenSymW'(copy_next_q >> 1)),
+      .rd_addr_i(order_row(copy_next_q)),
       .rd_data_o(order_even_data)
   );
 
   abz_ram_1r1w #(
       .Width(SymW),
-      .Depth(OddSyms)
+      .Depth(OrderRows)
   ) u_order_odd (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_en_i  (order_odd_wr),
-      .wr_addr_i(OddSymW'(next_rank_q >> 1)),
+      .wr_addr_i(order_row(next_rank_q)),
       .wr_data_i(order_odd_sym),
       .rd_en_i  (copy_rd && copy_next_q[0]),
-      .rd_addr_i(OddSymW'(copy_next_q >> 1)),
+      .rd_addr_i(order_row(copy_next_q)),
       .rd_data_o(order_odd_data)
   );
 
@@ -829,6 +840,10 @@ module abz_huff_build
               state_q == StLoad && build_i |-> int'(loaded_q) + int'(load_valid_i) == Symbols)
   `ABZ_ASSERT(TableOneWrite_A, !(state_q == StLoad && load_valid_i && copy_valid_q))
   `ABZ_ASSERT(CopyBehindMerge_A, copy_next_q <= next_rank_q)
+  `ABZ_ASSERT(
+      OrderRingFits_A,
+      int'(next_rank_q) + int'(sort_pop) - int'(copy_next_q) - int'(copy_rd) <= 2 * OrderRows)
+  `ABZ_ASSERT(CopyKeepsUp_A, state_q == StMerge && step_q != '0 |-> copy_rd)
   `ABZ_ASSERT(RanksCopied_A, done_o |-> !copy_rd && !copy_valid_q)
   if (NumRd >= 2) begin : g_pair_check
     `ABZ_ASSERT(PairedPorts_A, !rd_sym_i[0][0] && rd_sym_i[1] == (rd_sym_i[0] | SymIdxW'(1)))

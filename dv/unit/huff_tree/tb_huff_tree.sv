@@ -168,6 +168,7 @@ module tb_huff_tree;
   int unsigned bulk_moves;
   int unsigned split_moves;
   int unsigned bank_waits;
+  int unsigned rank_backlog;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -192,6 +193,11 @@ module tb_huff_tree;
       end
       if (int'(u_dut.state_q) == TreeClBuild && u_dut.cl_done && !u_dut.bank_free_q) begin
         bank_waits++;
+      end
+      if (int'(u_dut.u_ll_build.next_rank_q) + int'(u_dut.u_ll_build.sort_pop) -
+          int'(u_dut.u_ll_build.copy_next_q) - int'(u_dut.u_ll_build.copy_rd) > rank_backlog) begin
+        rank_backlog = int'(u_dut.u_ll_build.next_rank_q) + int'(u_dut.u_ll_build.sort_pop) -
+                       int'(u_dut.u_ll_build.copy_next_q) - int'(u_dut.u_ll_build.copy_rd);
       end
     end
   end
@@ -726,6 +732,19 @@ module tb_huff_tree;
     return c;
   endfunction
 
+  // Every symbol once, so the first half of the merge takes two leaves a step and the most ranks
+  // wait for their copy
+  function automatic tree_case_t flat_case();
+    tree_case_t c;
+    c.name = "every symbol once";
+    foreach (c.ll[s]) c.ll[s] = 1;
+    foreach (c.dists[d]) c.dists[d] = 1;
+    c.hold          = 0;
+    c.full_alphabet = 1'b1;
+    c.info          = '0;
+    return c;
+  endfunction
+
   initial begin
     tree_case_t c;
     model  = new();
@@ -813,6 +832,9 @@ module tb_huff_tree;
           c.name = $sformatf("after reset %0d", i);
           drive(c, 1'b0);
         end
+
+        // Run the flat case last, so every earlier case keeps its random draws
+        drive(flat_case(), 1'b0);
         repeat (20) @(posedge clk_i);
       end
       begin
@@ -830,6 +852,9 @@ module tb_huff_tree;
       fail("a length limit was never used");
     if (bulk_moves == 0 || split_moves == 0) fail("a limit step was never taken");
     if (bank_waits == 0) fail("the builder never waited for a bank");
+    $display("[%0d] largest rank backlog %0d, ring holds %0d", cycle, rank_backlog,
+             2 * ((NumLitLen / 2 + 2) / 2));
+    if (rank_backlog != 2 * ((NumLitLen / 2 + 2) / 2)) fail("the rank ring was never filled");
 
     $display("[%0d] %0d blocks checked, %0d errors", cycle, blocks_done, errors);
     if (errors == 0) begin
