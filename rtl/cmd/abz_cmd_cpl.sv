@@ -58,62 +58,66 @@ module abz_cmd_cpl
 
   localparam int unsigned CqeShift = $clog2(CqeBytes);
 
-  logic                            live_q;
+  logic                      live_q;
 
-  // Tag table
-  logic      [  NumTags-1:0]       in_use_q;
-  logic      [  NumTags-1:0]       local_q;
-  logic      [  NumTags-1:0]       dp_done_q;
-  logic      [  NumTags-1:0]       wr_done_q;
-  logic      [  NumTags-1:0]       rec_sent_q;
-  qid_t      [  NumTags-1:0]       qid_q;
-  opcode_e   [  NumTags-1:0]       opcode_q;
-  logic      [  NumTags-1:0][31:0] job_id_q;
-  ring_idx_t [  NumTags-1:0]       slot_q;
-  logic      [  NumTags-1:0]       phase_q;
-  ring_idx_t [  NumTags-1:0]       sq_head_q;
-  err_e      [  NumTags-1:0]       dp_err_q;
-  err_e      [  NumTags-1:0]       wr_err_q;
-  len_t      [  NumTags-1:0]       consumed_q;
-  len_t      [  NumTags-1:0]       produced_q;
-  logic      [  NumTags-1:0][31:0] crc_q;
-  logic      [  NumTags-1:0][31:0] adler_q;
-  logic      [  NumTags-1:0]       complete;
+  // Tag table state
+  logic      [  NumTags-1:0] in_use_q;
+  logic      [  NumTags-1:0] local_q;
+  logic      [  NumTags-1:0] dp_done_q;
+  logic      [  NumTags-1:0] wr_done_q;
+  logic      [  NumTags-1:0] rec_sent_q;
+  qid_t      [  NumTags-1:0] qid_q;
+  ring_idx_t [  NumTags-1:0] slot_q;
+  logic      [  NumTags-1:0] complete;
+
+  // Tag table words
+  tag_job_t                  job_wr;
+  tag_job_t                  job_rd;
+  tag_dp_t                   cdp_wr;
+  tag_dp_t                   cdp_rd;
+  tag_dp_t                   ddp_wr;
+  tag_dp_t                   ddp_rd;
+  tag_dp_t                   dp_rd;
+  tag_wr_t                   cwr_wr;
+  tag_wr_t                   cwr_rd;
+  tag_wr_t                   dwr_wr;
+  tag_wr_t                   dwr_rd;
+  tag_wr_t                   wr_rd;
 
   // Per-queue dispatch order
-  logic      [NumQueues-1:0]       order_push;
-  logic      [NumQueues-1:0]       order_in_ready;
-  logic      [NumQueues-1:0]       order_valid;
-  logic      [NumQueues-1:0]       order_pop;
-  tag_t      [NumQueues-1:0]       order_head;
-  logic      [NumQueues-1:0]       head_complete;
-  logic      [NumQueues-1:0]       rec_out_q;
+  logic      [NumQueues-1:0] order_push;
+  logic      [NumQueues-1:0] order_in_ready;
+  logic      [NumQueues-1:0] order_valid;
+  logic      [NumQueues-1:0] order_pop;
+  tag_t      [NumQueues-1:0] order_head;
+  logic      [NumQueues-1:0] head_complete;
+  logic      [NumQueues-1:0] rec_out_q;
 
-  logic      [NumQueues-1:0]       write_want;
-  logic      [NumQueues-1:0]       discard_now;
-  logic      [NumQueues-1:0]       write_gnt;
-  qid_t                            write_idx;
-  logic                            stage_free;
-  logic                            load;
-  tag_t                            load_tag;
-  cqe_t                            cqe;
+  logic      [NumQueues-1:0] write_want;
+  logic      [NumQueues-1:0] discard_now;
+  logic      [NumQueues-1:0] write_gnt;
+  qid_t                      write_idx;
+  logic                      stage_free;
+  logic                      load;
+  tag_t                      load_tag;
+  cqe_t                      cqe;
 
-  logic                            addr_pend_q;
-  qid_t                            addr_qid_q;
-  ring_idx_t                       addr_slot_q;
-  tag_t                            addr_tag_q;
-  logic                            rec_req_valid_q;
-  logic                            rec_valid_q;
-  buf_req_t                        rec_req_q;
-  beat_t                           rec_q;
+  logic                      addr_pend_q;
+  qid_t                      addr_qid_q;
+  ring_idx_t                 addr_slot_q;
+  tag_t                      addr_tag_q;
+  logic                      rec_req_valid_q;
+  logic                      rec_valid_q;
+  buf_req_t                  rec_req_q;
+  logic                      rec_local_q;
 
-  logic                            rec_done_fire;
-  tag_t                            done_tag;
-  qid_t                            done_qid;
-  logic                            done_ok;
-  logic                            done_discard;
+  logic                      rec_done_fire;
+  tag_t                      done_tag;
+  qid_t                      done_qid;
+  logic                      done_ok;
+  logic                      done_discard;
 
-  logic      [  NumTags-1:0]       free_now;
+  logic      [  NumTags-1:0] free_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,23 +190,123 @@ module abz_cmd_cpl
       .gnt_idx_o(write_idx)
   );
 
-  assign stage_free = !addr_pend_q && !rec_req_valid_q && !rec_valid_q;
-  assign load       = stage_free && (write_want != '0);
-  assign load_tag   = order_head[write_idx];
+  assign stage_free       = !addr_pend_q && !rec_req_valid_q && !rec_valid_q;
+  assign load             = stage_free && (write_want != '0);
+  assign load_tag         = order_head[write_idx];
 
-  // Build the record, a datapath error ahead of a write error
+  // Write the job word at dispatch and each result as it arrives
+  assign job_wr.opcode    = alloc_i.opcode;
+  assign job_wr.job_id    = alloc_i.job_id;
+  assign job_wr.phase     = alloc_i.phase;
+  assign job_wr.sq_head   = alloc_i.sq_head;
+  assign job_wr.local_err = alloc_i.local_err;
+
+  assign cdp_wr.err       = cdone_i.err;
+  assign cdp_wr.consumed  = cdone_i.bytes_consumed;
+  assign cdp_wr.crc32     = cdone_i.crc32;
+  assign cdp_wr.adler32   = cdone_i.adler32;
+  assign ddp_wr.err       = ddone_i.err;
+  assign ddp_wr.consumed  = ddone_i.bytes_consumed;
+  assign ddp_wr.crc32     = ddone_i.crc32;
+  assign ddp_wr.adler32   = ddone_i.adler32;
+
+  assign cwr_wr.err       = cwr_done_i.err;
+  assign cwr_wr.produced  = cwr_done_i.bytes_written;
+  assign dwr_wr.err       = dwr_done_i.err;
+  assign dwr_wr.produced  = dwr_done_i.bytes_written;
+
+  // Give each writer its own RAM, because both datapaths and both write clients can finish in
+  // one cycle. A result is written at least a cycle before its job is complete and loaded.
+  abz_ram_1r1w #(
+      .Width($bits(tag_job_t)),
+      .Depth(NumTags)
+  ) u_job_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (alloc_valid_i),
+      .wr_addr_i(alloc_i.tag),
+      .wr_data_i(job_wr),
+      .rd_en_i  (load),
+      .rd_addr_i(load_tag),
+      .rd_data_o(job_rd)
+  );
+
+  abz_ram_1r1w #(
+      .Width($bits(tag_dp_t)),
+      .Depth(NumTags)
+  ) u_cdp_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (cdone_valid_i && cdone_ready_o),
+      .wr_addr_i(cdone_i.tag),
+      .wr_data_i(cdp_wr),
+      .rd_en_i  (load),
+      .rd_addr_i(load_tag),
+      .rd_data_o(cdp_rd)
+  );
+
+  abz_ram_1r1w #(
+      .Width($bits(tag_dp_t)),
+      .Depth(NumTags)
+  ) u_ddp_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (ddone_valid_i && ddone_ready_o),
+      .wr_addr_i(ddone_i.tag),
+      .wr_data_i(ddp_wr),
+      .rd_en_i  (load),
+      .rd_addr_i(load_tag),
+      .rd_data_o(ddp_rd)
+  );
+
+  abz_ram_1r1w #(
+      .Width($bits(tag_wr_t)),
+      .Depth(NumTags)
+  ) u_cwr_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (cwr_done_valid_i && cwr_done_ready_o),
+      .wr_addr_i(cwr_done_i.tag),
+      .wr_data_i(cwr_wr),
+      .rd_en_i  (load),
+      .rd_addr_i(load_tag),
+      .rd_data_o(cwr_rd)
+  );
+
+  abz_ram_1r1w #(
+      .Width($bits(tag_wr_t)),
+      .Depth(NumTags)
+  ) u_dwr_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (dwr_done_valid_i && dwr_done_ready_o),
+      .wr_addr_i(dwr_done_i.tag),
+      .wr_data_i(dwr_wr),
+      .rd_en_i  (load),
+      .rd_addr_i(load_tag),
+      .rd_data_o(dwr_rd)
+  );
+
+  // Build the record from the words read at the load, a datapath error ahead of a write error.
+  // The read words hold until the next load, which waits for the record to be taken.
+  assign dp_rd = (job_rd.opcode == OpDecompress) ? ddp_rd : cdp_rd;
+  assign wr_rd = (job_rd.opcode == OpDecompress) ? dwr_rd : cwr_rd;
+
   always_comb begin
-    cqe                = '0;
-    cqe.job_id         = job_id_q[load_tag];
-    cqe.opcode         = opcode_q[load_tag];
-    cqe.qid            = 8'(qid_q[load_tag]);
-    cqe.sq_head        = sq_head_q[load_tag];
-    cqe.phase          = phase_q[load_tag];
-    cqe.err            = (dp_err_q[load_tag] != ErrNone) ? dp_err_q[load_tag] : wr_err_q[load_tag];
-    cqe.bytes_consumed = consumed_q[load_tag];
-    cqe.bytes_produced = produced_q[load_tag];
-    cqe.crc32          = crc_q[load_tag];
-    cqe.adler32        = adler_q[load_tag];
+    cqe         = '0;
+    cqe.job_id  = job_rd.job_id;
+    cqe.opcode  = job_rd.opcode;
+    cqe.qid     = 8'(addr_qid_q);
+    cqe.sq_head = job_rd.sq_head;
+    cqe.phase   = job_rd.phase;
+    cqe.err     = job_rd.local_err;
+    if (!rec_local_q) begin
+      cqe.err            = (dp_rd.err != ErrNone) ? dp_rd.err : wr_rd.err;
+      cqe.bytes_consumed = dp_rd.consumed;
+      cqe.bytes_produced = wr_rd.produced;
+      cqe.crc32          = dp_rd.crc32;
+      cqe.adler32        = dp_rd.adler32;
+    end
   end
 
   // Form the address a cycle after the choice, so the add does not follow the arbiter
@@ -215,7 +319,7 @@ module abz_cmd_cpl
       rec_req_valid_q <= 1'b0;
       rec_valid_q     <= 1'b0;
       rec_req_q       <= '0;
-      rec_q           <= '0;
+      rec_local_q     <= 1'b0;
     end else begin
       if (rec_req_ready_i) begin
         rec_req_valid_q <= 1'b0;
@@ -225,15 +329,12 @@ module abz_cmd_cpl
       end
 
       if (load) begin
-        addr_pend_q  <= 1'b1;
-        addr_qid_q   <= write_idx;
-        addr_slot_q  <= slot_q[load_tag];
-        addr_tag_q   <= load_tag;
-        rec_valid_q  <= 1'b1;
-        rec_q.data   <= AxiDataW'(cqe);
-        rec_q.nbytes <= BeatCntW'(CqeBytes);
-        rec_q.last   <= 1'b1;
-        rec_q.err    <= ErrNone;
+        addr_pend_q <= 1'b1;
+        addr_qid_q  <= write_idx;
+        addr_slot_q <= slot_q[load_tag];
+        addr_tag_q  <= load_tag;
+        rec_valid_q <= 1'b1;
+        rec_local_q <= local_q[load_tag];
       end
 
       if (addr_pend_q) begin
@@ -250,7 +351,10 @@ module abz_cmd_cpl
   assign rec_req_valid_o = rec_req_valid_q;
   assign rec_req_o       = rec_req_q;
   assign rec_valid_o     = rec_valid_q;
-  assign rec_o           = rec_q;
+  assign rec_o.data      = AxiDataW'(cqe);
+  assign rec_o.nbytes    = BeatCntW'(CqeBytes);
+  assign rec_o.last      = 1'b1;
+  assign rec_o.err       = ErrNone;
 
   // Record write responses
   assign rec_done_fire   = rec_done_valid_i && rec_done_ready_o;
@@ -342,42 +446,13 @@ module abz_cmd_cpl
     end
   end
 
-  // Tag table contents
+  // Keep queue and slot of each tag in flops, because a record response reads them in the
+  // cycle it arrives
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Tags; t++) begin
       if (alloc_valid_i && alloc_i.tag == tag_t'(t)) begin
-        qid_q[t]      <= alloc_i.qid;
-        opcode_q[t]   <= alloc_i.opcode;
-        job_id_q[t]   <= alloc_i.job_id;
-        slot_q[t]     <= alloc_i.slot;
-        phase_q[t]    <= alloc_i.phase;
-        sq_head_q[t]  <= alloc_i.sq_head;
-        dp_err_q[t]   <= alloc_i.local_err;
-        wr_err_q[t]   <= ErrNone;
-        consumed_q[t] <= '0;
-        produced_q[t] <= '0;
-        crc_q[t]      <= '0;
-        adler_q[t]    <= '0;
-      end
-      if (cdone_valid_i && cdone_ready_o && cdone_i.tag == tag_t'(t)) begin
-        dp_err_q[t]   <= cdone_i.err;
-        consumed_q[t] <= cdone_i.bytes_consumed;
-        crc_q[t]      <= cdone_i.crc32;
-        adler_q[t]    <= cdone_i.adler32;
-      end
-      if (ddone_valid_i && ddone_ready_o && ddone_i.tag == tag_t'(t)) begin
-        dp_err_q[t]   <= ddone_i.err;
-        consumed_q[t] <= ddone_i.bytes_consumed;
-        crc_q[t]      <= ddone_i.crc32;
-        adler_q[t]    <= ddone_i.adler32;
-      end
-      if (cwr_done_valid_i && cwr_done_ready_o && cwr_done_i.tag == tag_t'(t)) begin
-        wr_err_q[t]   <= cwr_done_i.err;
-        produced_q[t] <= cwr_done_i.bytes_written;
-      end
-      if (dwr_done_valid_i && dwr_done_ready_o && dwr_done_i.tag == tag_t'(t)) begin
-        wr_err_q[t]   <= dwr_done_i.err;
-        produced_q[t] <= dwr_done_i.bytes_written;
+        qid_q[t]  <= alloc_i.qid;
+        slot_q[t] <= alloc_i.slot;
       end
     end
   end
@@ -424,5 +499,11 @@ module abz_cmd_cpl
       rec_done_valid_i |-> in_use_q[done_tag] && rec_sent_q[done_tag] && rec_out_q[done_qid] && order_head[done_qid] == done_tag)
   `ABZ_ASSERT(FreeOnlyFinished_A, (free_now & ~in_use_q) == '0 && (free_now & ~complete) == '0)
   `ABZ_ASSERT(FreeWrittenOrDiscarded_A, rec_done_fire && done_ok |-> rec_sent_q[done_tag])
+
+  // Record words
+  `ABZ_ASSERT(LoadQueueMatches_A, load |-> qid_q[load_tag] == write_idx)
+  `ABZ_ASSERT(
+      LoadNoResultWrite_A,
+      load |-> !(cdone_valid_i && cdone_i.tag == load_tag) && !(ddone_valid_i && ddone_i.tag == load_tag) && !(cwr_done_valid_i && cwr_done_i.tag == load_tag) && !(dwr_done_valid_i && dwr_done_i.tag == load_tag))
 
 endmodule

@@ -203,7 +203,8 @@ module abz_cmd_fetch
     end
   end
 
-  // Hold each queue's head descriptor, qualified by the queue's own valid flag
+  // Hold each queue's head descriptor, qualified by the queue's own valid flag. The heads stay in
+  // flops, because dispatch reads the chosen head in the cycle it chooses the queue.
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < Queues; q++) begin
       if (beat_fire && sqe_i.last && !fetch_err && (pend_qid == qid_t'(q))) begin

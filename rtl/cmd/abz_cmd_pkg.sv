@@ -156,6 +156,29 @@ package abz_cmd_pkg;
     ring_idx_t   sq_head;
   } tag_alloc_t;
 
+  // Tag table words held in RAM, written at dispatch
+  typedef struct packed {
+    opcode_e     opcode;
+    logic [31:0] job_id;
+    logic        phase;
+    ring_idx_t   sq_head;
+    err_e        local_err;
+  } tag_job_t;
+
+  // Datapath result of a job
+  typedef struct packed {
+    err_e        err;
+    len_t        consumed;
+    logic [31:0] crc32;
+    logic [31:0] adler32;
+  } tag_dp_t;
+
+  // Write engine result of a job
+  typedef struct packed {
+    err_e err;
+    len_t produced;
+  } tag_wr_t;
+
   // Index mask of a ring of 2^log2 slots
   function automatic ring_idx_t ring_mask(ring_log2_t log2);
     logic [RingIdxW:0] size;

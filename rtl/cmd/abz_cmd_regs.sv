@@ -86,6 +86,7 @@ module abz_cmd_regs
   logic      [AxilDataW-1:0] r_data_q;
 
   logic                      engine_enable_q;
+  // Keep queue settings in flops, because every queue and both address adders read them at once
   q_cfg_t    [NumQueues-1:0] q_cfg_q;
   logic      [NumMemIds-1:0] ecc_arm_q;
   logic                      ecc_dual_q;
