@@ -249,6 +249,7 @@ module abz_dma_rd_chan
     end
   end
 
+  // Keep the output FIFO in flops, because four beats would still take six of the smallest macros
   abz_fifo #(
       .T    (rd_beat_t),
       .Depth(OutDepth)
@@ -419,7 +420,7 @@ module abz_dma_rd_chan
   `ABZ_ASSERT(InfoCountAgrees_A, (info_count != '0) == info_out_valid)
   `ABZ_ASSERT(BeatHasInfo_A, beat_valid |-> have_info)
   `ABZ_ASSERT(AbortOnlyWithoutTake_A, abort_i |-> !(out_valid_o && out_ready_i))
-  `ABZ_STATIC_ASSERT(DepthPow2_A, (DataDepth & (DataDepth - 1)) == 0)
+  `ABZ_STATIC_ASSERT(DepthPow2_A, DataDepth == 2 ** $clog2(DataDepth))
 
   `ABZ_COVER(ReadFailed_C, pack_err_abort)
   `ABZ_COVER(ConsumerAbort_C, cons_abort && pack_flush)
