@@ -408,6 +408,8 @@ module abz_dma_wr_chan
 
   assign walk_o = req_i;
 
+  // Keep the W FIFO in flops, because as a RAM FIFO its eight beats would need seven macros and
+  // three output beats, more area than the flops
   abz_fifo #(
       .T    (wr_beat_t),
       .Depth(WDepth)
@@ -423,6 +425,7 @@ module abz_dma_wr_chan
       .count_o    ()
   );
 
+  // Keep the burst FIFO in flops, because four entries would still take two macros
   abz_fifo #(
       .T    (wr_burst_t),
       .Depth(BurstDepth)
@@ -471,7 +474,7 @@ module abz_dma_wr_chan
     end
   end
 
-  abz_fifo #(
+  abz_fifo_ram #(
       .T    (wr_track_t),
       .Depth(TrackDepth)
   ) u_track_fifo (
