@@ -23,9 +23,13 @@ export SDC_FILE = $(ABZ_ROOT)/syn/constraint.sdc
 # Adders stay as generic logic, so no adder map
 export ADDER_MAP_FILE :=
 
-# Two flop FIFOs (the match finder's group FIFO and the encoder's beat FIFO) hold up to
-# 6,960 bits and are fall-through, so they cannot become macros. Raise the limit for them.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# Keep large modules apart, so that technology mapping runs on each alone and the timing
+# report can give figures per unit from one run
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+
+# No array of more than 4,096 bits may stay in flops
+export SYNTH_MEMORY_MAX_BITS = 4096
 
 # RAM macros used by the wrappers
 ABZ_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
