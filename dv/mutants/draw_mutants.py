@@ -44,24 +44,62 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|_en\b|last|busy|full|empty|done|fire|err")
 RESET_VALUE = re.compile(r"^\s*[\w.\[\]]+\s*<=\s*('0|'1|1'b[01]|\d+'[bdh]0+);")
+CONDITIONAL = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+ASSERTION = re.compile(r"^\s*(\w+\s*:\s*)?(assert|assume|cover|restrict)\b|\b(assert|assume|cover)\s+property\b")
 SKIP = re.compile(r"^.*rst_ni.*$|^\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|end|assign\s+\w+\s*=\s*'0;)")
 
 
+def simulation_only(stack):
+    """Tell whether the open conditional branches leave SYNTHESIS undefined."""
+    return any(fact == ("SYNTHESIS", False) for branch in stack for fact in branch["facts"])
+
+
 def candidate_lines(folder):
-    """Yield (path, number, text) of lines that carry an operator."""
+    """Yield (path, number, text) of design lines that carry an operator."""
     paths = [Path(folder)] if folder.endswith(".sv") else sorted(Path(folder).glob("*.sv"))
     for path in paths:
         if path.name.endswith("_pkg.sv"):
             continue
+        stack = []
         depth = 0
+        until_semicolon = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0].rstrip()
-            if depth > 0:
+
+            # Follow the conditional compilation as the macros each open branch defines or not
+            directive = CONDITIONAL.match(code)
+            if directive:
+                word, name = directive.group(1), directive.group(2)
+                if word in ("ifdef", "ifndef"):
+                    condition = (name, word == "ifdef")
+                    stack.append({"conditions": [condition], "facts": [condition]})
+                elif stack and word in ("elsif", "else"):
+                    branch = stack[-1]
+                    failed = [(macro, not defined) for macro, defined in branch["conditions"]]
+                    branch["facts"] = failed + ([(name, True)] if word == "elsif" else [])
+                    if word == "elsif":
+                        branch["conditions"].append((name, True))
+                elif stack and word == "endif":
+                    stack.pop()
+                continue
+            if simulation_only(stack):
+                continue
+
+            # Skip the rest of an assertion or cover statement
+            if depth > 0 or until_semicolon:
                 depth += code.count("(") - code.count(")")
+                if until_semicolon and depth <= 0 and ";" in code:
+                    until_semicolon = False
+                    depth = 0
                 continue
             if "`ABZ_" in code:
                 depth = code.count("(") - code.count(")")
                 continue
+            if ASSERTION.search(code):
+                depth = code.count("(") - code.count(")")
+                until_semicolon = not (depth <= 0 and ";" in code)
+                continue
+
             if SKIP.match(code) or RESET_VALUE.match(code):
                 continue
             if mutate(code) is not None:
