@@ -21,12 +21,21 @@ SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique 
                 --coverage-line --coverage-user
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 MUTANT_PARALLEL ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
+TARGET_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
-.PHONY: all lint lint-verilator lint-slang elab test test-all test-unit test-top perf corpus formal coverage \
+# Macro build of the top level, with the ASAP7 RAM macro models in place of the flop arrays. The
+# model pattern is expanded by run_top.sh, which fails the build when it matches no file. Its
+# coverage data is merged with the rest, because only these runs reach the macro arms of the
+# RAM wrappers, and the lines they share with the flop build only gain hits.
+MACRO_TESTS  := smoke:1 ecc:16 random:18
+MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv
+
+.PHONY: all lint lint-verilator lint-slang elab test test-all test-unit test-top test-top-macro perf \
+        corpus formal coverage \
         coverage-report mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
 
@@ -63,7 +72,7 @@ test:
 test-all:
 	@rm -rf $(BUILD)/results $(BUILD)/coverage/data
 	@mkdir -p $(BUILD)/results $(BUILD)/coverage/data
-	@$(MAKE) --no-print-directory -k -j 3 test-unit test-top || true
+	@$(MAKE) --no-print-directory -k -j $(TARGET_PARALLEL) test-top test-top-macro test-unit || true
 	@dv/scripts/summarize.sh $(BUILD)/results README.md; status=$$?; \
 	  date > $(BUILD)/coverage/data/complete; exit $$status
 
@@ -74,6 +83,10 @@ $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
 
 test-top: corpus
 	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+
+test-top-macro: corpus
+	@TOP_NAME=top_macro dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS) $(MACRO_FLAGS)" "$(RUN_FLAGS)" \
+	  $(MACRO_TESTS)
 
 # Prove the formal properties with SymbiYosys
 formal:
@@ -91,7 +104,7 @@ coverage-report:
 	  echo "== coverage: no current data from make test, running it first"; \
 	  $(MAKE) --no-print-directory test-all || true; \
 	fi
-	@dv/coverage/run_coverage.sh $(BUILD)/coverage
+	@MACRO_TESTS="$(MACRO_TESTS)" dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 # Measure the performance figures alone
 perf: corpus

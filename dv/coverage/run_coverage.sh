@@ -81,6 +81,9 @@ while read -r test seed rest; do
   fi
   expected+=("top_${test}_$seed")
 done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/tb/tests.list)
+for entry in ${MACRO_TESTS:-}; do
+  expected+=("top_macro_${entry%%:*}_${entry##*:}")
+done
 for name in "${expected[@]}"; do
   if [ -s "$data/$name.dat" ]; then
     echo "found  $name" >> "$report/results.txt"
@@ -107,6 +110,7 @@ verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$report/merg
   > /dev/null || exit 1
 
 # Flatten the merged points to one tab-separated record each
+# The RAM macro models under rtl/prim/asap7 stand in for PDK macros, so they are not scored.
 tr '\001\002' '\t=' < "$report/merged.dat" | awk -F'\t' -v quote="'" '
   /^C / {
     file = ""; line = ""; column = ""; type = ""; name = ""; span = ""
@@ -120,7 +124,8 @@ tr '\001\002' '\t=' < "$report/merged.dat" | awk -F'\t' -v quote="'" '
       else if (pair[1] == "S") span = pair[2]
     }
     split($NF, tail, quote " ")
-    if (file ~ /^rtl\//) print type "\t" file "\t" line "\t" column "\t" name "\t" span "\t" tail[2]
+    if (file ~ /^rtl\// && file !~ /^rtl\/prim\/asap7\//)
+      print type "\t" file "\t" line "\t" column "\t" name "\t" span "\t" tail[2]
   }' > "$report/points.tsv"
 
 # Score each RTL unit folder
