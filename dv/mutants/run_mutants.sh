@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.tsv
-parallel=${MUTANT_PARALLEL:-3}
+parallel=${MUTANT_PARALLEL:-$(nproc)}
 jobs=${MUTANT_JOBS:-2}
 only=${MUTANT_ONLY:-}
 out=build/mutants
