@@ -20,7 +20,9 @@ SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique 
                 -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz \
                 --coverage-line --coverage-user
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
-MUTANT_PARALLEL ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
+# Mutant rows run one per core, because a row spends most of its time in Verilator's front end
+# and in the simulation, which use one core each
+MUTANT_PARALLEL ?= $(shell nproc)
 TARGET_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -31,8 +33,10 @@ TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$
 # model pattern is expanded by run_top.sh, which fails the build when it matches no file. Its
 # coverage data is merged with the rest, because only these runs reach the macro arms of the
 # RAM wrappers, and the lines they share with the flop build only gain hits.
+# Its fast-path C++ is compiled at -O1, because gcc at -Os spends about 14 minutes on one file
+# of this build, against 40 s at -O1.
 MACRO_TESTS  := smoke:1 ecc:16 random:18
-MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv
+MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: all lint lint-verilator lint-slang elab test test-all test-unit test-top test-top-macro perf \
         corpus formal coverage \
