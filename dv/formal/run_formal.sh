@@ -6,8 +6,10 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/formal}
 mkdir -p "$build" || exit 1
 build=$(cd "$build" && pwd)
-jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-600}
+jobs=${FORMAL_JOBS:-$(nproc)}
+
+# Allow each file half an hour of wall time, which leaves room for a 2-core machine
+limit=${FORMAL_TIMEOUT:-1800}
 
 # Check the tools before starting
 for tool in sby yosys yosys-abc yosys-smtbmc; do
