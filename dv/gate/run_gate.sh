@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level checks of the synthesized netlist
+# Gate-level checks of a synthesized netlist
 set -u
 dir=$1
 netlist=$2
@@ -7,28 +7,57 @@ top=$3
 sim_flags=$4
 run_flags=$5
 corpus=$6
+shift 6
+checks=("$@")
+tests=()
+for entry in "${checks[@]}"; do
+  [ "$entry" != reset_x ] && tests+=("$entry")
+done
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cells=$flow_home/platforms/asap7/verilog/stdcell
 build_limit=${GATE_BUILD_TIMEOUT:-14400}
 run_limit=${GATE_RUN_TIMEOUT:-3600}
+floor_mb=${GATE_MEM_FLOOR_MB:-2048}
 mkdir -p "$dir"
-status=0
+rm -f "$dir"/*.result
 
 fail() {
   echo "== gate: FAIL ($1)"
   exit 1
 }
 
+# Record one verdict for the summary
+verdict() {
+  echo "$2" > "$dir/$1.result"
+  echo "== gate $1: $2"
+}
+
+# Run one step with the time and memory limits
+limited() {
+  local label=$1 limit=$2 log=$3
+  shift 3
+  python3 dv/gate/run_limited.py --label "$label" --timeout "$limit" --floor-mb "$floor_mb" \
+    --log "$log" -- "$@" | tee -a "$dir/usage.txt"
+  return "${PIPESTATUS[0]}"
+}
+
 # Check tools and inputs
-for tool in yosys verilator iverilog vvp timeout; do
+for tool in yosys verilator iverilog vvp python3; do
   command -v "$tool" > /dev/null || fail "$tool not on PATH"
+done
+[ ${#checks[@]} -gt 0 ] || fail "no checks named in GATE_TESTS"
+for entry in "${tests[@]}"; do
+  [[ $entry =~ ^[a-z0-9_]+:[0-9]+$ ]] || fail "$entry is neither reset_x nor test:seed"
 done
 [ -f "$netlist" ] || fail "no netlist at $netlist, run make synth first"
 cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v 2> /dev/null)
 [ "$(echo "$cell_models" | grep -c .)" -eq 5 ] || fail "ASAP7 RVT cell models missing in $cells"
 grep -qE "^module $top *\(" "$netlist" || fail "no module $top in $netlist"
+: > "$dir/usage.txt"
 echo "== gate: $top netlist $netlist"
-echo "== gate: $(grep -cE '^  [A-Za-z][A-Za-z0-9_]* +[^ ]+ +\($' "$netlist") cells"
+echo "== gate: $(grep -c '^module ' "$netlist") modules," \
+  "$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_[RLS] ' "$netlist") standard cells," \
+  "$(grep -cE '^ +fake[a-z0-9_]+ ' "$netlist") RAM macros"
 
 # Find where the unit sits in the engine
 rtl_files=$(grep -vE '^[-+]' rtl/abz_top.f)
@@ -47,35 +76,51 @@ else
 fi
 echo "== gate: swapped instances $instances"
 
-# Run the top-level smoke test with the netlist in place of the RTL
-run_smoke() {
-  local flat=$dir/${top}_flat.v start code
+# Build the top-level testbench with the netlist in place of the RTL
+build_tb() {
+  local flat="" code missing
   if [ ! -d "$corpus" ]; then
-    echo "== gate smoke: FAIL (no corpus at $corpus)"
+    echo "== gate build: no corpus at $corpus"
     return 1
   fi
 
-  # Flatten the cells for Verilator
-  echo "== gate smoke: flatten with yosys"
-  start=$SECONDS
-  if ! GATE_NETLIST=$netlist GATE_TOP=$top GATE_FLAT=$flat FLOW_HOME=$flow_home TMPDIR=/tmp \
-      timeout "$build_limit" yosys -q -l "$dir/flatten.log" -c dv/gate/flatten.tcl \
-      > /dev/null 2>&1; then
-    tail -n 20 "$dir/flatten.log"
-    echo "== gate smoke: FAIL (yosys could not flatten the netlist)"
+  # Write the cell functions, and flatten a unit so that its modules cannot clash with the RTL
+  echo "== gate build: cell functions$([ "$top" != abz_top ] && echo " and flat $top") in yosys"
+  [ "$top" != abz_top ] && flat=$dir/${top}_flat.v
+  if ! limited yosys "$build_limit" "$dir/yosys.log" env GATE_NETLIST="$netlist" GATE_TOP="$top" \
+      GATE_CELLS="$dir/cells.v" GATE_FLAT="$flat" FLOW_HOME="$flow_home" TMPDIR=/tmp \
+      yosys -c dv/gate/netlist.tcl; then
+    tail -n 20 "$dir/yosys.log"
+    echo "== gate build: yosys could not read the netlist"
     return 1
   fi
-  echo "== gate smoke: flattened in $((SECONDS - start)) s"
 
-  # Drop the testbench forces that pass through a swapped instance. Only the decompressor's
-  # CRC-32 force does so, and smoke never asserts crc_corrupt.
-  grep -nE "(force|release) +$reach" dv/tb/tb_top.sv | sed 's/^/== gate smoke: drop tb_top.sv:/'
+  # Refuse cells whose function yosys could not read, because their outputs would float
+  missing=$(comm -12 \
+    <(sed -nE 's/^Ignoring cell ([A-Za-z0-9_]+) with missing function.*/\1/p' "$dir/yosys.log" | sort -u) \
+    <(grep -oE '^ +[A-Za-z0-9_]+_ASAP7_75t_[RLS] ' "$netlist" | tr -d ' ' | sort -u))
+  if [ -n "$missing" ]; then
+    echo "== gate build: no function for the cells $(echo $missing)"
+    return 1
+  fi
+
+  # Drop the testbench forces that pass through a swapped instance
+  grep -nE "(force|release) +$reach" dv/tb/tb_top.sv | sed 's/^/== gate build: drop tb_top.sv:/'
   grep -vE "(force|release) +$reach" dv/tb/tb_top.sv > "$dir/tb_top.sv"
   if grep -qE "$reach" "$dir/tb_top.sv"; then
     grep -nE "$reach" "$dir/tb_top.sv"
-    echo "== gate smoke: FAIL (testbench still reaches into $instances)"
+    echo "== gate build: testbench still reaches into $instances"
     return 1
   fi
+
+  # Write each cell as its own logic, because Verilator needs far more memory for a cell instance
+  echo "== gate build: cells to logic"
+  if ! limited inline "$build_limit" "$dir/inline.log" \
+      python3 dv/gate/inline_cells.py "$dir/cells.v" "${flat:-$netlist}" "$dir/${top}_gates.v"; then
+    tail -n 5 "$dir/inline.log"
+    return 1
+  fi
+  cat "$dir/inline.log"
 
   # List the sources, keeping the RTL of every other unit
   {
@@ -85,76 +130,116 @@ run_smoke() {
     else
       grep -vxF "$unit_file" rtl/abz_top.f | grep -v '^+incdir+rtl/include$'
     fi
-    echo "$flat"
+    echo "$dir/${top}_gates.v"
     ls rtl/prim/asap7/*.sv
     grep -v -e '^-f rtl/abz_top.f' -e 'tb_top\.sv$' -e '^+incdir+rtl/include' dv/tb/files.f
     echo "$dir/tb_top.sv"
   } > "$dir/files.f"
 
   # Build without line coverage, which would count every gate. The C++ is compiled one file at a
-  # time without optimization, because gcc at -Os takes far longer over a flat netlist than the run.
-  echo "== gate smoke: build"
-  start=$SECONDS
+  # time without optimization, because gcc at -Os takes far longer over a netlist than the run.
+  # The DFG pass is left out because it costs a fifth of the Verilator time on a netlist.
+  echo "== gate build: verilator"
   # shellcheck disable=SC2086
-  timeout "$build_limit" verilator ${sim_flags//--coverage-line/} -Wno-lint -Wno-style \
-    --output-groups 0 -CFLAGS -O0 -f "$dir/files.f" --top-module tb_top -Mdir "$dir/smoke" \
-    > "$dir/smoke_build.log" 2>&1
+  limited verilator "$build_limit" "$dir/build.log" \
+    verilator ${sim_flags//--coverage-line/} -Wno-lint -Wno-style --output-groups 0 -CFLAGS -O0 \
+    -fno-dfg -f "$dir/files.f" --top-module tb_top -Mdir "$dir/obj"
   code=$?
   if [ $code -ne 0 ]; then
-    tail -n 30 "$dir/smoke_build.log"
-    [ $code -eq 124 ] && echo "== gate smoke: FAIL (build time-out after $build_limit s)" \
-      || echo "== gate smoke: FAIL (build)"
+    grep -E "%Error" "$dir/build.log" | head -n 20
+    echo "== gate build: verilator failed with exit $code"
     return 1
   fi
-  echo "== gate smoke: built in $((SECONDS - start)) s"
 
-  echo "== gate smoke: run"
-  start=$SECONDS
-  # shellcheck disable=SC2086
-  timeout "$run_limit" "$dir/smoke/Vtb_top" $run_flags +TEST=smoke +SEED=1 "+corpus=$corpus" \
-    "+verilator+coverage+file+$dir/smoke_coverage.dat" > "$dir/smoke.log" 2>&1
-  code=$?
-  tail -n 5 "$dir/smoke.log"
-  echo "== gate smoke: ran in $((SECONDS - start)) s"
-  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/smoke.log" \
-      && ! grep -qE "TEST FAILED|%Error|%Fatal" "$dir/smoke.log"; then
-    echo "== gate smoke: PASS"
-    return 0
+  # Say whether the record checker found an abz_cmd to bind to
+  if grep -qs u_cmd_sva "$dir"/obj/*.h; then
+    echo "== gate build: abz_cmd_sva is bound"
+  else
+    echo "== gate build: abz_cmd_sva is not bound, because no module abz_cmd is left"
   fi
-  [ $code -eq 124 ] && echo "== gate smoke: FAIL (run time-out after $run_limit s)"
-  echo "== gate smoke: FAIL (exit $code, log $dir/smoke.log)"
-  return 1
 }
 
-run_smoke || status=1
+# Run one top-level test on the built model
+run_test() {
+  local name=${1%%:*} seed=${1##*:} log control code
+  log=$dir/$name.$seed.log
 
-# Leave reset from X in Icarus with the PDK cell models
-echo "== gate reset_x: build"
-# shellcheck disable=SC2086
-if ! python3 dv/gate/make_reset_tb.py "$netlist" "$top" "$dir/tb_reset_x.v"; then
-  echo "== gate reset_x: FAIL (no testbench)"
-  status=1
-elif ! timeout "$build_limit" iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_reset_x \
-    "$dir/tb_reset_x.v" "$netlist" $cell_models "$cells/empty.v" rtl/prim/asap7/*.sv \
-    > "$dir/reset_x_build.log" 2>&1; then
-  grep -v "sorry: ifnone" "$dir/reset_x_build.log" | tail -n 30
-  echo "== gate reset_x: FAIL (build)"
-  status=1
-else
-  echo "== gate reset_x: run"
-  start=$SECONDS
-  timeout "$run_limit" vvp -n "$dir/reset_x.vvp" > "$dir/reset_x.log" 2>&1
+  # Refuse a test that drives a dropped force
+  for control in $(grep -E "(force|release) +$reach" dv/tb/tb_top.sv | grep -oE 'ctl\.[a-z_]+' | sort -u); do
+    if awk -v control="env.$control = 1" -F'"' '/super\.new\("/ { test = $2 }
+        index($0, control) { print test }' dv/tb/*.svh | grep -qx "$name"; then
+      verdict "$name.$seed" "FAIL ($name drives $control, whose force was dropped)"
+      return
+    fi
+  done
+
+  limited "$name.$seed" "$run_limit" "$log" "$dir/obj/Vtb_top" $run_flags "+TEST=$name" \
+    "+SEED=$seed" "+corpus=$corpus" "+verilator+coverage+file+$dir/$name.$seed.dat" > /dev/null
   code=$?
-  grep "^reset_x\|TEST" "$dir/reset_x.log"
-  echo "== gate reset_x: ran in $((SECONDS - start)) s"
-  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/reset_x.log" \
-      && ! grep -q "TEST FAILED" "$dir/reset_x.log"; then
-    echo "== gate reset_x: PASS"
+  tail -n 3 "$log" | sed "s/^/== gate $name.$seed: /"
+  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$log" \
+      && ! grep -qE "TEST FAILED|%Error|%Fatal" "$log"; then
+    verdict "$name.$seed" PASS
   else
-    echo "== gate reset_x: FAIL (exit $code, log $dir/reset_x.log)"
-    status=1
+    verdict "$name.$seed" "FAIL (exit $code, log $log)"
   fi
+}
+
+if [ ${#tests[@]} -eq 0 ]; then
+  echo "== gate: no top-level test named, so no Verilator build"
+elif build_tb; then
+  for entry in "${tests[@]}"; do
+    echo "== gate ${entry/:/.}: run"
+    run_test "$entry" &
+  done
+  wait
+else
+  for entry in "${tests[@]}"; do
+    verdict "${entry/:/.}" "FAIL (no model built)"
+  done
 fi
 
+# Release reset from X in Icarus with the PDK cell models
+reset_x() {
+  local code
+  echo "== gate reset_x: testbench"
+  if ! python3 dv/gate/make_reset_tb.py "$netlist" "$top" "$dir/tb_reset_x.v"; then
+    verdict reset_x "FAIL (no testbench)"
+    return
+  fi
+  echo "== gate reset_x: build"
+  # shellcheck disable=SC2086
+  if ! limited iverilog "$build_limit" "$dir/reset_x_build.log" \
+      iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_reset_x "$dir/tb_reset_x.v" "$netlist" \
+      $cell_models "$cells/empty.v" rtl/prim/asap7/*.sv; then
+    grep -v "sorry: ifnone" "$dir/reset_x_build.log" | tail -n 30
+    verdict reset_x "FAIL (build)"
+    return
+  fi
+  echo "== gate reset_x: run"
+  limited vvp "$run_limit" "$dir/reset_x.log" vvp -n "$dir/reset_x.vvp" > /dev/null
+  code=$?
+  grep "^reset_x\|TEST" "$dir/reset_x.log"
+  if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/reset_x.log" \
+      && ! grep -q "TEST FAILED" "$dir/reset_x.log"; then
+    verdict reset_x PASS
+  else
+    verdict reset_x "FAIL (exit $code, log $dir/reset_x.log)"
+  fi
+}
+
+for entry in "${checks[@]}"; do
+  [ "$entry" = reset_x ] && reset_x
+done
+
+# Summarize every check with its time and memory
+echo "== gate: $top summary"
+cat "$dir/usage.txt"
+status=0
+for entry in "${checks[@]}"; do
+  result=$(cat "$dir/${entry/:/.}.result" 2> /dev/null || echo "FAIL (no verdict)")
+  echo "== gate: ${entry/:/.} $result"
+  [ "$result" = PASS ] || status=1
+done
 echo "== gate: $top $([ $status -eq 0 ] && echo PASS || echo FAIL)"
 exit $status
