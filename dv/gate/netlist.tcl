@@ -49,8 +49,9 @@ if {$flat_out ne ""} {
   }
   yosys read_verilog $netlist
   yosys hierarchy -check -top $top
+  yosys setattr -mod -unset keep_hierarchy
   yosys flatten
-  yosys opt_clean -purge
+  yosys hierarchy -top $top
   yosys stat
   yosys write_verilog -noattr $flat_out
 }
