@@ -174,7 +174,7 @@ run_test() {
   done
 
   limited "$name.$seed" "$run_limit" "$log" "$dir/obj/Vtb_top" $run_flags "+TEST=$name" \
-    "+SEED=$seed" "+corpus=$corpus" "+verilator+coverage+file+$dir/$name.$seed.dat" > /dev/null
+    "+SEED=$seed" "+corpus=$corpus" "+verilator+coverage+file+$dir/$name.$seed.dat"
   code=$?
   tail -n 3 "$log" | sed "s/^/== gate $name.$seed: /"
   if [ $code -eq 0 ] && grep -q "TEST PASSED" "$log" \
@@ -217,7 +217,7 @@ reset_x() {
     return
   fi
   echo "== gate reset_x: run"
-  limited vvp "$run_limit" "$dir/reset_x.log" vvp -n "$dir/reset_x.vvp" > /dev/null
+  limited vvp "$run_limit" "$dir/reset_x.log" vvp -n "$dir/reset_x.vvp"
   code=$?
   grep "^reset_x\|TEST" "$dir/reset_x.log"
   if [ $code -eq 0 ] && grep -q "TEST PASSED" "$dir/reset_x.log" \
