@@ -201,12 +201,15 @@ fi
 
 # Release reset from X in Icarus with the PDK cell models
 reset_x() {
-  local code
+  local code reason
   echo "== gate reset_x: testbench"
-  if ! python3 dv/gate/make_reset_tb.py "$netlist" "$top" "$dir/tb_reset_x.v"; then
-    verdict reset_x "FAIL (no testbench)"
+  if ! python3 dv/gate/make_reset_tb.py "$netlist" "$top" "$dir/tb_reset_x.v" \
+      > "$dir/reset_x_tb.log" 2>&1; then
+    reason=$(tail -n 1 "$dir/reset_x_tb.log")
+    verdict reset_x "FAIL (cannot run, ${reason#make_reset_tb: })"
     return
   fi
+  cat "$dir/reset_x_tb.log"
   echo "== gate reset_x: build"
   # shellcheck disable=SC2086
   if ! limited iverilog "$build_limit" "$dir/reset_x_build.log" \
