@@ -176,7 +176,7 @@ module abz_dma_rd_chan
   logic [$clog2(InfoDepth+1)-1:0] info_count;
 
   // Hold a deep info FIFO in RAM. The eight-entry FIFOs of the descriptor and list channels
-  // stay in flops, because their flops take less area than one macro.
+  // stay in flops, because the wrapper would keep their RAM part in flops too.
   if (InfoDepth > 8) begin : g_info_ram
     abz_fifo_ram #(
         .T    (rd_info_t),
@@ -268,7 +268,7 @@ module abz_dma_rd_chan
     end
   end
 
-  // Keep the output FIFO in flops, because four beats would still take six of the smallest macros
+  // Keep the output FIFO in flops, because a RAM FIFO would hold three of its four beats in flops
   abz_fifo #(
       .T    (rd_beat_t),
       .Depth(OutDepth)

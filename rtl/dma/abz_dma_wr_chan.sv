@@ -408,8 +408,8 @@ module abz_dma_wr_chan
 
   assign walk_o = req_i;
 
-  // Keep the W FIFO in flops, because as a RAM FIFO its eight beats would need seven macros and
-  // three output beats, more area than the flops
+  // Keep the W FIFO in flops, because the wrapper would keep the six RAM beats of a RAM FIFO in
+  // flops too
   abz_fifo #(
       .T    (wr_beat_t),
       .Depth(WDepth)
@@ -425,7 +425,7 @@ module abz_dma_wr_chan
       .count_o    ()
   );
 
-  // Keep the burst FIFO in flops, because four entries would still take two macros
+  // Keep the burst FIFO in flops, because a RAM FIFO would hold three of its four entries in flops
   abz_fifo #(
       .T    (wr_burst_t),
       .Depth(BurstDepth)
