@@ -2,6 +2,7 @@
 rtl/pkg/abz_pkg.sv
 rtl/dma/abz_dma_pkg.sv
 rtl/prim/abz_fifo.sv
+rtl/prim/abz_fifo_ram.sv
 rtl/prim/abz_skid.sv
 rtl/prim/abz_rr_arb.sv
 rtl/prim/abz_ram_1r1w.sv
