@@ -13,19 +13,19 @@ set_max_fanout 24 [current_design]
 repair_design -buffer_gain 4.0
 
 set units {
-  abz_lz_match  u_deflate.u_lz_match.
-  abz_tok_buf   u_deflate.u_tok_buf.
-  abz_huff_tree u_deflate.u_huff_tree.
-  abz_enc       u_deflate.u_enc.
-  abz_deflate   u_deflate.
-  abz_inf_dec   u_inflate.u_dec.
-  abz_inf_copy  u_inflate.u_copy.
-  abz_inflate   u_inflate.
-  abz_dma_rd    u_dma_rd.
-  abz_dma_wr    u_dma_wr.
-  abz_cmd       u_cmd.
-  abz_verify    u_verify.
-  abz_integrity u_integrity.
+  abz_lz_match  u_deflate/u_lz_match/
+  abz_tok_buf   u_deflate/u_tok_buf/
+  abz_huff_tree u_deflate/u_huff_tree/
+  abz_enc       u_deflate/u_enc/
+  abz_deflate   u_deflate/
+  abz_inf_dec   u_inflate/u_dec/
+  abz_inf_copy  u_inflate/u_copy/
+  abz_inflate   u_inflate/
+  abz_dma_rd    u_dma_rd/
+  abz_dma_wr    u_dma_wr/
+  abz_cmd       u_cmd/
+  abz_verify    u_verify/
+  abz_integrity u_integrity/
   abz_top       ""
 }
 if {$::env(DESIGN_NAME) ne "abz_top"} {
@@ -95,6 +95,13 @@ puts "\n== ten worst setup paths (WC), one per endpoint"
 foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -group_path_count 10 \
   -endpoint_path_count 1] {
   puts [format "%9.1f  %s -> %s" [get_property $path slack] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+# Time the decoder's distance table where it sits, since its ports have no budget of their own
+set dtab_cells [get_cells -quiet u_inflate/u_dec/u_dtab/*]
+if {[llength $dtab_cells] > 0} {
+  puts "\n== worst setup path through the distance table (WC)"
+  report_checks -path_delay max -corner WC -path_group clk_i -through $dtab_cells -digits 1
 }
 
 puts "\n== worst setup path in detail (WC)"
