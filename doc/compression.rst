@@ -257,7 +257,8 @@ Memories and latency
      - 16 x 1,024 flops
      - none
    * - Output queue
-     - 40 groups and 32 pending lengths, in flops
+     - 40 groups in a RAM FIFO with a three-group output stage, and 32 pending
+       lengths in flops
      - none
 
 Group ``k`` of the window holds the bytes of one group, and its bank is ``k mod 4``, so the three
@@ -448,8 +449,11 @@ Structure
 Two RAMs sit behind the two-port wrapper. One holds the literal/length codes.
 The other holds the literal/length and distance counts, a symbol pair per row,
 while the block is read and walked, and then the run-length symbols, four per
-row, while the header is assembled. The sorter cells, ranks and merge records
-are flops, because they are read or written at several places per cycle.
+row, while the header is assembled. Each build keeps its node queue, its merge
+record, its leaves in sorted order and its rank table behind the same wrapper.
+A node or step written in the previous cycle is taken from a register, because
+the RAM returns the old word. The sorter cells stay in flops, because every
+insert compares the new leaf with all of them.
 
 Ports
 ~~~~~
@@ -940,7 +944,10 @@ both rings, and the short last group of a job takes a whole slot of the raw ring
      - 8,192 rows of four matches, SECDED
      - Start in the block, length and distance of every match of two blocks
    * - Literal counters
-     - 2 banks of 8 lane copies of 256 counters
+     - 2 banks of 8 lane copies of 256 counters, four counters to a RAM word of
+       64 words. A count reads its word and writes it back a cycle later, and the
+       one counter written in the previous cycle is patched into a word read
+       from the same row
      - Literal counts, cleared as the tree builder reads them
    * - Length and distance counters
      - 2 banks of 29 and 30 flop counters

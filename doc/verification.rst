@@ -454,6 +454,28 @@ The corpus tests need the corpus built first (``make corpus``).
 ``dv/tb/tests.list`` gives the test name and seed of every run in the
 regression, one per line. A run ends with ``TEST PASSED`` or ``TEST FAILED``.
 
+Macro path
+~~~~~~~~~~
+
+In synthesis the RAM wrappers build their arrays from the PDK's macros, and in
+every other build from flops. Two builds in ``make test`` run the macro path
+with the simulation models in ``rtl/prim/asap7``, which return the old word on
+a read of the address being written and X in a cycle without a read. The unit
+testbench ``dv/unit/prim_macro`` checks every wrapper kind and every tiling
+shape that the engine uses against a behavioural reference and against a flop
+twin of the same instance, with same-address reads and writes, idle and
+write-only cycles and back-to-back reads. It also fails if an instance does not
+map to the kind that the wrapper rule gives. The top-level testbench is built a
+second time with ``+define+ABZ_ASAP7_MACROS`` and the models (``make
+test-top-macro``) and runs ``smoke`` (seed 1), ``ecc`` (seed 16) and ``random``
+(seed 18), reported as ``top_macro`` in the summary. The build fails if a model
+file is missing.
+
+On the macro path each two-port wrapper keeps a simulation-only copy of its
+flop path and asserts in every cycle after a read that the macro output matches
+it, so the read-during-write contract that the match window and the literal
+counters rely on is checked wherever the engine runs.
+
 .. list-table:: Plusargs
    :header-rows: 1
    :widths: 24 76
@@ -1259,12 +1281,20 @@ and the new text and the test that must fail. Later draws only add rows, and a r
 table only if it does not build or its line is gone. A row whose line has moved is applied at
 the one place its old text occurs, and four rows follow their line into a new form with the
 same operator change: M10, M14 and M37 into retimed code, and M22 into the hash line as the
-match finder's size parameters rewrote it.
+match finder's size parameters rewrote it. Draws after the first 40 rows pass over
+simulation-only code (``ifndef SYNTHESIS`` blocks and assertion and cover statements). The rows
+drawn before that rule, M26 and M30 among them, stay.
+
+A row names the cheapest test that kills it. M05, M07 and M18 moved from top-level tests to the
+``formal_sva`` unit testbench, and M38 from ``smoke`` to the decompressor unit testbench, each
+after it was shown killed there. Rows whose fault no unit testbench catches keep their
+top-level test.
 
 ``make mutants`` first runs each listed test on the unchanged tree, then applies each row to a
 copy under ``build/mutants`` and runs its test, stopping the test at its first failing check.
 Builds of the top-level testbench compile without C++ optimization, one file per unit, through
-ccache. A build error or a wall-clock time-out is not a kill. A row whose test passes is then
+ccache, so a mutant build recompiles only the files that its fault changes. Rows run one per
+core (``MUTANT_PARALLEL``). A build error or a wall-clock time-out is not a kill. A row whose test passes is then
 given to its equivalence proof in ``dv/mutants/eqy``, if it has one. The run fails if a row
 survives without a proof or a waiver in ``dv/mutants/waivers.tsv`` (at most two, each with its
 reason), or if a row did not run.
@@ -1302,8 +1332,17 @@ The design is synthesized and laid out with the stock OpenROAD flow on the ASAP7
 PDK. One configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``) serve every run. ``clk_i`` has a period of 3,000 ps.
 Timing is checked at two corners, WC (slow, SS libraries) and BC (fast, FF
-libraries). The RAM wrappers map arrays of more than 4,096 bits to the PDK's
-fakeram and fakeregfile macros, and smaller arrays stay as flops.
+libraries). Each RAM wrapper instance chooses between flops and the PDK's
+fakeram and fakeregfile macros. It uses macros when the cheapest tiling of one
+macro kind, from the LEF sizes, takes less area than its flops at 0.40 um2 a bit
+(a DFFHQNx1 and its share of the read mux), or when the array holds more than
+4,096 bits. The footprint does not count the macro halo of the floorplan. An
+instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
+comment, and so does every other array of storage left in flops. The flow
+refuses an array of more than 4,096 bits in flops (``SYNTH_MEMORY_MAX_BITS``).
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
+1,000 NAND2 equivalents is kept apart, so technology mapping runs on each
+module alone and one run gives the figures of every unit.
 
 Every port other than ``clk_i`` has its own minimum and maximum delay, which
 leaves a third of the cycle to the logic outside the block:
@@ -1618,62 +1657,91 @@ Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
 ``make gate`` checks a netlist written by ``make synth``. ``GATE_TOP`` names the
-synthesized module, either ``abz_top`` (the default) or one of the units
-``abz_cksum``, ``abz_verify``, ``abz_cmd``, ``abz_dma_rd``, ``abz_dma_wr``,
-``abz_enc``, ``abz_lz_match``, ``abz_tok_buf``, ``abz_huff_tree`` and
-``abz_inflate``. ``GATE_NETLIST`` gives the netlist if it is not the one under
-``build/syn``. Work files are placed under ``build/gate/<top>``. For example::
+synthesized module, ``abz_top`` (the default) or one unit, and ``GATE_NETLIST``
+gives the netlist if it is not the one under ``build/syn``. ``GATE_TESTS``
+lists the checks, by default ``smoke:1 verify_errors:22 reset_x``: top-level
+tests by name and seed, and the reset check. Each check prints its own PASS or
+FAIL, and the target fails if any check fails or cannot run. Work files are
+placed under ``build/gate/<top>``. For example::
 
    make gate JOBS=2 GATE_TOP=abz_verify \
      GATE_NETLIST=<work>/syn/results/asap7/abadan_cde/abz_verify/1_2_yosys.v
 
-The whole engine does not finish synthesis on this machine, because technology
-mapping of ``abz_top`` needs more than 7.5 GB and runs for hours. There is no
-netlist of ``abz_top``, so you check each unit's netlist instead, in the
-engine's own testbench with every other unit in RTL.
+The top-level tests run in Verilator with the netlist in place of the unit's
+RTL. Verilator cannot read the PDK's cell models, so ``dv/gate/netlist.tcl``
+writes a model of every logic cell as one expression from its Liberty function
+and the flops and latches as Liberty gives them, and ``dv/gate/inline_cells.py``
+replaces each cell instance with its logic. A netlist that uses a cell without
+a Liberty function (a clock gate, for example) is refused. A hierarchical
+netlist is taken as it is, every module included. The RAM macros run on the
+models in ``rtl/prim/asap7``. The sources are those of ``rtl/abz_top.f``
+without the file that defines the unit, so every instance of the unit runs as
+the netlist, and for ``abz_top`` only the packages are kept. The testbench is
+used unchanged, except that a test which forces a signal inside a swapped
+instance is failed by name (``verify_compare`` forces the decompressor's CRC-32
+through ``crc_corrupt``). ``smoke`` and ``verify_errors`` force nothing, so
+``verify_errors`` runs the CRC error path of the verify jobs on the netlist.
 
-The first check runs the top-level test ``smoke`` (seed 1) in Verilator with the
-netlist in place of the unit's RTL. Yosys reads the functions of the ASAP7 cells
-from their Liberty files, flattens the cells into the netlist and writes plain
-Verilog, because Verilator cannot read the PDK's cell models. The RAM macros are
-simulated by the models in ``rtl/prim/asap7``. The sources are those of
-``rtl/abz_top.f`` without the file that defines the unit, so every instance of
-the unit runs as the netlist. ``abz_cksum`` has three instances: the checksum
-units of the compressor and the decompressor, and the gzip header CRC
-(``u_hcrc``). For ``abz_top`` only the packages are kept.
-
-The testbench is used unchanged except for a ``force`` or ``release`` that
-passes through a swapped instance. Only the force on the decompressor's CRC-32
-does so, and it is dropped for ``abz_inflate`` and ``abz_top`` because
-``smoke`` never asserts ``crc_corrupt``. The check fails if any other line of
-the testbench reaches into a swapped instance. The command processor's record
-checker (``abz_cmd_sva``) is bound to ``abz_cmd`` through its ports only, so it
-also checks the netlist of that unit. The build collects no line coverage and
-compiles the C++ without optimization to keep the build time of a large netlist
-down.
-
-A copy of the ``abz_cksum`` netlist with one gate changed was run once to show
-that the netlist is what is simulated. The cell that drives bit 0 of the next
-CRC-32 state was changed from an OA21 to an AO21, and ``smoke`` failed with
-wrong CRC-32 values in six of its seven jobs.
-
-The second check starts the netlist from X in Icarus Verilog with the PDK's own
+The reset check starts the netlist from X in Icarus Verilog with the PDK's own
 cell models (``*_RVT_TT_*.v`` and ``empty.v``) and the RAM models.
-``dv/gate/make_reset_tb.py`` writes a testbench from the netlist's ports. It
-holds ``rst_ni`` low for 8 cycles with the clock running and every other input
-at 0, then releases it and checks at every falling edge for 64 cycles that every
-bit of every output named ``*ready_o``, ``*valid_o`` or ``irq_o`` is 0 or 1. It
-also checks once at the end of reset. If the top has no such output, the
-testbench cannot be written and the check fails. This is the case for
-``abz_cksum``, whose only outputs are ``crc32_o`` and ``adler32_o``.
+``dv/gate/make_reset_tb.py`` writes the testbench from the netlist's ports and
+a rule per top. It holds ``rst_ni`` low for 8 cycles with the clock running
+and every other input at 0, then checks at every falling edge for 64 cycles:
 
-The script fails when a tool, the netlist, the module or the cell models are
-missing, when a build fails or takes longer than ``GATE_BUILD_TIMEOUT``
-(14,400 s), when a run takes longer than ``GATE_RUN_TIMEOUT`` (3,600 s), and
-when a run does not end with ``TEST PASSED``. The Verilator build allocated
-1.1 GB for the ``abz_cmd`` netlist and 4.5 GB for the ``abz_lz_match``
-netlist, so check the free memory before you build a larger unit beside other
-jobs.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Top
+     - Outputs checked
+   * - ``abz_top``
+     - Every ready, valid and ``irq_o`` bit is 0 during reset and known after
+       it. The AXI valids and ``irq_o`` stay 0 after reset.
+   * - ``abz_cksum``
+     - ``crc32_o`` reads 00000000 and ``adler32_o`` reads 00000001, the
+       cleared state of the checksum unit
+   * - ``abz_integrity``
+     - The error counters read 0 and ``inj_o`` is known
+   * - Other units
+     - Every ready and valid output is known
+
+A top that has no output its reset defines fails the check as "cannot run".
+
+``dv/gate/run_limited.py`` runs every step with a time limit
+(``GATE_BUILD_TIMEOUT``, 14,400 s, and ``GATE_RUN_TIMEOUT``, 3,600 s) and stops
+it when free memory falls below ``GATE_MEM_FLOOR_MB`` (2,048 MB). It writes the
+wall time and peak memory of each step to ``build/gate/<top>/usage.txt``.
+
+The Verilator build needs about 15 KB for each cell of the netlist (a test
+build of 113,000 cells took 1.66 GB) and Icarus about 10 KB. The ``abz_top``
+netlist of the whole-engine run has about 1.58 million cells, so its top-level
+tests would need 20 to 23 GB and its reset check about 16 GB. Neither fits on
+a 24 GB machine beside other work, and neither has run (see the known issues).
+The rewrite of that netlist ran (44 s, 74 cell types, no clock gate), and the
+reset testbench was written for its 49 bits.
+
+.. list-table:: Gate-level runs of the current flow
+   :header-rows: 1
+
+   * - Netlist
+     - Checks
+     - Result, time, peak memory
+   * - ``abz_integrity``, full size, commit 4bfac17 (1,134 cells)
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Build 238 s and 1.56 GB, runs 5 s and 49 s
+   * - ``abz_cksum``, commit 4bfac17 (4,643 cells, one module)
+     - ``reset_x``
+     - Passed, 64 bits, 1 s a step. Expecting 0 from ``adler32_o`` makes it fail
+   * - ``abz_huff_tree``, commit 398a574 (230,880 cells, 11 modules, 7 macros)
+     - ``reset_x``
+     - Passed. Icarus build 37 s and 2.33 GB, run 39 s and 0.85 GB
+
+The ``abz_integrity`` run used the flow as it was before the cell rewrite,
+which was checked against Icarus with the PDK models on that netlist over
+20,000 random cycles with no mismatch.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The table lists the runs of ``make gate JOBS=2 GATE_TOP=<unit>
 GATE_NETLIST=<netlist>`` on the netlists of ``make synth SYN_TOP=<unit>`` at
@@ -1740,6 +1808,7 @@ The ``abz_dma_rd`` and ``abz_tok_buf`` netlists (commit 866d1f0) were run later
 than the others, with the rest of the engine in the RTL of commit 7272bf7,
 which differs from 866d1f0 in size parameters and timing changes of other
 units.
-``abz_inflate`` has not been run, because its synthesis at full size did not
-finish. ``abz_top`` has no netlist, so ``make gate`` with the default top has
-not run either.
+They used the earlier flow, which flattened the cells with Yosys, ran
+``smoke`` alone and checked only ready, valid and ``irq_o`` outputs after reset,
+so the reset check of ``abz_cksum`` had nothing to check. ``abz_inflate`` was not
+run, because its full-size synthesis had not finished then.
