@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the architecture. They worked concrete cases through it and
 reported the faults they could show. A second reading of the architecture later
-added four cases (R2 rows). Every fix below is part of the design you receive.
+added four cases (R2 rows), and a reading of the move of storage into RAM
+macros added five (R3 rows). Every fix below is part of the design you receive.
 The last column names the test or run that covers the case. A test name is a
 top-level test selected with ``+TEST`` unless it names a unit testbench.
 
@@ -175,3 +176,52 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        reset is counted from it.
      - ``reset_traffic`` (first-cycle access after a release at a random
        phase); reset assertions in the top
+   * - R3-1
+     - The first group after reset reaches the literal counters before their
+       256-cycle clear has ended, so a count starts from a random value and
+       can wrap.
+     - serious
+     - No change. The token buffer takes no group until the clear has ended,
+       as before the counters moved into RAM, and an assertion checks that no
+       counter request arrives during the clear.
+     - ``reset_traffic`` (first-cycle access after reset); the
+       ``NoRequestInInit_A`` assertion of the counters
+   * - R3-2
+     - A count reads a counter RAM word in the cycle that the previous count of
+       the same row writes it back. The RAM returns the old word, so one of
+       the two counts is lost.
+     - serious
+     - The counter written back in that cycle is patched into the word read.
+       Only that one counter can be stale, because the write lands before any
+       later read.
+     - ``sizes``, ``fibonacci`` and ``random`` (same-row and same-counter
+       cover points hit); a simulation-only copy of the counters that checks
+       every patched word
+   * - R3-3
+     - A symbol used in one block and unused in the next keeps its old rank in
+       the tree builder's rank table, gets a length, and the code set becomes
+       over-subscribed.
+     - serious
+     - No change. Every symbol's entry is written as the counts are loaded,
+       used or not, so no entry survives from an earlier block.
+     - ``huff_tree`` unit testbench (random alphabets block after block, a
+       single distance code after a full one, every symbol used once); Kraft
+       checks in the scoreboard
+   * - R3-4
+     - A job's output write fails with SLVERR and its datapath then reports
+       the job good. With one record word per writer, a record built from the
+       last writer alone reports the job as good.
+     - serious
+     - No change. The record takes the datapath's error if it has one and the
+       write client's error otherwise, and its byte counts from each writer's
+       own word.
+     - ``axi_errors``, ``queue_errors``
+   * - R3-5
+     - The registered "literal/length lengths known" flag starts the table
+       build a cycle later, so every dynamic block takes one more cycle.
+     - minor
+     - The table build now takes its first limit step in its start cycle,
+       which gives the cycle back.
+     - ``inflate`` unit testbench (block times identical, the last length
+       write meeting the table start); ``perf_decompress`` (cycle count
+       identical)
