@@ -78,7 +78,13 @@ multiply driven net. `make coverage` judges the coverage data of that run agains
 runs the SymbiYosys proofs in `dv/formal`. `make mutants` applies each deliberate
 fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test. `.ci/run`
 installs the Debian packages the checks use and runs the same command, printing
-the time of each target.
+the time of each target and a closing `tests: N passed, N failed` line.
+
+`make test` also builds the top-level testbench a second time with
+`ABZ_ASAP7_MACROS` and the RAM macro models of `rtl/prim/asap7`, and runs
+`smoke`, `ecc` and `random` on it (`make test-top-macro`, reported as
+`top_macro`), so the macro path that synthesis uses is simulated too. The unit
+testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 
 `make synth` (whole engine, or `SYN_TOP=<unit>`), `make pnr PNR_TOP=<unit>` and
 `make gate` run the ASAP7 flow in `$FLOW_HOME` and are not part of CI.
@@ -112,32 +118,40 @@ same data.
 
 ### Synthesis
 
-Post-synthesis figures at 3 ns on ASAP7, slow corner, after buffering nets to a
-fanout of 24, from `make synth SYN_TOP=<unit>` for each unit alone at its
-default size. Slack is for `clk_i` paths with the port budgets of
-`syn/constraint.sdc`. The whole engine did not finish synthesis on this machine
-(see the known issues), so there is no row for `abz_top`.
+`make synth` synthesizes the whole engine hierarchically at 3 ns on ASAP7 and
+times it at the slow corner after buffering nets to a fanout of 24. Every RAM
+wrapper chooses flops or macros by footprint, and no array of more than 4,096
+bits is left in flops (verification document, Synthesis and layout). Slack is
+for `clk_i` paths with the port budgets of `syn/constraint.sdc`.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
-|---|---:|---:|---:|---:|---|
-| `abz_cksum` | 5,011 | 571 | 0 | +485.8 | 866d1f0 |
-| `abz_verify` | 22,142 | 2,875 | 0 | +486.2 | 866d1f0 |
-| `abz_cmd` | 76,058 | 9,735 | 0 | +738.7 | 866d1f0 |
-| `abz_dma_wr` | 85,440 | 10,447 | 0 | +572.6 | ec72367 |
-| `abz_enc` | 107,425 | 22,826 | 34 | +549.8 | 866d1f0 |
-| `abz_dma_rd` | 176,143 | 25,255 | 8 | +637.7 | 866d1f0 |
-| `abz_huff_tree` | 225,850 | 28,164 | 7 | +578.8 | 866d1f0 |
-| `abz_lz_match` | 309,367 | 146,533 | 384 | +990.7 | 866d1f0 |
-| `abz_tok_buf` | 421,316 | 155,235 | 352 | +255.7 | 866d1f0 |
-| `abz_inflate` | not finished | | | | |
+| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Time, peak memory | Commit |
+|---|---:|---:|---:|---:|---|---|
+| `make synth` (`abz_top`), before the RAM mapping | 1,733,535 | 456,125 | 857 | -1,199.3 | 2 h 1 min, 6.1 GB | a7d6132 |
 
-Every worst path above is a port path with the 1,000 ps port budget on one
-side. Since 866d1f0 the units have gained size parameters whose defaults keep
-the logic, the tree builder registers the rank in its length lookup, and the
-decoder forms the distance value a stage after its loop. Those units were not
-synthesized again at full size. The tree builder's builds and the decoder at a
-reduced size were, with no negative slack, and the reduced-size and block runs
-are listed in the verification document (Synthesis results).
+The worst paths of that run all start at the decoder's bit window and run
+through the code-length decode of the dynamic header into the header state
+(4,166 ps of arrival at WC). Earlier runs of the decoder used one code-length
+lane, which hides this path. It is listed in the known issues.
+
+Before the RAM mapping the units were synthesized one by one (`make synth
+SYN_TOP=<unit>`, commit 866d1f0 unless noted). Each unit's own run after the
+mapping is listed beside it. The tree builder's "before" figure is from its
+own run at commit 4bfac17.
+
+| Unit | Cells before | Area before (um2) | Cells after | Area after (um2) | Macros after | Slack after (ps) | Commit after |
+|---|---:|---:|---:|---:|---:|---:|---|
+| `abz_cmd` | 76,058 | 9,735 | 60,341 | 8,481 | 10 | +811.3 | a9059fb |
+| `abz_dma_wr` | 85,440 (ec72367) | 10,447 | 80,968 | 10,423 | 3 | +493.3 | c8b5ccf |
+| `abz_dma_rd` | 176,143 | 25,255 | 124,784 | 21,700 | 40 | +689.0 | a9059fb |
+| `abz_enc` | 107,425 | 22,826 | 90,234 | 21,098 | 40 | +896.3 | 79b00ee |
+| `abz_huff_tree` | 252,784 (4bfac17) | 30,014 | 218,569 | 27,887 | 26 | +728.8 | 398a574 |
+| `abz_lz_match` | 309,367 | 146,533 | 277,365 | 143,366 | 387 | +1,250.4 | 79b00ee |
+| `abz_tok_buf` | 421,316 | 155,235 | 91,401 | 113,800 | 368 | +379.4 | 6e83688 |
+
+`abz_cksum` (5,011 cells, +485.8 ps), `abz_verify` (22,142 cells, +486.2 ps)
+and `abz_inflate` kept their RTL storage and were not run again alone. The
+decoder's arrays stay in flops, each with its reason at the array, because they
+are read or written at several places per cycle.
 
 ### Layout
 
@@ -148,7 +162,7 @@ Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` and passes
 |---|---:|---|---|---|---|
 | `abz_cksum`, full | 4,727 | all nets, 0 | +408.9, +1,275.5 | +11.3, +46.9 | passes |
 | `abz_verify`, full | 23,676 | all nets, 0 | +203.8, +610.1 | +41.8, +47.6 | passes |
-| `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 29,301 | not finished | +798.6, +1,390.7 after global routing | +41.3, +36.6 after global routing | not run |
+| `abz_integrity`, full (4bfac17) | 1,567 | all nets, 0 | +1,677.7, +1,849.7 | +1.3, +37.5 | passes |
 
 No other unit has been laid out (see the known issues).
 
@@ -160,11 +174,11 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Whole-engine synthesis (`make synth`) | check not complete | Three runs of `abz_top` were stopped for memory or were still in technology mapping after more than an hour, with a peak above 7.5 GB. The engine is synthesized unit by unit from the same configuration instead. `abz_inflate` at full size was still in technology mapping after two hours, so its timing comes from a reduced size (`HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes 1`, 140,279 cells, +179.7 ps) |
-| Timing at 3 ns | partly shown | Every unit synthesized at full size meets 3 ns (table above). The rows are for commit 866d1f0 except the write engine. The full-size `abz_inflate`, and `abz_huff_tree` with its registered lookup, have not been synthesized at their current RTL |
-| Area | design | `abz_tok_buf` keeps 57,344 bits of literal counters in flops, because each counter RAM (256 by 14 bits) is under the 4,096-bit macro limit, and tiles its rings over 352 small register-file macros. The match finder spends about 58,000 cells on its row-valid flags and 30,000 on a 40-group output FIFO in flops. `abz_dma_rd` keeps five 8-beat channel buffers in flops (2,048 bits each). A lower macro limit for these arrays, or shared RAMs, is not done |
-| Layout (`make pnr`) | check not complete | Three units were laid out, and two of those layouts finished and pass `make pnr-check` (`abz_cksum` and `abz_verify`, full size). The distance build of the tree builder (`abz_huff_build`) was laid out twice. The first run had -200 ps setup at WC after global routing, and the second, with the registered lookup, has +798.6 ps there. The second run was stopped in detailed routing with 8,168 violations after the first pass. The reduced command processor, write engine and read engine were started and stopped when the machine ran short of memory. The match finder, decoder and token buffer stay above 130,000 cells at their smallest parameter settings. The encoder has no setting under 35,000 cells, and the literal/length build has 165,605 cells. No layout with a RAM macro has finished |
-| Gate-level checks (`make gate`) | check not complete | Nine unit netlists of commit 866d1f0 (`abz_cksum`, `abz_verify`, `abz_cmd`, `abz_dma_wr`, `abz_enc`, `abz_dma_rd`, `abz_huff_tree`, `abz_lz_match`, `abz_tok_buf`) each passed `smoke` inside the engine with every other unit in RTL. Eight of them left reset from X with every ready, valid and irq output known. `abz_cksum` has no such output, so its reset check fails. `abz_inflate` (no full-size netlist) and `abz_top` have not run. No run has used a `fakeram` macro model, and `smoke` does not exercise the CRC error path |
+| Whole-engine synthesis (`make synth`) | done, timing missed | `abz_top` now finishes, hierarchically, in 2 h 1 min with a peak of 6.1 GB (commit a7d6132, before the RAM mapping, table above). Attempt two on the mapped RTL is listed in the verification document (Synthesis results) |
+| Timing at 3 ns | missed | The whole-engine run has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of two lanes, consume and header state. The unit runs of every other unit meet 3 ns. The path is not fixed in this release |
+| Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
+| Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
 | CI on 2 cores | aim missed | The last `.ci/run` on a clean clone (commit d41d4e1, this 8-core machine, shared with two layout runs) took 2,752 s: lint 37 s, test 697 s, elab 92 s, coverage 4 s, formal 280 s and mutants 1,634 s. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
