@@ -167,7 +167,7 @@ module abz_inf_dec
       .start_i    (hdr_start),
       .abort_i    (hdr_abort),
       .fixed_i    (lens_fixed),
-      .bits_i     (win_q[63:0]),
+      .bits_i     (win_q),
       .nbits_i    (nbits_q),
       .exhausted_i(src_exhausted),
       .consume_o  (hdr_consume),
@@ -671,9 +671,12 @@ module abz_inf_dec
       .count_o    (fifo_count)
   );
 
-  // Leave the header parsers when the source ends inside a header
-  assign frame_abort = (state_q == DecFrame) && (state_d != DecFrame) && !frame_done;
-  assign hdr_abort   = (state_q == DecDynHdr) && (state_d != DecDynHdr);
+  // Leave the header parsers when the source ends inside a header. Both are formed from the exits
+  // of their own state rather than from state_d, to keep the consume of the other states off
+  // their paths.
+  assign frame_abort = (state_q == DecFrame) && !frame_done && src_exhausted && frame_wait;
+  assign hdr_abort = (state_q == DecDynHdr) &&
+      (hdr_err != ErrNone || hdr_done || (src_exhausted && hdr_stall));
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
@@ -687,6 +690,9 @@ module abz_inf_dec
   `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
   `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
   `ABZ_ASSERT(DecFixedStartWaits, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
+  `ABZ_ASSERT(DecFrameAbortExits,
+              frame_abort == (state_q == DecFrame && state_d != DecFrame && !frame_done))
+  `ABZ_ASSERT(DecHdrAbortExits, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
   `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
 
 endmodule
