@@ -1438,14 +1438,29 @@ module tb_inflate #(
     ll_pending_q <= pending && rst_ni;
   end
 
-  // Header and table cycles of dynamic blocks
+  // Code-length symbols decoded ahead and then dropped, because a waiting symbol ran past the
+  // bits it was decoded from, and headers stopped by the end of the source
+  int hdr_redecodes;
+  int hdr_stuck;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_dec.u_hdr.pend_valid_q && !u_dut.u_dec.u_hdr.pend_valid_d &&
+        !u_dut.u_dec.u_hdr.finish && u_dut.u_dec.u_hdr.err == ErrNone &&
+        !u_dut.u_dec.u_hdr.abort_i) begin
+      hdr_redecodes++;
+    end
+    if (rst_ni && u_dut.u_dec.u_hdr.pend_stuck) hdr_stuck++;
+  end
+
+  // Header and table cycles of dynamic blocks, measured at the full source rate
   int     dyn_blocks;
   longint dyn_cycles;
   int     dyn_max;
   int     dyn_run;
+  bit     slow_source;
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && !slow_source) begin
       if (u_dut.u_dec.state_q inside {abz_inflate_pkg::DecDynHdr, abz_inflate_pkg::DecDynWait}) begin
         dyn_run++;
       end else if (dyn_run != 0) begin
@@ -1896,6 +1911,7 @@ module tb_inflate #(
     dyn_cycles        = 0;
     dyn_max           = 0;
     dyn_run           = 0;
+    slow_source       = 1'b0;
     early_starts      = 0;
     landing_starts    = 0;
     rst_ni            = 1'b0;
@@ -1938,6 +1954,11 @@ module tb_inflate #(
         $display("throughput");
         run_perf();
         run_corpus();
+        first = cases.size();
+        $display("zlib streams, slow source");
+        build_random(8);
+        slow_source = 1'b1;
+        run_batch(first, cases.size(), 95);
       end
       begin
         watchdog = 0;
@@ -1965,6 +1986,12 @@ module tb_inflate #(
     if (early_starts != 0 || landing_starts == 0) begin
       fails++;
       $display("FAIL table start against the literal/length writes");
+    end
+    $display("code-length symbols decoded again: %0d times, headers stopped at the source end: %0d",
+             hdr_redecodes, hdr_stuck);
+    if (hdr_redecodes == 0) begin
+      fails++;
+      $display("FAIL no code-length symbol was decoded again");
     end
     $display("dynamic headers: %0d blocks, %0d cycles average, %0d most (target 300)", dyn_blocks,
              (dyn_blocks == 0) ? 0 : dyn_cycles / dyn_blocks, dyn_max);
