@@ -153,23 +153,32 @@ module abz_inf_cl
     end
   end
 
-  // Each symbol starts where the one before it ends. The end of every offset is added up front,
-  // so that the chain from one symbol to the next is a select alone.
+  // Each symbol starts where the one before it ends. The start is carried as a one-hot vector,
+  // so that every step of the chain is an AND-OR select with no compare in front of it.
+  localparam int unsigned SpanW = LastOffset + ClBitsW + 1;
+
+  logic [LastOffset:0][SpanW-1:0] dec_next;
+
+  for (genvar o = 0; o <= LastOffset; o++) begin : gen_next
+    assign dec_next[o] = SpanW'(1) << dec_end[o];
+  end
+
   always_comb begin
-    logic [5:0] offset;
-    offset = '0;
+    logic [SpanW-1:0] start;
+    logic [SpanW-1:0] next;
+    start = SpanW'(1);
     for (int unsigned k = 0; k < ClLanes; k++) begin
       sym_o[k]   = '0;
       count_o[k] = '0;
       end_o[k]   = '0;
+      next       = '0;
       for (int unsigned o = 0; o <= k * ClBitsW; o++) begin
-        if (offset == 6'(o)) begin
-          sym_o[k]   = dec_sym[o];
-          count_o[k] = dec_count[o];
-          end_o[k]   = dec_end[o];
-        end
+        sym_o[k]   = sym_o[k] | ({SymW{start[o]}} & dec_sym[o]);
+        count_o[k] = count_o[k] | ({8{start[o]}} & dec_count[o]);
+        end_o[k]   = end_o[k] | ({6{start[o]}} & dec_end[o]);
+        next       = next | ({SpanW{start[o]}} & dec_next[o]);
       end
-      offset = end_o[k];
+      start = next;
     end
   end
 
