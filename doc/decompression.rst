@@ -180,6 +180,10 @@ it. A dynamic block carries its own codes.
 The header of a dynamic block is read by the header parser (``abz_inf_hdr``)
 inside the decoder, which also holds the code lengths. It reads the code-length
 code in one cycle and then up to four code-length symbols a cycle. The
+symbols are decoded into registers a cycle before they are taken, so the
+decode does not drive the consume or the header state in the same cycle. A
+decoded symbol whose bits had not all arrived when it was decoded is dropped
+and decoded again. The
 literal/length decode table has a 10-bit primary part and secondary tables for
 longer codes. It is built several
 entries a cycle, and its build starts as soon as the last literal/length code
@@ -536,7 +540,7 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - Result
      - Target
    * - Verdicts matching zlib (directed, zlib-made and bit-flipped streams)
-     - 273 of 273
+     - 285 of 285
      - every stream
    * - Corpus whole files, level 6, bytes per cycle over all bytes
      - 3.65 (26 files)
@@ -551,9 +555,11 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 192 cycles on average, 289 at most (264 blocks)
+     - 192 cycles on average, 290 at most (264 blocks)
      - at most 300
 
+The header figure was 191 on average and 289 at most before the code-length
+symbols were registered. The figures below come from the RTL before that change.
 The same testbench built with ``-GTabLanes=2 -GSortLanes=2 -GClLanes=1``
 (the make target has no switch for this, so it was built by hand with the flags
 of ``make test-inflate``) matched zlib on 273 of 273 streams, and header
@@ -571,8 +577,13 @@ The unit was synthesized at a reduced size with ``make synth
 SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes
 1"`` (ASAP7, slow corner, 3 ns, high-fanout nets buffered). This size keeps
 the decode loop, the 20 distance decoders, the table build and the copier, and
-its memories are macros. The full-size unit has not finished synthesis on this
-machine, so its timing at 3 ns has not been shown.
+its memories are macros. That size has one code-length lane, which hides the
+header path. The first whole-engine run (``make synth``, commit a7d6132, four
+lanes) had -1,199.3 ps at WC from the bit window through the code-length decode
+into the header state, and a unit run at ``HistBytes 4096 TabLanes 2 SortLanes
+2`` on the same RTL had -1,184.1 ps on that path. The code-length symbols are
+now registered after the decode, which takes the decode off that path. The
+timing of that change has not been measured.
 
 .. list-table::
    :header-rows: 1
