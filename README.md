@@ -131,7 +131,8 @@ for `clk_i` paths with the port budgets of `syn/constraint.sdc`.
 The worst paths of that run all start at the decoder's bit window and run
 through the code-length decode of the dynamic header into the header state
 (4,166 ps of arrival at WC). Earlier runs of the decoder used one code-length
-lane, which hides this path. It is listed in the known issues.
+lane, which hides this path. The header parse now registers the decoded
+symbols, but that RTL has not been synthesized (known issues).
 
 Before the RAM mapping the units were synthesized one by one (`make synth
 SYN_TOP=<unit>`, commit 866d1f0 unless noted). Each unit's own run after the
@@ -175,7 +176,7 @@ here as KNOWN and does not fail on it.
 | Item | Kind | Status and reason |
 |---|---|---|
 | Whole-engine synthesis (`make synth`) | done, timing missed | `abz_top` now finishes, hierarchically, in 2 h 1 min with a peak of 6.1 GB (commit a7d6132, before the RAM mapping, table above). Attempt two on the mapped RTL is listed in the verification document (Synthesis results) |
-| Timing at 3 ns | missed | The whole-engine run has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of two lanes, consume and header state. The unit runs of every other unit meet 3 ns. The path is not fixed in this release |
+| Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
 | Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
