@@ -1614,6 +1614,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +203.8, +610.1
      - +41.8, +47.6
      - 117 min, 8.1 GB
+   * - ``abz_integrity``, full (``make pnr PNR_TOP=abz_integrity PNR_CORES=2``), commit 4bfac17
+     - 1,567
+     - all nets, 0
+     - +1,677.7, +1,849.7
+     - +1.3, +37.5
+     - 13 min, 1.3 GB
    * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``), commit 8ab28e1
      - 29,301 after synthesis
      - not finished
@@ -1651,7 +1657,13 @@ The other units have not been laid out:
   be laid out alone, but have not been.
 * The literal/length build of the tree builder has 165,605 cells.
 
-No layout with a RAM macro has finished.
+``abz_integrity`` passes ``make pnr-check``. The distance build was laid out a
+third time at commit 8b21de1, where its node queue, merge record and rank
+tables sit in ``fakeregfile_32x46`` macros (28,086 cells after synthesis). The
+clock had +598.9 ps at WC after global routing, and detailed routing had 7,726
+violations after its first pass at a peak of 8.3 GB. It was stopped in the
+second pass when the session ran out of time, so no layout with a RAM macro has
+finished.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
