@@ -178,7 +178,7 @@ here as KNOWN and does not fail on it.
 | Whole-engine synthesis (`make synth`) | done, timing missed | `abz_top` now finishes, hierarchically, in 2 h 1 min with a peak of 6.1 GB (commit a7d6132, before the RAM mapping, table above). Attempt two on the mapped RTL is listed in the verification document (Synthesis results) |
 | Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
 | Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
 | CI on 2 cores | aim missed | The last `.ci/run` on a clean clone (commit d41d4e1, this 8-core machine, shared with two layout runs) took 2,752 s: lint 37 s, test 697 s, elab 92 s, coverage 4 s, formal 280 s and mutants 1,634 s. The mutant rows each rebuild the top-level testbench, so on 2 cores the run is estimated at about 2 hours from CPU times, against the 120-minute limit. Not measured under `taskset` |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
