@@ -1182,8 +1182,10 @@ each entry must be checked again when its file changes.
 Results
 ~~~~~~~
 
-The figures below come from ``make test`` followed by ``make coverage`` over the 54 runs of the
-regression (six unit testbenches and 48 top-level runs), all of which passed.
+The figures below come from ``make test`` followed by ``make coverage`` in ``.ci/run`` at
+commit e38fcb5, over the 58 runs of the regression (seven unit testbenches, 48 top-level runs and
+three runs of the macro build), all of which passed. The macro models under ``rtl/prim/asap7``
+are not scored.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -1195,55 +1197,55 @@ regression (six unit testbenches and 48 top-level runs), all of which passed.
      - Verdict
    * - cksum
      - 64 / 65 (98.5%)
-     - 22 / 24 (91.7%)
+     - 23 / 24 (95.8%)
      - met
    * - cmd
-     - 594 / 616 (96.4%)
-     - 173 / 180 (96.1%)
+     - 576 / 596 (96.6%)
+     - 171 / 178 (96.1%)
      - met
    * - deflate
-     - 17 / 17 (100%)
-     - 4 / 4 (100%)
+     - 17 / 17 (100.0%)
+     - 4 / 4 (100.0%)
      - met
    * - dma
-     - 645 / 645 (100%)
-     - 211 / 216 (97.7%)
+     - 645 / 645 (100.0%)
+     - 213 / 218 (97.7%)
      - met
    * - enc
      - 628 / 630 (99.7%)
      - 181 / 182 (99.5%)
      - met
    * - huff_tree
-     - 809 / 809 (100%)
-     - 268 / 270 (99.3%)
+     - 897 / 897 (100.0%)
+     - 318 / 320 (99.4%)
      - met
    * - inflate
-     - 1277 / 1277 (100%)
-     - 394 / 400 (98.5%)
+     - 1330 / 1330 (100.0%)
+     - 412 / 418 (98.6%)
      - met
    * - integrity
-     - 17 / 17 (100%)
-     - 8 / 8 (100%)
+     - 17 / 17 (100.0%)
+     - 8 / 8 (100.0%)
      - met
    * - lz_match
-     - 565 / 565 (100%)
-     - 194 / 194 (100%)
+     - 570 / 570 (100.0%)
+     - 194 / 194 (100.0%)
      - met
    * - prim
-     - 79 / 79 (100%)
-     - 41 / 42 (97.6%)
+     - 163 / 172 (94.8%)
+     - 87 / 90 (96.7%)
      - met
    * - tok_buf
-     - 255 / 255 (100%)
-     - 62 / 62 (100%)
+     - 259 / 259 (100.0%)
+     - 70 / 70 (100.0%)
      - met
    * - top
-     - 51 / 51 (100%)
-     - 24 / 24 (100%)
+     - 51 / 51 (100.0%)
+     - 24 / 24 (100.0%)
      - met
    * - total
-     - 5001 / 5026 (99.5%)
-     - 1582 / 1606 (98.5%)
+     - 5217 / 5249 (99.4%)
+     - 1705 / 1730 (98.6%)
      -
 
 ``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
@@ -1321,9 +1323,9 @@ reason), or if a row did not run.
        single-bit error in the unused word after a copy that ends at a word boundary, which
        no test injects
 
-The last full ``make mutants`` (commit d41d4e1, in ``.ci/run`` on a shared 8-core machine)
-killed 34 rows, proved 4 equivalent and waived 2, in 1,634 s. No row survived or failed to
-run.
+The last full ``make mutants`` (commit 8b21de1, in ``.ci/run`` on two cores of a shared
+machine) killed 34 rows, proved 4 equivalent and waived 2, in 4,462 s. No row survived or failed
+to run.
 
 Synthesis and layout
 --------------------
