@@ -1412,6 +1412,21 @@ unit of 4,700 cells and more than 7.5 GB for one of 22,000 cells.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
+``make synth`` on the whole engine finished twice, hierarchically, on one
+machine with other work beside it. Commit a7d6132 (before the RAM mapping)
+gave 1,576,339 cells and 438,202 um2 from Yosys in 2 h 1 min at a peak of
+6.1 GB, and 1,733,535 cells, 456,125 um2 and 857 macros after buffering, with
+a worst setup slack of -1,199.3 ps at WC and a total of -1.04 us. Every one of
+its ten worst paths runs from the decoder's bit window through the code-length
+decode into the header state. Commit c26f0f3 (after the mapping) gave
+1,109,605 cells and 384,189 um2 from Yosys in 2 h 4 min at a peak of 5.9 GB.
+Its timing report had not finished when the session ended. The per-unit rows
+of the first report were empty, because the unit prefixes did not match the
+names of a hierarchical netlist; that is fixed in ``syn/report_timing.tcl``,
+which also reports the worst path through the decoder's distance table.
+
+The rows below are the unit runs from before the mapping.
+
 Each row comes from its own ``make synth SYN_TOP=<unit>`` run at the default
 size. Slack is the worst path of ``clk_i`` at WC after buffering, in
 picoseconds, with the port budgets above. The commit column names the RTL that
