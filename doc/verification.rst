@@ -1420,7 +1420,7 @@ a worst setup slack of -1,199.3 ps at WC and a total of -1.04 us. Every one of
 its ten worst paths runs from the decoder's bit window through the code-length
 decode into the header state. Commit c26f0f3 (after the mapping) gave
 1,109,605 cells and 384,189 um2 from Yosys in 2 h 4 min at a peak of 5.9 GB.
-Its timing report had not finished when the session ended. The per-unit rows
+Its timing report was stopped before it finished. The per-unit rows
 of the first report were empty, because the unit prefixes did not match the
 names of a hierarchical netlist; that is fixed in ``syn/report_timing.tcl``,
 which also reports the worst path through the decoder's distance table.
@@ -1679,7 +1679,7 @@ third time at commit 8b21de1, where its node queue, merge record and rank
 tables sit in ``fakeregfile_32x46`` macros (28,086 cells after synthesis). The
 clock had +598.9 ps at WC after global routing, and detailed routing had 7,726
 violations after its first pass at a peak of 8.3 GB. It was stopped in the
-second pass when the session ran out of time, so no layout with a RAM macro has
+second pass for lack of time, so no layout with a RAM macro has
 finished.
 
 Gate-level checks
