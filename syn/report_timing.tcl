@@ -1,16 +1,37 @@
 # Post-synthesis timing, cells and area by unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+set report_start [clock seconds]
+proc elapsed {step} {
+  puts [format "report: %s after %d s" $step [expr {[clock seconds] - $::report_start}]]
+}
+
+# Time one module of the netlist alone when ABZ_UNIT_MODULE names it, with the default port
+# budgets at its ports, so a unit can be timed from the engine netlist without the engine
+if {[info exists ::env(ABZ_UNIT_MODULE)]} {
+  set ::env(DESIGN_NAME) $::env(ABZ_UNIT_MODULE)
+  load_design 1_2_yosys.v 1_synth.sdc
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+}
+elapsed "loaded [llength [get_cells *]] cells"
 
 puts "== worst setup slack (WC) as synthesized, before buffering"
 report_worst_slack -max -digits 1
+elapsed "timed before buffering"
 
 # Buffer high-fanout nets before timing, as the floorplan and placement steps will. A RAM
 # write bus or a job-start clear driven by one gate otherwise shows several ns of false
 # violation from its unbuffered slew.
 set_max_fanout 24 [current_design]
 repair_design -buffer_gain 4.0
+elapsed "buffered"
+
+# Keep the buffered netlist for later queries of unit boundaries
+if {![info exists ::env(ABZ_UNIT_MODULE)]} {
+  write_db $::env(RESULTS_DIR)/1_synth_buffered.odb
+}
 
 set units {
   abz_lz_match  u_deflate/u_lz_match/
@@ -29,7 +50,7 @@ set units {
   abz_top       ""
 }
 if {$::env(DESIGN_NAME) ne "abz_top"} {
-  set units [list $::env(DESIGN_NAME) ""]
+  set units [list [lindex [split $::env(DESIGN_NAME) "\$"] 0] ""]
 }
 
 # Count cells and macros and sum their area (um2) under each prefix
@@ -74,6 +95,9 @@ proc worst_path {prefix corner delay} {
 }
 
 set run "make synth SYN_TOP=$::env(DESIGN_NAME)"
+if {[info exists ::env(ABZ_UNIT_MODULE)]} {
+  set run "make synth-report SYN_MODULE=$::env(ABZ_UNIT_MODULE)"
+}
 if {[info exists ::env(ABZ_COMMIT)]} {
   append run ", commit $::env(ABZ_COMMIT)"
 }
@@ -97,12 +121,19 @@ foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -gr
   puts [format "%9.1f  %s -> %s" [get_property $path slack] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
-# Time the decoder's distance table where it sits, since its ports have no budget of their own
-set dtab_cells [get_cells -quiet u_inflate/u_dec/u_dtab/*]
-if {[llength $dtab_cells] > 0} {
-  puts "\n== worst setup path through the distance table (WC)"
-  report_checks -path_delay max -corner WC -path_group clk_i -through $dtab_cells -digits 1
+# Time the decoder's distance table and header parse where they sit, since their ports have
+# no budget of their own
+foreach {label prefix} {
+  "the distance table" u_inflate/u_dec/u_dtab/
+  "the header parse" u_inflate/u_dec/u_hdr/
+} {
+  set block_cells [get_cells -quiet ${prefix}*]
+  if {[llength $block_cells] > 0} {
+    puts "\n== worst setup path through $label (WC)"
+    report_checks -path_delay max -corner WC -path_group clk_i -through $block_cells -digits 1
+  }
 }
+elapsed "timed units"
 
 puts "\n== worst setup path in detail (WC)"
 report_checks -path_delay max -corner WC -path_group clk_i -fields {fanout cap slew} -digits 1
@@ -118,3 +149,4 @@ puts "\n== slack summary"
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
+elapsed "done"
