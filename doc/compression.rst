@@ -436,10 +436,18 @@ Structure
      - Block sequencing, histogram read, fixed size, distance code writes,
        code bank port
    * - ``abz_huff_build``
-     - One alphabet: sort, merge, replay, limit and the rank-to-length lookup
-       (three instances, for 286, 30 and 19 symbols)
+     - One alphabet: phase sequencing of the merge, replay, canonical setup
+       and rank modules (three instances, for 286, 30 and 19 symbols)
+   * - ``abz_huff_merge``
+     - Sorter, two-queue merge, node queue and the record of each merge step
    * - ``abz_huff_sorter``
      - Insertion sorter that takes one leaf per cycle and gives up two per cycle
+   * - ``abz_huff_replay``
+     - Replay of the merge record, depth counts, Kraft sum and length limit
+   * - ``abz_huff_canon``
+     - Length thresholds and first codes, three lengths per cycle
+   * - ``abz_huff_rank``
+     - Sorted order, rank tables and the rank-to-length lookup
    * - ``abz_huff_pass``
      - Symbol-order pass: literal/length codes, run-length symbols,
        code-length counts, dynamic size

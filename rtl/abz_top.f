@@ -27,6 +27,10 @@ rtl/lz_match/abz_lz_unpack.sv
 rtl/lz_match/abz_lz_window.sv
 rtl/tok_buf/abz_tok_buf.sv
 rtl/tok_buf/abz_tok_hist.sv
+rtl/huff_tree/abz_huff_merge.sv
+rtl/huff_tree/abz_huff_replay.sv
+rtl/huff_tree/abz_huff_canon.sv
+rtl/huff_tree/abz_huff_rank.sv
 rtl/huff_tree/abz_huff_build.sv
 rtl/huff_tree/abz_huff_hdr.sv
 rtl/huff_tree/abz_huff_pass.sv

@@ -44,6 +44,19 @@ package abz_huff_tree_pkg;
     logic [SymW-1:0]    sym;
   } leaf_t;
 
+  // Phases of one alphabet build
+  typedef enum logic [3:0] {
+    BuildLoad,
+    BuildMerge,
+    BuildReplay,
+    BuildClamp,
+    BuildKraft,
+    BuildExcess,
+    BuildLimit,
+    BuildSetup,
+    BuildDone
+  } build_state_e;
+
   // Rank of a symbol in the sorted order, and whether it is in use
   typedef struct packed {
     logic             used;

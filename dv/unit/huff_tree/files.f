@@ -5,6 +5,10 @@ rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_fifo.sv
 rtl/huff_tree/abz_huff_tree_pkg.sv
 rtl/huff_tree/abz_huff_sorter.sv
+rtl/huff_tree/abz_huff_merge.sv
+rtl/huff_tree/abz_huff_replay.sv
+rtl/huff_tree/abz_huff_canon.sv
+rtl/huff_tree/abz_huff_rank.sv
 rtl/huff_tree/abz_huff_build.sv
 rtl/huff_tree/abz_huff_pass.sv
 rtl/huff_tree/abz_huff_hdr.sv

@@ -172,32 +172,38 @@ module tb_huff_tree;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (int'(u_dut.u_ll_build.state_q) == BuildExcess && u_dut.u_ll_build.excess_d != 0) begin
+      if (int'(u_dut.u_ll_build.state_q) == BuildExcess &&
+          u_dut.u_ll_build.u_replay.excess_d != 0) begin
         ll_limited++;
       end
-      if (int'(u_dut.u_dist_build.state_q) == BuildExcess && u_dut.u_dist_build.excess_d != 0) begin
+      if (int'(u_dut.u_dist_build.state_q) == BuildExcess &&
+          u_dut.u_dist_build.u_replay.excess_d != 0) begin
         dist_limited++;
       end
-      if (int'(u_dut.u_cl_build.state_q) == BuildExcess && u_dut.u_cl_build.excess_d != 0) begin
+      if (int'(u_dut.u_cl_build.state_q) == BuildExcess &&
+          u_dut.u_cl_build.u_replay.excess_d != 0) begin
         cl_limited++;
       end
-      if (int'(u_dut.u_ll_build.state_q) == BuildLimit && !u_dut.u_ll_build.limit_apply_q &&
-          u_dut.u_ll_build.excess_q != 0) begin
-        if (u_dut.u_ll_build.bl_count_q[14] != 0) bulk_moves++;
+      if (int'(u_dut.u_ll_build.state_q) == BuildLimit &&
+          !u_dut.u_ll_build.u_replay.limit_apply_q && u_dut.u_ll_build.u_replay.excess_q != 0) begin
+        if (u_dut.u_ll_build.u_replay.bl_count_q[14] != 0) bulk_moves++;
         else split_moves++;
       end
-      if (int'(u_dut.u_cl_build.state_q) == BuildLimit && !u_dut.u_cl_build.limit_apply_q &&
-          u_dut.u_cl_build.excess_q != 0) begin
-        if (u_dut.u_cl_build.bl_count_q[6] != 0) bulk_moves++;
+      if (int'(u_dut.u_cl_build.state_q) == BuildLimit &&
+          !u_dut.u_cl_build.u_replay.limit_apply_q && u_dut.u_cl_build.u_replay.excess_q != 0) begin
+        if (u_dut.u_cl_build.u_replay.bl_count_q[6] != 0) bulk_moves++;
         else split_moves++;
       end
       if (int'(u_dut.state_q) == TreeClBuild && u_dut.cl_done && !u_dut.bank_free_q) begin
         bank_waits++;
       end
-      if (int'(u_dut.u_ll_build.next_rank_q) + int'(u_dut.u_ll_build.sort_pop) -
-          int'(u_dut.u_ll_build.copy_next_q) - int'(u_dut.u_ll_build.copy_rd) > rank_backlog) begin
-        rank_backlog = int'(u_dut.u_ll_build.next_rank_q) + int'(u_dut.u_ll_build.sort_pop) -
-                       int'(u_dut.u_ll_build.copy_next_q) - int'(u_dut.u_ll_build.copy_rd);
+      if (int'(u_dut.u_ll_build.u_rank.next_rank_q) + int'(u_dut.u_ll_build.sort_pop) -
+          int'(u_dut.u_ll_build.u_rank.copy_next_q) - int'(u_dut.u_ll_build.u_rank.copy_rd) >
+          rank_backlog) begin
+        rank_backlog = int'(u_dut.u_ll_build.u_rank.next_rank_q) +
+                       int'(u_dut.u_ll_build.sort_pop) -
+                       int'(u_dut.u_ll_build.u_rank.copy_next_q) -
+                       int'(u_dut.u_ll_build.u_rank.copy_rd);
       end
     end
   end
