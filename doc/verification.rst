@@ -311,6 +311,17 @@ high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
 and no interrupt is high. In the first cycle after reset the register port's
 ready outputs must still be low.
 
+The assertion macros in ``rtl/include/abz_assert.svh`` hold every check of a
+module off until that module has seen its first reset, because its registers
+hold random values before then. A module that uses them places
+``ABZ_ASSERT_RESET_SEEN`` once after the include. The flag it declares is set
+when ``rst_ni`` falls or is low at a rising clock edge. ``ABZ_ASSERT_ALWAYS``
+checks during reset too, but also only after the first one. Synthesis, ``make
+elab`` and the formal flow read the RTL with ``SYNTHESIS`` defined, where every
+macro expands to nothing. The unit test ``prim`` runs two FIFO pairs with RAM
+depths of 33 and 98 whose reset is held high from time zero for 40 cycles, so
+a check that fires on the random state before the first reset fails the test.
+
 The watchdog fails a test that runs past ``+MAX_CYCLES`` clock cycles
 (3,000,000 by default). The host also fails a test when no completion record
 arrives for 400,000 cycles while jobs are outstanding, and lists the jobs it

@@ -34,6 +34,7 @@ module abz_cmd_sva
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   typedef struct {
     logic [31:0] job_id;

@@ -41,6 +41,7 @@ module abz_dma_rd_sva
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned FlightW = 6;
   localparam int unsigned NumClients = 3;

@@ -29,6 +29,7 @@ module abz_dma_wr_sva
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned NumIds = 3;
   localparam int unsigned QueueDepth = 8;

@@ -17,6 +17,7 @@ module abz_fifo_sva #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic              pick_q;
   logic [CountW-1:0] model_count;

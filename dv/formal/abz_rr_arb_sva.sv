@@ -13,6 +13,7 @@ module abz_rr_arb_sva #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // Check the grant vector
   `ABZ_ASSERT(ArbOneHot_A, $onehot0(gnt_o))

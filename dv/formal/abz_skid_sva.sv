@@ -14,6 +14,7 @@ module abz_skid_sva #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned CountW = 2;
 

@@ -15,6 +15,7 @@ module abz_cksum
     output logic [31:0] adler32_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned WordBytes = 8;
   localparam logic [31:0] CrcPoly = 32'hedb88320;
   localparam logic [31:0] CrcInit = 32'hffffffff;

@@ -88,6 +88,7 @@ module abz_cmd
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic                                    engine_enable;
   q_cfg_t     [NumQueues-1:0]              q_cfg;

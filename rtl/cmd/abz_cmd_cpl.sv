@@ -55,6 +55,7 @@ module abz_cmd_cpl
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned CqeShift = $clog2(CqeBytes);
 

@@ -42,6 +42,7 @@ module abz_cmd_dispatch
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // Dispatch classes, in arbiter order
   typedef enum logic [1:0] {

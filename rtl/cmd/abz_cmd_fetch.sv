@@ -28,6 +28,7 @@ module abz_cmd_fetch
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned DescBeats = SqeBytes / BeatBytes;
   localparam int unsigned SqeShift = $clog2(SqeBytes);

@@ -41,6 +41,7 @@ module abz_cmd_queue
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned SqAlignBits = $clog2(SqeBytes);
   localparam int unsigned CqAlignBits = $clog2(CqeBytes);

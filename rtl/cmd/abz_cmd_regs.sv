@@ -43,6 +43,7 @@ module abz_cmd_regs
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned StrbW = AxilDataW / 8;
   localparam int unsigned MemSelW = 3;

@@ -14,6 +14,7 @@ module abz_cmd_sched
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic                 turn_valid_q;
   qid_t                 turn_q;

@@ -36,6 +36,7 @@ module abz_deflate
     output ecc_evt_t match_ecc_evt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned JobDepth = 4;
   localparam int unsigned SumDepth = 8;
   localparam int unsigned SumCntW = $clog2(SumDepth + 1);

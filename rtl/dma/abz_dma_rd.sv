@@ -74,6 +74,7 @@ module abz_dma_rd
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned ClientIdxW = $clog2(NumRdClients);
   localparam int unsigned OutstandingW = $clog2(MaxRdOutstanding + 1);

@@ -32,6 +32,7 @@ module abz_dma_rd_chan
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned PtrW = $clog2(DataDepth);
   localparam int unsigned UsedW = $clog2(DataDepth + 1);

@@ -19,6 +19,7 @@ module abz_dma_rd_pack
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned FillW = BeatOffW;
   localparam int unsigned SumW = BeatOffW + 1;

@@ -33,6 +33,7 @@ module abz_dma_rd_src
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic    ext_valid;
   logic    ext_ready;

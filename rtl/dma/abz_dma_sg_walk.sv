@@ -29,6 +29,7 @@ module abz_dma_sg_walk
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned EntriesPerBeat = BeatBytes / SgEntryBytes;
   localparam int unsigned EntryIdxW = $clog2(EntriesPerBeat + 1);

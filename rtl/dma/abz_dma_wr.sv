@@ -80,6 +80,7 @@ module abz_dma_wr
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned ClientIdxW = $clog2(NumWrClients);
   localparam int unsigned OrderDepth = 4;

@@ -43,6 +43,7 @@ module abz_dma_wr_chan
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   /* verilator lint_off PINCONNECTEMPTY */
   // FIFO fill levels are not used in this module

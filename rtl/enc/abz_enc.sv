@@ -45,6 +45,7 @@ module abz_enc
     output job_done_t done_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned Banks = 2;
   localparam int unsigned LaneDepth = Banks * 256;
   localparam int unsigned HdrDepth = Banks * (1 << HdrWordsW) / HdrReadWords;

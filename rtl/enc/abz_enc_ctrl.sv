@@ -47,6 +47,7 @@ module abz_enc_ctrl
     output item_t item_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned HdrWordBits = HdrReadBits;
 
   typedef enum logic [3:0] {

@@ -33,6 +33,7 @@ module abz_enc_fetch
     output logic         [      MatchAddrW:0] rows_read_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   // Keep the queue in flops, because it pops three matches and appends four in one cycle
   fetch_entry_t [ FetchDepth-1:0] fifo_q;
   logic         [FetchCountW-1:0] count_q;

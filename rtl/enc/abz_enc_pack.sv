@@ -31,6 +31,7 @@ module abz_enc_pack
     output logic      [$clog2(EncDoneDepth+1)-1:0] done_count_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned FillW = PackBitsW + 1;
 
   logic [    PackW-1:0] acc_q;

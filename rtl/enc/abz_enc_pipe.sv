@@ -30,6 +30,7 @@ module abz_enc_pipe
     output pack_in_t pack_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned PairW = 64;
   localparam int unsigned QuadW = 128;
   localparam int unsigned GroupW = 256;

@@ -24,6 +24,7 @@ module abz_huff_build
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned NodeSlots = (Symbols + 1) / 2;
   localparam int unsigned NodeBanks = 4;

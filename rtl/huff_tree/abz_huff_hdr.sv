@@ -27,6 +27,7 @@ module abz_huff_hdr
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned PieceW = 2 * MaxClCodeBits;
   localparam int unsigned PieceLenW = $clog2(PieceW + 1);

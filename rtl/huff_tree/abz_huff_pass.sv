@@ -38,6 +38,7 @@ module abz_huff_pass
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned PairAddrW = $clog2(Pairs);
   localparam int unsigned LlHalfW = $clog2(LlPairs);

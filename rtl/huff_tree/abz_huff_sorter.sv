@@ -16,6 +16,7 @@ module abz_huff_sorter
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic  [Cells-1:0] valid_q;
   logic  [Cells-1:0] valid_d;

@@ -23,6 +23,7 @@ module abz_huff_tree
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned EntryW = $clog2(NumLitLen + 1);
   localparam int unsigned DrainDepth = 4;

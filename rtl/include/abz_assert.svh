@@ -5,9 +5,20 @@
 
 `ifndef SYNTHESIS
 
-// Check a property on every clock outside reset
+// Declare the flag that holds every check of the module off until its first reset. A module
+// that uses the clocked macros places this line once, after the include. The flag is a bit
+// with an initializer, because --x-initial would give a plain logic a random start.
+`define ABZ_ASSERT_RESET_SEEN \
+  bit abz_reset_seen = 1'b0; \
+  always @(posedge clk_i or negedge rst_ni) begin \
+    if (!rst_ni) begin \
+      abz_reset_seen <= 1'b1; \
+    end \
+  end
+
+// Check a property on every clock outside reset, once reset has been seen
 `define ABZ_ASSERT(NAME, PROP) \
-  NAME : assert property (@(posedge clk_i) disable iff (!rst_ni) (PROP)) \
+  NAME : assert property (@(posedge clk_i) disable iff (!rst_ni || !abz_reset_seen) (PROP)) \
     else $error("%m: assertion %s failed", `"NAME`");
 
 // Check that a signal is never X outside reset
@@ -18,14 +29,14 @@
 `define ABZ_ASSERT_HANDSHAKE(NAME, VALID, READY, DATA) \
   `ABZ_ASSERT(NAME, (VALID) && !(READY) |=> (VALID) && $stable(DATA))
 
-// Check a condition at time zero and on every clock, reset or not
+// Check a condition on every clock from the first reset on, in reset or not
 `define ABZ_ASSERT_ALWAYS(NAME, PROP) \
-  NAME : assert property (@(posedge clk_i) (PROP)) \
+  NAME : assert property (@(posedge clk_i) disable iff (!abz_reset_seen) (PROP)) \
     else $error("%m: assertion %s failed", `"NAME`");
 
 // Record that a scenario was reached
 `define ABZ_COVER(NAME, PROP) \
-  NAME : cover property (@(posedge clk_i) disable iff (!rst_ni) (PROP));
+  NAME : cover property (@(posedge clk_i) disable iff (!rst_ni || !abz_reset_seen) (PROP));
 
 // Check an elaboration-time condition
 `define ABZ_STATIC_ASSERT(NAME, COND) \
@@ -35,6 +46,7 @@
 
 `else
 
+`define ABZ_ASSERT_RESET_SEEN
 `define ABZ_ASSERT(NAME, PROP)
 `define ABZ_ASSERT_KNOWN(NAME, SIG)
 `define ABZ_ASSERT_HANDSHAKE(NAME, VALID, READY, DATA)

@@ -20,6 +20,7 @@ module abz_inf_cl
     output logic [   ClLanes-1:0][5:0] end_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned SymW = 5;
   localparam int unsigned ClMax = MaxClCodeBits;
   localparam int unsigned KraftW = ClMax + 6;

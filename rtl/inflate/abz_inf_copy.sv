@@ -20,6 +20,7 @@ module abz_inf_copy
     output ecc_evt_t hist_ecc_evt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned HistAddrW = $clog2(HistBytes);
   localparam int unsigned HistWords = HistBytes / 8;
   localparam int unsigned HistBankWords = HistWords / 2;

@@ -25,6 +25,7 @@ module abz_inf_dec
     output logic   tab_par_evt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   dec_state_e                                        state_q;
   dec_state_e                                        state_d;
 

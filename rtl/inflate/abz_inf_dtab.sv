@@ -23,6 +23,7 @@ module abz_inf_dtab
     output logic [                    DistW-1:0]               value_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned SymW = 5;
   localparam int unsigned LimitW = MaxCodeBits + 1;
 

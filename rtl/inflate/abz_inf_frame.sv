@@ -20,6 +20,7 @@ module abz_inf_frame
     output err_e                   err_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned GzFixedBytes = 10;
 
   typedef enum logic [3:0] {

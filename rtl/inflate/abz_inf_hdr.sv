@@ -30,6 +30,7 @@ module abz_inf_hdr
     output logic [     MaxCodeBits:1][DistCntW-1:0] d_cnt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   typedef enum logic [2:0] {
     HdrIdle,
     HdrCounts,

@@ -23,6 +23,7 @@ module abz_inf_lens
     output logic [     MaxCodeBits:1][DistCntW-1:0] d_cnt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   logic [  ClLanes-1:0][         9:0] wr_stop;
   logic [MaxCodeBits:1][  LlCntW-1:0] ll_add;
   logic [MaxCodeBits:1][DistCntW-1:0] d_add;

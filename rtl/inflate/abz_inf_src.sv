@@ -20,6 +20,7 @@ module abz_inf_src
     output len_t         total_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned BufBytes = 2 * BeatBytes;
   localparam int unsigned CountW = $clog2(BufBytes + 1);
 

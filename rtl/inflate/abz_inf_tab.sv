@@ -24,6 +24,7 @@ module abz_inf_tab
     output logic                                        rd_par_err_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned BankW = $clog2(FillLanes);
   localparam int unsigned BankRows = TabEntries / FillLanes;
   localparam int unsigned BankRowW = $clog2(BankRows);

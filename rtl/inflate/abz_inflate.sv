@@ -31,6 +31,7 @@ module abz_inflate
     output logic      tab_par_evt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned FillW = $clog2(BeatBytes);
   localparam int unsigned CksumWait = 3;
 

@@ -16,6 +16,7 @@ module abz_integrity
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic [NumMemIds-1:0][CountW-1:0] corr_cnt_q;
   logic [NumMemIds-1:0][CountW-1:0] uncorr_cnt_q;

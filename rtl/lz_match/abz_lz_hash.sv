@@ -20,6 +20,7 @@ module abz_lz_hash
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned BankBits = $clog2(TableBanks);
   localparam int unsigned RowBits = $clog2(TableRows);

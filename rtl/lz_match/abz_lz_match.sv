@@ -32,6 +32,7 @@ module abz_lz_match
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned SlotBits = $clog2(WindowSize) - LaneW;
 

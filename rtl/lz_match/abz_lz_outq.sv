@@ -17,6 +17,7 @@ module abz_lz_outq
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   localparam int unsigned LenCntW = $clog2(LenDepth + 1);

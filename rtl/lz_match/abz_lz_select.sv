@@ -27,6 +27,7 @@ module abz_lz_select
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned CurW = CmpLenW;
 

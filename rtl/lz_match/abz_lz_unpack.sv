@@ -21,6 +21,7 @@ module abz_lz_unpack
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned Slots = 2;
   localparam int unsigned GroupsPerBeat = BeatBytes / Lanes;

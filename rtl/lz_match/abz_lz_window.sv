@@ -25,6 +25,7 @@ module abz_lz_window
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned AddrBits = $clog2(WindowSize);
   localparam int unsigned SlotBits = AddrBits - LaneW;

@@ -18,6 +18,7 @@ module abz_fifo #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   T                  mem_q    [Depth];
   logic [  PtrW-1:0] wr_ptr_q;

@@ -17,6 +17,7 @@ module abz_fifo_ram #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // Three output slots let the RAM read enable come from registers only, keeping out_ready_i
   // away from the macro pins. The RAM part then never holds more than Depth - 2 words.

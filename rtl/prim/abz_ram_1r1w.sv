@@ -20,6 +20,7 @@ module abz_ram_1r1w #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // A read that meets a write to the same address in one cycle returns the old word, and
   // rd_data_o keeps the last word read until the next read. The flop and macro paths agree.

@@ -23,6 +23,7 @@ module abz_ram_1r1w_ecc
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   ecc_inj_t             inj_pending_q;
   ecc_inj_t             inj_active;

@@ -19,6 +19,7 @@ module abz_ram_1rw #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // A write cycle returns no data, and rdata_o keeps the last word read until the next read.
   // The flop and macro paths agree.

@@ -13,6 +13,7 @@ module abz_rr_arb #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic [IdxW-1:0] prio_q;
 

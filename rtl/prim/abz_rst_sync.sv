@@ -8,6 +8,7 @@ module abz_rst_sync (
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic [1:0] sync_q;
 

@@ -14,6 +14,7 @@ module abz_skid #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic main_valid_q;
   logic skid_valid_q;

@@ -65,6 +65,7 @@ module abz_tok_buf
     output ecc_evt_t match_ecc_evt_o
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned HistBanks = 2;
   localparam int unsigned BlkDelay = 3;
   localparam int unsigned StageToks = 2 * RowTokens;

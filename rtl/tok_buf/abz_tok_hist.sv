@@ -28,6 +28,7 @@ module abz_tok_hist
     input  logic                  hist_release_i
 );
 
+  `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned HistBanks = 2;
   localparam int unsigned LitSyms = 256;
   localparam int unsigned LitAddrW = 8;

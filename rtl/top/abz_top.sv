@@ -63,6 +63,7 @@ module abz_top
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   logic rst_sync_n;
 

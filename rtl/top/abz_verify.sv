@@ -57,6 +57,7 @@ module abz_verify
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned JobDepth = 8;
   localparam int unsigned StreamDepth = 8;

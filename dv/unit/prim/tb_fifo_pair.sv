@@ -4,6 +4,7 @@ module tb_fifo_pair #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 4,
     parameter  int unsigned Cycles = 20000,
+    parameter  bit          LateReset = 1'b0,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic clk_i,
@@ -110,6 +111,11 @@ module tb_fifo_pair #(
     fills          = 0;
     drains         = 0;
 
+    // Wait for a reset that starts after time zero
+    if (LateReset) begin
+      @(negedge rst_ni);
+      $display("fifo depth %0d width %0d: first reset at %0t", Depth, Width, $time);
+    end
     wait (rst_ni);
     $display("fifo depth %0d width %0d: %0d cycles side by side", Depth, Width, Cycles);
 

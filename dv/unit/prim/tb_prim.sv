@@ -9,6 +9,7 @@ module tb_prim;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
+  logic late_rst_ni = 1'b1;
   int   errors = 0;
 
   always #5 clk_i = ~clk_i;
@@ -126,7 +127,7 @@ module tb_prim;
   );
 
   // Flop and RAM FIFOs compared cycle by cycle
-  localparam int unsigned Pairs = 7;
+  localparam int unsigned Pairs = 9;
   logic [Pairs-1:0] pair_done;
   int               pair_errors[Pairs];
 
@@ -171,6 +172,21 @@ module tb_prim;
     .rst_ni  (rst_ni),
     .done_o  (pair_done[6]),
     .errors_o(pair_errors[6])
+  );
+
+  // Run two pairs with RAM depths of 33 and 98 from random state, with reset high from time
+  // zero, so any check that fires before the first reset stops the run
+  tb_fifo_pair #(.Width(64), .Depth(35), .LateReset(1'b1)) u_pair_late_35x64 (
+    .clk_i   (clk_i),
+    .rst_ni  (late_rst_ni),
+    .done_o  (pair_done[7]),
+    .errors_o(pair_errors[7])
+  );
+  tb_fifo_pair #(.Width(48), .Depth(100), .LateReset(1'b1)) u_pair_late_100x48 (
+    .clk_i   (clk_i),
+    .rst_ni  (late_rst_ni),
+    .done_o  (pair_done[8]),
+    .errors_o(pair_errors[8])
   );
 
   task automatic fail(string what);
@@ -327,6 +343,15 @@ module tb_prim;
       $display("TEST FAILED: %0d errors", errors);
     end
     $finish;
+  end
+
+  // Hold the late reset high for 40 cycles, then pulse it
+  initial begin
+    repeat (40) @(posedge clk_i);
+    $display("late reset: 40 cycles before the first reset passed without a failed check");
+    #2 late_rst_ni = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #2 late_rst_ni = 1'b1;
   end
 
   // Stop a hung run
