@@ -1349,9 +1349,15 @@ libraries). Each RAM wrapper instance chooses between flops and the PDK's
 fakeram and fakeregfile macros. It uses macros when the cheapest tiling of one
 macro kind, from the LEF sizes, takes less area than its flops at 0.40 um2 a bit
 (a DFFHQNx1 and its share of the read mux), or when the array holds more than
-4,096 bits. The footprint does not count the macro halo of the floorplan. An
-instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
-comment, and so does every other array of storage left in flops. The flow
+4,096 bits. The footprint does not count the macro halo of the floorplan. The
+rule is kept in ``abz_ram_pkg`` and applies in every build, with or without the
+macros. An instance that sets ``FlopsOnly`` stays in flops and carries its
+reason in a comment, and so does every other array of storage left in flops. A
+RAM FIFO (``abz_fifo_ram``) holds its first three entries in flops and the rest
+in a two-port wrapper. Where the rule would keep that RAM part in flops, the
+RAM FIFO is built as the flop FIFO (``abz_fifo``) instead, which behaves the
+same at its ports in every cycle, so no instance chooses between the two by
+depth. The flow
 refuses an array of more than 4,096 bits in flops (``SYNTH_MEMORY_MAX_BITS``).
 Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each

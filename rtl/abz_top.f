@@ -1,4 +1,5 @@
 rtl/pkg/abz_pkg.sv
+rtl/prim/abz_ram_pkg.sv
 rtl/prim/abz_secded_pkg.sv
 rtl/cmd/abz_cmd_pkg.sv
 rtl/dma/abz_dma_pkg.sv

@@ -17,9 +17,9 @@ data: depth 12
 abc bmc3
 
 [script]
-bursts: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_BURSTS abz_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
-ends: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_ENDS abz_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
-data: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_DATA abz_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
+bursts: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_BURSTS abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
+ends: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_ENDS abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
+data: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_DATA abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_rr_arb.sv abz_ram_1r1w.sv abz_dma_rd_chan.sv abz_dma_rd_pack.sv abz_dma_sg_walk.sv abz_dma_rd_src.sv abz_dma_rd.sv abz_dma_rd_job_track.sv abz_dma_rd_formal.sv --top abz_dma_rd_formal
 prep -top abz_dma_rd_formal
 flatten
 opt -full
@@ -29,6 +29,7 @@ opt -full
 [files]
 ../../rtl/include/abz_assert.svh
 ../../rtl/pkg/abz_pkg.sv
+../../rtl/prim/abz_ram_pkg.sv
 ../../rtl/dma/abz_dma_pkg.sv
 ../../rtl/prim/abz_fifo.sv
 ../../rtl/prim/abz_fifo_ram.sv

@@ -176,39 +176,20 @@ module abz_dma_rd_chan
 
   logic [$clog2(InfoDepth+1)-1:0] info_count;
 
-  // Hold a deep info FIFO in RAM. The eight-entry FIFOs of the descriptor and list channels
-  // stay in flops, because the wrapper would keep their RAM part in flops too.
-  if (InfoDepth > 8) begin : g_info_ram
-    abz_fifo_ram #(
-        .T    (rd_info_t),
-        .Depth(InfoDepth)
-    ) u_info_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (info_in_valid),
-        .in_ready_o (info_in_ready),
-        .in_data_i  (info_in),
-        .out_valid_o(info_out_valid),
-        .out_ready_i(info_out_ready),
-        .out_data_o (info_out),
-        .count_o    (info_count)
-    );
-  end else begin : g_info_flops
-    abz_fifo #(
-        .T    (rd_info_t),
-        .Depth(InfoDepth)
-    ) u_info_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (info_in_valid),
-        .in_ready_o (info_in_ready),
-        .in_data_i  (info_in),
-        .out_valid_o(info_out_valid),
-        .out_ready_i(info_out_ready),
-        .out_data_o (info_out),
-        .count_o    (info_count)
-    );
-  end
+  abz_fifo_ram #(
+      .T    (rd_info_t),
+      .Depth(InfoDepth)
+  ) u_info_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (info_in_valid),
+      .in_ready_o (info_in_ready),
+      .in_data_i  (info_in),
+      .out_valid_o(info_out_valid),
+      .out_ready_i(info_out_ready),
+      .out_data_o (info_out),
+      .count_o    (info_count)
+  );
 
   // Data buffer
 

@@ -25,33 +25,20 @@ module abz_ram_1r1w #(
   // A read that meets a write to the same address in one cycle returns the old word, and
   // rd_data_o keeps the last word read until the next read. The flop and macro paths agree.
 
-  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
-  localparam int unsigned FlopBitCost = 40;
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned FlopCost = Width * Depth * FlopBitCost;
-
-  // Macro footprints in 0.01 um2, from the LEF sizes
-  localparam int unsigned Cost128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64) * 28090;
-  localparam int unsigned Cost64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64) * 23408;
-  localparam int unsigned Cost32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46) * 10214;
-  localparam int unsigned Kind =
-      ((Cost32x46 < Cost128x64) && (Cost32x46 < Cost64x64)) ? 2 :
-      (Cost64x64 < Cost128x64) ? 1 : 0;
-  localparam int unsigned MacroCost = (Kind == 0) ? Cost128x64 :
-      ((Kind == 1) ? Cost64x64 : Cost32x46);
-
   // Pick flops or ASAP7 register-file macros
+  localparam int unsigned Kind = abz_ram_pkg::cheapest_kind(abz_ram_pkg::KindRf128x64, Width,
+                                                            Depth);
 `ifdef ABZ_ASAP7_MACROS
   localparam bit MacrosAllowed = 1'b1;
 `else
   localparam bit MacrosAllowed = 1'b0;
 `endif
   localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
-      ((MacroCost < FlopCost) || ((Width * Depth) > MaxFlopBits));
+      abz_ram_pkg::in_macros(abz_ram_pkg::KindRf128x64, Width, Depth);
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned MacroDepth = (Kind == 0) ? 128 : ((Kind == 1) ? 64 : 32);
-    localparam int unsigned MacroWidth = (Kind == 2) ? 46 : 64;
+    localparam int unsigned MacroDepth = abz_ram_pkg::KindDepth[Kind];
+    localparam int unsigned MacroWidth = abz_ram_pkg::KindWidth[Kind];
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -83,7 +70,7 @@ module abz_ram_1r1w #(
     // Tile macros over depth and width
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_128x64
+        if (Kind == abz_ram_pkg::KindRf128x64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (wr_en_i && (wr_row == RowW'(r))),
@@ -95,7 +82,7 @@ module abz_ram_1r1w #(
               .raddr_in (rd_word),
               .rdata_out(row_data[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (Kind == 1) begin : g_64x64
+        end else if (Kind == abz_ram_pkg::KindRf64x64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (wr_en_i && (wr_row == RowW'(r))),

@@ -24,57 +24,23 @@ module abz_ram_1rw #(
   // A write cycle returns no data, and rdata_o keeps the last word read until the next read.
   // The flop and macro paths agree.
 
-  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
-  localparam int unsigned FlopBitCost = 40;
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned FlopCost = Width * Depth * FlopBitCost;
+  // Pick flops or ASAP7 macros. The two-port register files serve as one-port RAMs too,
+  // because they tile small arrays more densely.
+  import abz_ram_pkg::Kind256x32, abz_ram_pkg::Kind256x64, abz_ram_pkg::Kind2048x39;
+  import abz_ram_pkg::KindRf128x64, abz_ram_pkg::KindRf64x64, abz_ram_pkg::KindRf32x46;
 
-  // Macro kinds with their shapes and LEF footprints in 0.01 um2. The two-port register
-  // files serve as one-port RAMs too, because they tile small arrays more densely.
-  localparam int unsigned Kinds = 6;
-  localparam int unsigned KindW = $clog2(Kinds);
-  localparam int unsigned Kind256x32 = 0;
-  localparam int unsigned Kind256x64 = 1;
-  localparam int unsigned Kind2048x39 = 2;
-  localparam int unsigned KindRf128x64 = 3;
-  localparam int unsigned KindRf64x64 = 4;
-  localparam int unsigned KindRf32x46 = 5;
-  localparam int unsigned KindDepth[Kinds] = '{256, 256, 2048, 128, 64, 32};
-  localparam int unsigned KindWidth[Kinds] = '{32, 64, 39, 64, 64, 46};
-  localparam int unsigned KindArea[Kinds] = '{35112, 70224, 338698, 28090, 23408, 10214};
-
-  // Tile one macro kind over the array
-  function automatic int unsigned tile_cost(logic [KindW-1:0] kind);
-    return ((Depth + KindDepth[kind] - 1) / KindDepth[kind]) *
-        ((Width + KindWidth[kind] - 1) / KindWidth[kind]) * KindArea[kind];
-  endfunction
-
-  // Find the kind with the smallest tiled footprint
-  function automatic int unsigned cheapest_kind();
-    logic [KindW-1:0] best = '0;
-    for (int kind = 1; kind < Kinds; kind++) begin
-      if (tile_cost(KindW'(kind)) < tile_cost(best)) begin
-        best = KindW'(kind);
-      end
-    end
-    return int'(best);
-  endfunction
-
-  localparam int unsigned Kind = cheapest_kind();
-  localparam int unsigned MacroCost = tile_cost(KindW'(Kind));
-
-  // Pick flops or ASAP7 macros
+  localparam int unsigned Kind = abz_ram_pkg::cheapest_kind(Kind256x32, Width, Depth);
 `ifdef ABZ_ASAP7_MACROS
   localparam bit MacrosAllowed = 1'b1;
 `else
   localparam bit MacrosAllowed = 1'b0;
 `endif
   localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
-      ((MacroCost < FlopCost) || ((Width * Depth) > MaxFlopBits));
+      abz_ram_pkg::in_macros(Kind256x32, Width, Depth);
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned MacroDepth = KindDepth[Kind];
-    localparam int unsigned MacroWidth = KindWidth[Kind];
+    localparam int unsigned MacroDepth = abz_ram_pkg::KindDepth[Kind];
+    localparam int unsigned MacroWidth = abz_ram_pkg::KindWidth[Kind];
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;

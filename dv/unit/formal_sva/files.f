@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/abz_pkg.sv
+rtl/prim/abz_ram_pkg.sv
 rtl/dma/abz_dma_pkg.sv
 rtl/prim/abz_fifo.sv
 rtl/prim/abz_fifo_ram.sv

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/model
 rtl/pkg/abz_pkg.sv
+rtl/prim/abz_ram_pkg.sv
 rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_fifo.sv
 rtl/huff_tree/abz_huff_tree_pkg.sv

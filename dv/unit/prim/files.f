@@ -1,5 +1,6 @@
 rtl/lint/verilator.vlt
 rtl/pkg/abz_pkg.sv
+rtl/prim/abz_ram_pkg.sv
 rtl/prim/abz_secded_pkg.sv
 rtl/prim/abz_secded_enc.sv
 rtl/prim/abz_secded_dec.sv

@@ -2,6 +2,7 @@
 rtl/lint/verilator.vlt
 dv/unit/prim_macro/prim_macro.vlt
 rtl/pkg/abz_pkg.sv
+rtl/prim/abz_ram_pkg.sv
 rtl/prim/asap7/fakeregfile_128x64.sv
 rtl/prim/asap7/fakeregfile_64x64.sv
 rtl/prim/asap7/fakeregfile_32x46.sv

@@ -1,0 +1,59 @@
+// RAM mapping rule
+
+package abz_ram_pkg;
+
+  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
+  localparam int unsigned FlopBitArea = 40;
+  localparam int unsigned MaxFlopBits = 4096;
+
+  // Macro kinds with their shapes and LEF sizes in 0.01 um. The one-port RAM wrapper may use
+  // every kind, the two-port wrapper only the register files.
+  localparam int unsigned Kinds = 6;
+  typedef logic [$clog2(Kinds)-1:0] kind_t;
+
+  localparam int unsigned Kind256x32 = 0;
+  localparam int unsigned Kind256x64 = 1;
+  localparam int unsigned Kind2048x39 = 2;
+  localparam int unsigned KindRf128x64 = 3;
+  localparam int unsigned KindRf64x64 = 4;
+  localparam int unsigned KindRf32x46 = 5;
+  localparam int unsigned KindDepth[Kinds] = '{256, 256, 2048, 128, 64, 32};
+  localparam int unsigned KindWidth[Kinds] = '{32, 64, 39, 64, 64, 46};
+  localparam int unsigned KindSizeX[Kinds] = '{836, 1672, 2033, 836, 836, 608};
+  localparam int unsigned KindSizeY[Kinds] = '{4200, 4200, 16660, 3360, 2800, 1680};
+
+  // Footprint of one macro in 0.01 um2
+  function automatic int unsigned macro_area(kind_t kind);
+    return (KindSizeX[kind] * KindSizeY[kind] + 50) / 100;
+  endfunction
+
+  // Tile one macro kind over an array
+  function automatic int unsigned tile_area(kind_t kind, int unsigned width,
+                                            int unsigned depth);
+    return ((depth + KindDepth[kind] - 1) / KindDepth[kind]) *
+        ((width + KindWidth[kind] - 1) / KindWidth[kind]) * macro_area(kind);
+  endfunction
+
+  function automatic int unsigned flop_area(int unsigned width, int unsigned depth);
+    return width * depth * FlopBitArea;
+  endfunction
+
+  // Find the kind with the smallest tiled footprint, the earlier kind on a tie
+  function automatic int unsigned cheapest_kind(int unsigned first, int unsigned width,
+                                                int unsigned depth);
+    kind_t best = kind_t'(first);
+    for (int unsigned kind = first + 1; kind < Kinds; kind++) begin
+      if (tile_area(kind_t'(kind), width, depth) < tile_area(best, width, depth)) begin
+        best = kind_t'(kind);
+      end
+    end
+    return int'(best);
+  endfunction
+
+  // Decide whether an array belongs in macros, whatever the build
+  function automatic bit in_macros(int unsigned first, int unsigned width, int unsigned depth);
+    return (tile_area(kind_t'(cheapest_kind(first, width, depth)), width, depth) <
+            flop_area(width, depth)) || ((width * depth) > MaxFlopBits);
+  endfunction
+
+endpackage
