@@ -487,6 +487,13 @@ flop path and asserts in every cycle after a read that the macro output matches
 it, so the read-during-write contract that the match window and the literal
 counters rely on is checked wherever the engine runs.
 
+A two-port wrapper keeps its last read word until the next read. An instance
+that takes the word only in the cycle after its read can clear ``HoldData``,
+which leaves out the hold register of the macro path and the read enable of
+the flop path. Simulation then drives ``rd_data_o`` to X in every other cycle,
+and the instance asserts that it uses the word only in that cycle. The literal
+counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
+
 .. list-table:: Plusargs
    :header-rows: 1
    :widths: 24 76

@@ -4,6 +4,7 @@ module abz_ram_1r1w #(
     parameter  int unsigned Width     = 32,
     parameter  int unsigned Depth     = 1024,
     parameter  bit          FlopsOnly = 1'b0,
+    parameter  bit          HoldData  = 1'b1,
     localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -24,6 +25,8 @@ module abz_ram_1r1w #(
 
   // A read that meets a write to the same address in one cycle returns the old word, and
   // rd_data_o keeps the last word read until the next read. The flop and macro paths agree.
+  // With HoldData clear rd_data_o is valid only in the cycle after a read, and simulation
+  // drives it to X in other cycles, so the instance must take the word in that cycle.
 
   // Pick flops or ASAP7 register-file macros
   localparam int unsigned Kind = abz_ram_pkg::cheapest_kind(abz_ram_pkg::KindRf128x64, Width,
@@ -52,7 +55,6 @@ module abz_ram_1r1w #(
     logic [      RowW-1:0] rd_row;
     logic [      RowW-1:0] rd_row_q;
     logic                  rd_valid_q;
-    logic [     Width-1:0] hold_q;
     logic [      PadW-1:0] row_data    [Rows];
 
     // Split addresses into row and word
@@ -124,13 +126,19 @@ module abz_ram_1r1w #(
     end
 
     // Hold the last read word, because the macro output is undefined in cycles without a read
-    always_ff @(posedge clk_i) begin
-      if (rd_valid_q) begin
-        hold_q <= rd_data_o;
-      end
-    end
+    if (HoldData) begin : g_hold
+      logic [Width-1:0] hold_q;
 
-    assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+      always_ff @(posedge clk_i) begin
+        if (rd_valid_q) begin
+          hold_q <= rd_data_o;
+        end
+      end
+
+      assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+    end else begin : g_no_hold
+      assign rd_data_o = row_data[rd_row_q][Width-1:0];
+    end
 
 `ifndef SYNTHESIS
     // Model the flop path beside the macros
@@ -166,7 +174,8 @@ module abz_ram_1r1w #(
     `ABZ_ASSERT(SameAddrOldWord_A,
                 rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i) && shadow_written_q[rd_addr_i]
                 |=> rd_data_o == shadow_rd_q)
-    `ABZ_ASSERT(ReadMatchesFlops_A, shadow_known_q |-> rd_data_o == shadow_rd_q)
+    `ABZ_ASSERT(ReadMatchesFlops_A,
+                shadow_known_q && (HoldData || rd_valid_q) |-> rd_data_o == shadow_rd_q)
 `endif
   end else begin : g_flops
     logic [Width-1:0] mem_q     [Depth];
@@ -179,13 +188,32 @@ module abz_ram_1r1w #(
     end
 
     // Read old data on a same-address write
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
+    if (HoldData) begin : g_hold
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_data_q <= mem_q[rd_addr_i];
+        end
+      end
+
+      assign rd_data_o = rd_data_q;
+    end else begin : g_no_hold
+      // Read in every cycle, because no caller looks at the word after the cycle of its read
+      always_ff @(posedge clk_i) begin
         rd_data_q <= mem_q[rd_addr_i];
       end
-    end
 
-    assign rd_data_o = rd_data_q;
+`ifndef SYNTHESIS
+      logic rd_valid_q;
+
+      always_ff @(posedge clk_i) begin
+        rd_valid_q <= rd_en_i;
+      end
+
+      assign rd_data_o = rd_valid_q ? rd_data_q : 'x;
+`else
+      assign rd_data_o = rd_data_q;
+`endif
+    end
   end
 
   `ABZ_ASSERT_ALWAYS(WrAddrInRange_A, wr_en_i |-> (int'(wr_addr_i) < Depth))

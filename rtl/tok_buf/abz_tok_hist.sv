@@ -147,8 +147,9 @@ module abz_tok_hist
       end
 
       abz_ram_1r1w #(
-          .Width(LitRowW),
-          .Depth(LitRows)
+          .Width   (LitRowW),
+          .Depth   (LitRows),
+          .HoldData(1'b0)
       ) u_lit_cnt (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
@@ -330,5 +331,15 @@ module abz_tok_hist
 
   `ABZ_ASSERT(HistReadAll_A, hist_release_i |-> lit_reads_q == (LitAddrW + 1)'(LitSyms))
   `ABZ_ASSERT(CountOnlyAfterInit_A, cnt_valid_i |-> init_done_q)
+
+  // Check that a counter word is used only in the cycle after its read, because the counter
+  // RAMs keep no read word
+  for (genvar b = 0; b < HistBanks; b++) begin : g_row_check
+    for (genvar i = 0; i < Lanes; i++) begin : g_lane
+      `ABZ_ASSERT(RowUsedAfterRead_A,
+                  (init_done_q && g_bank[b].g_lane[i].wr_en) || (hr_lit_q && (hr_bank_q == 1'(b)))
+                  |-> g_bank[b].g_lane[i].c1_valid_q)
+    end
+  end
 
 endmodule
