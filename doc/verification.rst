@@ -1354,11 +1354,21 @@ PDK. One configuration (``syn/config.mk``) and one constraint file
 Timing is checked at two corners, WC (slow, SS libraries) and BC (fast, FF
 libraries). Each RAM wrapper instance chooses between flops and the PDK's
 fakeram and fakeregfile macros. It uses macros when the cheapest tiling of one
-macro kind, from the LEF sizes, takes less area than its flops at 0.40 um2 a bit
-(a DFFHQNx1 and its share of the read mux), or when the array holds more than
-4,096 bits. The footprint does not count the macro halo of the floorplan. The
-rule is kept in ``abz_ram_pkg`` and applies in every build, with or without the
-macros. An instance that sets ``FlopsOnly`` stays in flops and carries its
+macro kind takes less area than its flops, or when the array holds more than
+4,096 bits. The rule is kept in ``abz_ram_pkg`` and applies in every build,
+with or without the macros. Its two figures are measured:
+
+* A flop bit costs 0.80 um2 with its share of the write enable, read mux and
+  read register. ``make synth SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width 256
+  Depth 8 FlopsOnly 1"`` gave 11,192 cells and 1,631.9 um2 (0.797 um2 a bit),
+  and ``SYN_PARAMS="Width 64 Depth 64 FlopsOnly 1"`` gave 23,567 cells and
+  3,271.9 um2 (0.799 um2 a bit).
+* A macro costs its LEF size grown by 2 um on every side. The 2 um is
+  ``MACRO_PLACE_HALO`` in ``syn/config.mk``, which the floorplan passes to the
+  macro placer and blocks for standard cells. A ``fakeregfile_32x46`` thus
+  takes 10.08 x 20.80 um instead of 6.08 x 16.80 um. No laid-out unit contains
+  a macro yet, so this figure comes from the flow settings and not from a
+  measured layout. An instance that sets ``FlopsOnly`` stays in flops and carries its
 reason in a comment, and so does every other array of storage left in flops. A
 RAM FIFO (``abz_fifo_ram``) holds its first three entries in flops and the rest
 in a two-port wrapper. Where the rule would keep that RAM part in flops, the

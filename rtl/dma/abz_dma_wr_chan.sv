@@ -409,9 +409,7 @@ module abz_dma_wr_chan
 
   assign walk_o = req_i;
 
-  // Keep the W FIFO in flops, because the wrapper would keep the six RAM beats of a RAM FIFO in
-  // flops too
-  abz_fifo #(
+  abz_fifo_ram #(
       .T    (wr_beat_t),
       .Depth(WDepth)
   ) u_w_fifo (

@@ -2,9 +2,15 @@
 
 package abz_ram_pkg;
 
-  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
-  localparam int unsigned FlopBitArea = 40;
+  // Flop bit area in 0.01 um2, with its share of write enable, read mux and read register.
+  // make synth SYN_TOP=abz_ram_1r1w with FlopsOnly set gave 1,631.9 um2 for Width 256 Depth 8
+  // and 3,271.9 um2 for Width 64 Depth 64, both 0.80 um2 a bit.
+  localparam int unsigned FlopBitArea = 80;
   localparam int unsigned MaxFlopBits = 4096;
+
+  // Halo in 0.01 um on every side of a macro. It is MACRO_PLACE_HALO of syn/config.mk, which
+  // the floorplan passes to the macro placer and also blocks for standard cells.
+  localparam int unsigned MacroHalo = 200;
 
   // Macro kinds with their shapes and LEF sizes in 0.01 um. The one-port RAM wrapper may use
   // every kind, the two-port wrapper only the register files.
@@ -22,9 +28,9 @@ package abz_ram_pkg;
   localparam int unsigned KindSizeX[Kinds] = '{836, 1672, 2033, 836, 836, 608};
   localparam int unsigned KindSizeY[Kinds] = '{4200, 4200, 16660, 3360, 2800, 1680};
 
-  // Footprint of one macro in 0.01 um2
+  // Footprint of one macro with its halo in 0.01 um2
   function automatic int unsigned macro_area(kind_t kind);
-    return (KindSizeX[kind] * KindSizeY[kind] + 50) / 100;
+    return ((KindSizeX[kind] + 2 * MacroHalo) * (KindSizeY[kind] + 2 * MacroHalo) + 50) / 100;
   endfunction
 
   // Tile one macro kind over an array

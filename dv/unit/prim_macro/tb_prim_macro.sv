@@ -78,7 +78,7 @@ module tb_prim_macro;
   );
 
   // Wrappers compared with a reference and a flop twin
-  localparam int unsigned Rams = 39;
+  localparam int unsigned Rams = 43;
   logic [Rams-1:0] ram_done;
   int              ram_errors[Rams];
 
@@ -334,6 +334,57 @@ module tb_prim_macro;
       .rst_ni  (rst_ni),
       .done_o  (ram_done[20]),
       .errors_o(ram_errors[20])
+  );
+
+  // Tree-builder shapes near the break-even point, and the literal counters without a hold
+  // register
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (9),
+      .Depth      (72),
+      .ExpectMacro(1'b1)
+  ) u_1r1w_9x72 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[39]),
+      .errors_o(ram_errors[39])
+  );
+
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (10),
+      .Depth      (143),
+      .ExpectMacro(1'b1)
+  ) u_1r1w_10x143 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[40]),
+      .errors_o(ram_errors[40])
+  );
+
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (17),
+      .Depth      (36),
+      .ExpectMacro(1'b1)
+  ) u_1r1w_17x36 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[41]),
+      .errors_o(ram_errors[41])
+  );
+
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (56),
+      .Depth      (64),
+      .ExpectMacro(1'b1),
+      .HoldData   (1'b0)
+  ) u_1r1w_56x64_no_hold (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[42]),
+      .errors_o(ram_errors[42])
   );
 
   // One-port shapes

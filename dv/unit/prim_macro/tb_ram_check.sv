@@ -5,6 +5,7 @@ module tb_ram_check #(
     parameter  int unsigned Width       = 32,
     parameter  int unsigned Depth       = 64,
     parameter  bit          ExpectMacro = 1'b1,
+    parameter  bit          HoldData    = 1'b1,
     parameter  int unsigned Cycles      = 6000,
     localparam int unsigned AddrW       = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -48,8 +49,9 @@ module tb_ram_check #(
   // write
   if (Wrapper == "1r1w") begin : g_1r1w
     abz_ram_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width   (Width),
+        .Depth   (Depth),
+        .HoldData(HoldData)
     ) u_dut (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -64,7 +66,8 @@ module tb_ram_check #(
     abz_ram_1r1w #(
         .Width    (Width),
         .Depth    (Depth),
-        .FlopsOnly(1'b1)
+        .FlopsOnly(1'b1),
+        .HoldData (HoldData)
     ) u_twin (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -204,9 +207,11 @@ module tb_ram_check #(
     end
   endtask
 
-  // Compare the output after the last edge with the reference and the twin
+  // Compare the output after the last edge with the reference and the twin, and without the
+  // hold register only after a read
   task automatic compare(phase_e phase);
     if (!ref_known) return;
+    if (!HoldData && !prev_rd_en) return;
     checks++;
     if (!prev_rd_en && prev_wr_en) write_checks++;
     if (!prev_rd_en && !prev_wr_en) idle_checks++;
@@ -242,8 +247,8 @@ module tb_ram_check #(
 
     wait (rst_ni);
     @(negedge clk_i);
-    $display("%s %0dx%0d: %s kind %0d, %0d cycles", Wrapper, Width, Depth,
-             dut_macro ? "macros" : "flops", dut_kind, Cycles);
+    $display("%s %0dx%0d: %s kind %0d, %0d cycles, hold %0d", Wrapper, Width, Depth,
+             dut_macro ? "macros" : "flops", dut_kind, Cycles, HoldData);
     if (dut_macro != ExpectMacro) begin
       fail($sformatf("maps to %s", dut_macro ? "macros" : "flops"));
     end
@@ -322,8 +327,8 @@ module tb_ram_check #(
     // Require every access pattern
     if (checks < int'(Cycles) / 4) fail($sformatf("only %0d checked cycles", checks));
     if (Wrapper != "1rw" && collisions == 0) fail("no same-address read and write");
-    if (idle_checks == 0) fail("no checked idle cycle");
-    if (write_checks == 0) fail("no checked write-only cycle");
+    if (HoldData && idle_checks == 0) fail("no checked idle cycle");
+    if (HoldData && write_checks == 0) fail("no checked write-only cycle");
     if (burst_reads == 0) fail("no back-to-back reads");
     $display("%s %0dx%0d: %0d checks, %0d same-address, %0d idle, %0d write-only, %0d errors",
              Wrapper, Width, Depth, checks, collisions, idle_checks, write_checks, errors_o);
