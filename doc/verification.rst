@@ -1362,7 +1362,8 @@ with or without the macros. Its two figures are measured:
   read register. ``make synth SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width 256
   Depth 8 FlopsOnly 1"`` gave 11,192 cells and 1,631.9 um2 (0.797 um2 a bit),
   and ``SYN_PARAMS="Width 64 Depth 64 FlopsOnly 1"`` gave 23,567 cells and
-  3,271.9 um2 (0.799 um2 a bit).
+  3,271.9 um2 (0.799 um2 a bit). The shapes 288 x 6 and 46 x 32 gave 0.800
+  and 0.783 um2 a bit.
 * A macro costs its LEF size grown by 2 um on every side. The 2 um is
   ``MACRO_PLACE_HALO`` in ``syn/config.mk``, which the floorplan passes to the
   macro placer and blocks for standard cells. A ``fakeregfile_32x46`` thus

@@ -150,6 +150,39 @@ own run at commit 4bfac17.
 | `abz_lz_match` | 309,367 | 146,533 | 277,365 | 143,366 | 387 | +1,250.4 | 79b00ee |
 | `abz_tok_buf` | 421,316 | 155,235 | 91,401 | 113,800 | 368 | +379.4 | 6e83688 |
 
+The RAM rule was then changed to count 0.80 um2 a flop bit and a 2 um halo
+around each macro (verification document, Synthesis and layout). The two
+engines whose arrays sit near the break-even point were run again, before at
+dec7b5b and after at 3eebf32, with `SYN_CORES=2`. Neither changes its mapping.
+The small differences come from the RAM FIFOs, which now fall back to the flop
+FIFO themselves.
+
+| Unit | Cells before | Area before (um2) | Cells after | Area after (um2) | Macros | Slack after (ps) |
+|---|---:|---:|---:|---:|---:|---:|
+| `abz_dma_wr` | 80,968 | 10,422.8 | 80,948 | 10,420.0 | 3 | +586.8 |
+| `abz_dma_rd` | 124,784 | 21,700.4 | 124,600 | 21,678.7 | 40 | +689.0 |
+
+Only the tree builder changes its mapping. In the literal/length build the odd
+and even order arrays (9 x 72) move from flops to one `fakeregfile_128x64`
+each, and the rank arrays (10 x 143) and node banks (17 x 36) move to fewer,
+larger register files, as does the code array of the code pass (38 x 143).
+`abz_huff_tree` (218,569 cells) is over the size of a unit run on this machine
+and was not run whole. Runs of the wrapper alone (`make synth
+SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width <w> Depth <d>"`, at dec7b5b and 3eebf32)
+give the change instead. The footprint adds the LEF size and halo of each macro
+to the standard cells, because the synthesis area counts a macro at its Liberty
+area.
+
+| Array, instances | Cells before, after | Area before, after (um2) | Macros before, after | Footprint before, after (um2) |
+|---|---:|---:|---:|---:|
+| 9 x 72, 2 | 3,910, 42 | 523.0, 287.5 | 0, 1 | 523.0, 477.0 |
+| 10 x 143, 2 | 138, 84 | 528.2, 572.5 | 5, 2 | 1,164.4, 951.6 |
+| 17 x 36, 4 | 130, 77 | 221.1, 245.9 | 2, 1 | 475.6, 412.1 |
+| 38 x 143, 1 | 398, 275 | 563.2, 596.9 | 5, 2 | 1,199.4, 976.0 |
+
+Over the nine instances this is 8,179 cells and 11 macros fewer, 249.5 um2
+less synthesis area and 995 um2 less footprint.
+
 `abz_cksum` (5,011 cells, +485.8 ps), `abz_verify` (22,142 cells, +486.2 ps)
 and `abz_inflate` kept their RTL storage and were not run again alone. The
 decoder's arrays stay in flops, each with its reason at the array, because they
@@ -178,7 +211,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Whole-engine synthesis (`make synth`) | done, timing not complete | `abz_top` now finishes, hierarchically, in about 2 hours with a peak near 6 GB, before the RAM mapping (a7d6132) and after it (c26f0f3, table above). The timing report of the second run was stopped while it buffered the netlist, so the mapped engine has no slack figure. Neither run has the registered header decode |
 | Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
-| Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
+| Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
 | Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
 | CI on 2 cores | aim missed as measured | `.ci/run` on a clean clone of 8b21de1 with an empty HOME, under `taskset -c 0,1`, took 6,613 s (lint 26 s, test 1,483 s, elab 107 s, coverage 8 s, formal 512 s, mutants 4,462 s), against the 100-minute aim and the 120-minute limit. Other jobs (two syntheses, a layout and testbench builds, a load of 13 to 18) were not kept off those two cores, so the figure is high by an unknown share. From CPU times the run needs about 67 minutes on two idle cores, which was not measured |
