@@ -6,10 +6,10 @@
 `ifndef SYNTHESIS
 
 // Declare the flag that holds every check of the module off until its first reset. A module
-// that uses the clocked macros places this line once, after the include. The flag is a bit
-// with an initializer, because --x-initial would give a plain logic a random start.
+// that uses the clocked macros places this line once, after the include. The flag is a bit,
+// which starts at zero, because --x-initial would give a plain logic a random start.
 `define ABZ_ASSERT_RESET_SEEN \
-  bit abz_reset_seen = 1'b0; \
+  bit abz_reset_seen; \
   always @(posedge clk_i or negedge rst_ni) begin \
     if (!rst_ni) begin \
       abz_reset_seen <= 1'b1; \

@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*abz_pkg.sv"
 
 // Reset assertions sample the internal reset on the clock; no design flop uses it synchronously
 lint_off -rule SYNCASYNCNET
-
-// The assertion reset flag has an initializer, so that it starts at zero under --x-initial
-lint_off -rule PROCASSINIT -file "*" -match "*abz_reset_seen*"
