@@ -1369,15 +1369,16 @@ with or without the macros. Its two figures are measured:
   macro placer and blocks for standard cells. A ``fakeregfile_32x46`` thus
   takes 10.08 x 20.80 um instead of 6.08 x 16.80 um. No laid-out unit contains
   a macro yet, so this figure comes from the flow settings and not from a
-  measured layout. An instance that sets ``FlopsOnly`` stays in flops and carries its
-reason in a comment, and so does every other array of storage left in flops. A
-RAM FIFO (``abz_fifo_ram``) holds its first three entries in flops and the rest
-in a two-port wrapper. Where the rule would keep that RAM part in flops, the
-RAM FIFO is built as the flop FIFO (``abz_fifo``) instead, which behaves the
-same at its ports in every cycle, so no instance chooses between the two by
-depth. The flow
-refuses an array of more than 4,096 bits in flops (``SYNTH_MEMORY_MAX_BITS``).
-Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
+  measured layout.
+
+An instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
+comment, and so does every other array of storage left in flops. A RAM FIFO
+(``abz_fifo_ram``) holds its first three entries in flops and the rest in a
+two-port wrapper. Where the rule would keep that RAM part in flops, the RAM
+FIFO is built as the flop FIFO (``abz_fifo``) instead, which behaves the same
+at its ports in every cycle, so no instance chooses between the two by depth.
+The flow refuses an array of more than 4,096 bits in flops
+(``SYNTH_MEMORY_MAX_BITS``). Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each
 module alone and one run gives the figures of every unit.
 
