@@ -311,6 +311,17 @@ high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
 and no interrupt is high. In the first cycle after reset the register port's
 ready outputs must still be low.
 
+The assertion macros in ``rtl/include/abz_assert.svh`` hold every check of a
+module off until that module has seen its first reset, because its registers
+hold random values before then. A module that uses them places
+``ABZ_ASSERT_RESET_SEEN`` once after the include. The flag it declares is set
+when ``rst_ni`` falls or is low at a rising clock edge. ``ABZ_ASSERT_ALWAYS``
+checks during reset too, but also only after the first one. Synthesis, ``make
+elab`` and the formal flow read the RTL with ``SYNTHESIS`` defined, where every
+macro expands to nothing. The unit test ``prim`` runs two FIFO pairs with RAM
+depths of 33 and 98 whose reset is held high from time zero for 40 cycles, so
+a check that fires on the random state before the first reset fails the test.
+
 The watchdog fails a test that runs past ``+MAX_CYCLES`` clock cycles
 (3,000,000 by default). The host also fails a test when no completion record
 arrives for 400,000 cycles while jobs are outstanding, and lists the jobs it
@@ -475,6 +486,13 @@ On the macro path each two-port wrapper keeps a simulation-only copy of its
 flop path and asserts in every cycle after a read that the macro output matches
 it, so the read-during-write contract that the match window and the literal
 counters rely on is checked wherever the engine runs.
+
+A two-port wrapper keeps its last read word until the next read. An instance
+that takes the word only in the cycle after its read can clear ``HoldData``,
+which leaves out the hold register of the macro path and the read enable of
+the flop path. Simulation then drives ``rd_data_o`` to X in every other cycle,
+and the instance asserts that it uses the word only in that cycle. The literal
+counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -1336,13 +1354,31 @@ PDK. One configuration (``syn/config.mk``) and one constraint file
 Timing is checked at two corners, WC (slow, SS libraries) and BC (fast, FF
 libraries). Each RAM wrapper instance chooses between flops and the PDK's
 fakeram and fakeregfile macros. It uses macros when the cheapest tiling of one
-macro kind, from the LEF sizes, takes less area than its flops at 0.40 um2 a bit
-(a DFFHQNx1 and its share of the read mux), or when the array holds more than
-4,096 bits. The footprint does not count the macro halo of the floorplan. An
-instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
-comment, and so does every other array of storage left in flops. The flow
-refuses an array of more than 4,096 bits in flops (``SYNTH_MEMORY_MAX_BITS``).
-Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
+macro kind takes less area than its flops, or when the array holds more than
+4,096 bits. The rule is kept in ``abz_ram_pkg`` and applies in every build,
+with or without the macros. Its two figures are measured:
+
+* A flop bit costs 0.80 um2 with its share of the write enable, read mux and
+  read register. ``make synth SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width 256
+  Depth 8 FlopsOnly 1"`` gave 11,192 cells and 1,631.9 um2 (0.797 um2 a bit),
+  and ``SYN_PARAMS="Width 64 Depth 64 FlopsOnly 1"`` gave 23,567 cells and
+  3,271.9 um2 (0.799 um2 a bit). The shapes 288 x 6 and 46 x 32 gave 0.800
+  and 0.783 um2 a bit.
+* A macro costs its LEF size grown by 2 um on every side. The 2 um is
+  ``MACRO_PLACE_HALO`` in ``syn/config.mk``, which the floorplan passes to the
+  macro placer and blocks for standard cells. A ``fakeregfile_32x46`` thus
+  takes 10.08 x 20.80 um instead of 6.08 x 16.80 um. No laid-out unit contains
+  a macro yet, so this figure comes from the flow settings and not from a
+  measured layout.
+
+An instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
+comment, and so does every other array of storage left in flops. A RAM FIFO
+(``abz_fifo_ram``) holds its first three entries in flops and the rest in a
+two-port wrapper. Where the rule would keep that RAM part in flops, the RAM
+FIFO is built as the flop FIFO (``abz_fifo``) instead, which behaves the same
+at its ports in every cycle, so no instance chooses between the two by depth.
+The flow refuses an array of more than 4,096 bits in flops
+(``SYNTH_MEMORY_MAX_BITS``). Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each
 module alone and one run gives the figures of every unit.
 

@@ -24,6 +24,7 @@ module abz_huff_build
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   build_state_e                          state_q;
   build_state_e                          state_d;

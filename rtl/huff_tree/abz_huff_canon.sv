@@ -18,6 +18,7 @@ module abz_huff_canon
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned SetupLevels = 3;
   localparam int unsigned LenCntW = $clog2(Limit + SetupLevels + 1);

@@ -25,6 +25,7 @@ module abz_huff_rank
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned EvenSyms = (Symbols + 1) / 2;
   localparam int unsigned OddSyms = Symbols / 2;

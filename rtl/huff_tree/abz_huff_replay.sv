@@ -20,6 +20,7 @@ module abz_huff_replay
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   localparam int unsigned KraftW = CountW + Limit + 1;
 

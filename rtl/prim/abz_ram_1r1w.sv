@@ -4,6 +4,7 @@ module abz_ram_1r1w #(
     parameter  int unsigned Width     = 32,
     parameter  int unsigned Depth     = 1024,
     parameter  bit          FlopsOnly = 1'b0,
+    parameter  bit          HoldData  = 1'b1,
     localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -20,37 +21,27 @@ module abz_ram_1r1w #(
 );
 
   `include "abz_assert.svh"
+  `ABZ_ASSERT_RESET_SEEN
 
   // A read that meets a write to the same address in one cycle returns the old word, and
   // rd_data_o keeps the last word read until the next read. The flop and macro paths agree.
-
-  // Flop bit cost in 0.01 um2, a DFFHQNx1 (0.29) plus about 0.11 of read mux tree per bit
-  localparam int unsigned FlopBitCost = 40;
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned FlopCost = Width * Depth * FlopBitCost;
-
-  // Macro footprints in 0.01 um2, from the LEF sizes
-  localparam int unsigned Cost128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64) * 28090;
-  localparam int unsigned Cost64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64) * 23408;
-  localparam int unsigned Cost32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46) * 10214;
-  localparam int unsigned Kind =
-      ((Cost32x46 < Cost128x64) && (Cost32x46 < Cost64x64)) ? 2 :
-      (Cost64x64 < Cost128x64) ? 1 : 0;
-  localparam int unsigned MacroCost = (Kind == 0) ? Cost128x64 :
-      ((Kind == 1) ? Cost64x64 : Cost32x46);
+  // With HoldData clear rd_data_o is valid only in the cycle after a read, and simulation
+  // drives it to X in other cycles, so the instance must take the word in that cycle.
 
   // Pick flops or ASAP7 register-file macros
+  localparam int unsigned Kind = abz_ram_pkg::cheapest_kind(abz_ram_pkg::KindRf128x64, Width,
+                                                            Depth);
 `ifdef ABZ_ASAP7_MACROS
   localparam bit MacrosAllowed = 1'b1;
 `else
   localparam bit MacrosAllowed = 1'b0;
 `endif
   localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
-      ((MacroCost < FlopCost) || ((Width * Depth) > MaxFlopBits));
+      abz_ram_pkg::in_macros(abz_ram_pkg::KindRf128x64, Width, Depth);
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned MacroDepth = (Kind == 0) ? 128 : ((Kind == 1) ? 64 : 32);
-    localparam int unsigned MacroWidth = (Kind == 2) ? 46 : 64;
+    localparam int unsigned MacroDepth = abz_ram_pkg::KindDepth[Kind];
+    localparam int unsigned MacroWidth = abz_ram_pkg::KindWidth[Kind];
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -64,7 +55,6 @@ module abz_ram_1r1w #(
     logic [      RowW-1:0] rd_row;
     logic [      RowW-1:0] rd_row_q;
     logic                  rd_valid_q;
-    logic [     Width-1:0] hold_q;
     logic [      PadW-1:0] row_data    [Rows];
 
     // Split addresses into row and word
@@ -82,7 +72,7 @@ module abz_ram_1r1w #(
     // Tile macros over depth and width
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_128x64
+        if (Kind == abz_ram_pkg::KindRf128x64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (wr_en_i && (wr_row == RowW'(r))),
@@ -94,7 +84,7 @@ module abz_ram_1r1w #(
               .raddr_in (rd_word),
               .rdata_out(row_data[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (Kind == 1) begin : g_64x64
+        end else if (Kind == abz_ram_pkg::KindRf64x64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (wr_en_i && (wr_row == RowW'(r))),
@@ -136,13 +126,19 @@ module abz_ram_1r1w #(
     end
 
     // Hold the last read word, because the macro output is undefined in cycles without a read
-    always_ff @(posedge clk_i) begin
-      if (rd_valid_q) begin
-        hold_q <= rd_data_o;
-      end
-    end
+    if (HoldData) begin : g_hold
+      logic [Width-1:0] hold_q;
 
-    assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+      always_ff @(posedge clk_i) begin
+        if (rd_valid_q) begin
+          hold_q <= rd_data_o;
+        end
+      end
+
+      assign rd_data_o = rd_valid_q ? row_data[rd_row_q][Width-1:0] : hold_q;
+    end else begin : g_no_hold
+      assign rd_data_o = row_data[rd_row_q][Width-1:0];
+    end
 
 `ifndef SYNTHESIS
     // Model the flop path beside the macros
@@ -178,7 +174,8 @@ module abz_ram_1r1w #(
     `ABZ_ASSERT(SameAddrOldWord_A,
                 rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i) && shadow_written_q[rd_addr_i]
                 |=> rd_data_o == shadow_rd_q)
-    `ABZ_ASSERT(ReadMatchesFlops_A, shadow_known_q |-> rd_data_o == shadow_rd_q)
+    `ABZ_ASSERT(ReadMatchesFlops_A,
+                shadow_known_q && (HoldData || rd_valid_q) |-> rd_data_o == shadow_rd_q)
 `endif
   end else begin : g_flops
     logic [Width-1:0] mem_q     [Depth];
@@ -191,13 +188,32 @@ module abz_ram_1r1w #(
     end
 
     // Read old data on a same-address write
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
+    if (HoldData) begin : g_hold
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_data_q <= mem_q[rd_addr_i];
+        end
+      end
+
+      assign rd_data_o = rd_data_q;
+    end else begin : g_no_hold
+      // Read in every cycle, because no caller looks at the word after the cycle of its read
+      always_ff @(posedge clk_i) begin
         rd_data_q <= mem_q[rd_addr_i];
       end
-    end
 
-    assign rd_data_o = rd_data_q;
+`ifndef SYNTHESIS
+      logic rd_valid_q;
+
+      always_ff @(posedge clk_i) begin
+        rd_valid_q <= rd_en_i;
+      end
+
+      assign rd_data_o = rd_valid_q ? rd_data_q : 'x;
+`else
+      assign rd_data_o = rd_data_q;
+`endif
+    end
   end
 
   `ABZ_ASSERT_ALWAYS(WrAddrInRange_A, wr_en_i |-> (int'(wr_addr_i) < Depth))
