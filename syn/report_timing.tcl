@@ -12,6 +12,8 @@ proc elapsed {step} {
 if {[info exists ::env(ABZ_UNIT_MODULE)]} {
   set ::env(DESIGN_NAME) $::env(ABZ_UNIT_MODULE)
   load_design 1_2_yosys.v 1_synth.sdc
+} elseif {[info exists ::env(ABZ_REUSE_BUFFERED)]} {
+  load_design 1_synth_buffered.odb 1_synth.sdc
 } else {
   load_design 1_synth.odb 1_synth.sdc
 }
@@ -24,13 +26,17 @@ elapsed "timed before buffering"
 # Buffer high-fanout nets before timing, as the floorplan and placement steps will. A RAM
 # write bus or a job-start clear driven by one gate otherwise shows several ns of false
 # violation from its unbuffered slew.
-set_max_fanout 24 [current_design]
-repair_design -buffer_gain 4.0
-elapsed "buffered"
+if {[info exists ::env(ABZ_REUSE_BUFFERED)]} {
+  puts "report: netlist buffered by an earlier run of this report"
+} else {
+  set_max_fanout 24 [current_design]
+  repair_design -buffer_gain 4.0
+  elapsed "buffered"
 
-# Keep the buffered netlist for later queries of unit boundaries
-if {![info exists ::env(ABZ_UNIT_MODULE)]} {
-  write_db $::env(RESULTS_DIR)/1_synth_buffered.odb
+  # Keep the buffered netlist, so the report can run again without buffering
+  if {![info exists ::env(ABZ_UNIT_MODULE)]} {
+    write_db $::env(RESULTS_DIR)/1_synth_buffered.odb
+  }
 }
 
 set units {
@@ -59,8 +65,9 @@ proc count_insts {prefix} {
   set macros 0
   set area 0.0
   set dbu [[ord::get_db_block] getDbUnitsPerMicron]
+  set prefix [string map {. /} $prefix]
   foreach inst [[ord::get_db_block] getInsts] {
-    if {$prefix ne "" && [string first $prefix [$inst getName]] != 0} {
+    if {$prefix ne "" && [string first $prefix [string map {. /} [$inst getName]]] != 0} {
       continue
     }
     set master [$inst getMaster]
@@ -74,16 +81,33 @@ proc count_insts {prefix} {
   return [list $cells $macros $area]
 }
 
+# Cells under an instance path. The flattened names separate some levels with a dot rather than
+# a slash, so every mix of the two is matched.
+proc unit_cells {prefix} {
+  set patterns [list ""]
+  foreach level [lrange [split $prefix /] 0 end-1] {
+    set longer [list]
+    foreach pattern $patterns {
+      foreach separator {/ .} {
+        lappend longer "${pattern}${level}${separator}"
+      }
+    }
+    set patterns $longer
+  }
+  set cells [list]
+  foreach pattern $patterns {
+    set cells [concat $cells [get_cells -quiet "${pattern}*"]]
+  }
+  return $cells
+}
+
 # Report the worst register path ending in each unit
 proc worst_path {prefix corner delay} {
   if {$prefix eq ""} {
     set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
       -group_path_count 1]
   } else {
-    set ends [get_cells -quiet "${prefix}*"]
-    if {[llength $ends] == 0} {
-      return [list "-" "-" "-"]
-    }
+    set ends [unit_cells $prefix]
     set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
       -to $ends -group_path_count 1]
   }
@@ -107,6 +131,10 @@ puts "|---|---:|---:|---:|---:|"
 set worst_paths [list]
 foreach {name prefix} $units {
   lassign [count_insts $prefix] cells macros area
+  if {$cells == 0} {
+    puts "report: FAIL, no cells under $name ($prefix)"
+    exit 1
+  }
   lassign [worst_path $prefix WC max] slack start end
   puts [format "| `%s` | %d | %.1f | %d | %s |" $name $cells $area $macros $slack]
   lappend worst_paths [format "%-14s %9s  %s -> %s" $name $slack $start $end]
@@ -126,8 +154,9 @@ foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -gr
 foreach {label prefix} {
   "the distance table" u_inflate/u_dec/u_dtab/
   "the header parse" u_inflate/u_dec/u_hdr/
+  "the code-length decode of the header parse" u_inflate/u_dec/u_hdr/u_cl/
 } {
-  set block_cells [get_cells -quiet ${prefix}*]
+  set block_cells [unit_cells $prefix]
   if {[llength $block_cells] > 0} {
     puts "\n== worst setup path through $label (WC)"
     report_checks -path_delay max -corner WC -path_group clk_i -through $block_cells -digits 1
