@@ -8,7 +8,7 @@ mkdir -p "$build" || exit 1
 build=$(cd "$build" && pwd)
 jobs=${FORMAL_JOBS:-$(nproc)}
 
-# Allow each file half an hour of wall time, which leaves room for a 2-core machine
+# Allow each task half an hour of wall time, which leaves room for a 2-core machine
 limit=${FORMAL_TIMEOUT:-1800}
 
 # Check the tools before starting
@@ -27,43 +27,81 @@ if [ ${#files[@]} -eq 0 ]; then
   exit 1
 fi
 
-failed=0
-start=$SECONDS
+# List every task of every file, a file without tasks as one task named "-"
+entries=()
 for file in "${files[@]}"; do
   name=${file%.sby}
-  tasks=$(sby --dumptasks "$file" | tr '\n' ' ' | sed 's/ *$//')
-
-  # Run all tasks of the file in parallel
-  echo "== formal $name: running ${tasks:-default task}"
-  timeout "$limit" sby -f -j "$jobs" --prefix "$build/$name" "$file" > "$build/$name.log" 2>&1
-  status=$?
-  if [ $status -eq 124 ]; then
-    echo "== formal $name: FAIL (time-out after $limit s, log $build/$name.log)"
-    failed=1
-  fi
-
-  # Read the verdict of every task
+  tasks=$(sby --dumptasks "$file")
   if [ -z "$tasks" ]; then
-    dirs=("$build/$name")
+    entries+=("$name -")
   else
-    dirs=()
     for task in $tasks; do
-      dirs+=("$build/${name}_$task")
+      entries+=("$name $task")
     done
   fi
-  for dir in "${dirs[@]}"; do
-    label=$(basename "$dir")
-    verdict=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
-    secs=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" \
-      2> /dev/null | head -n 1)
-    if [ "$verdict" = "PASS" ]; then
-      echo "== formal $label: PASS (${secs:-?} s)"
-    else
-      echo "== formal $label: FAIL (${verdict:-no result}, log $dir/logfile.txt)"
-      grep -h "Assert failed\|assertion\|ERROR" "$dir/logfile.txt" 2> /dev/null | head -n 5
-      failed=1
-    fi
-  done
+done
+
+# Start the longest proofs first, so that no long one is left alone at the end. The list
+# holds the tasks of over a minute, longest first, and the others follow in file order.
+first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd shape"
+  "dma_rd flight" "dma_wr shape" "dma_rd_stream ends" "dma_wr cover" "dma_wr strobe")
+declare -A known placed
+for entry in "${entries[@]}"; do
+  known[$entry]=1
+done
+ordered=()
+for entry in "${first[@]}" "${entries[@]}"; do
+  if [ -n "${known[$entry]:-}" ] && [ -z "${placed[$entry]:-}" ]; then
+    ordered+=("$entry")
+    placed[$entry]=1
+  fi
+done
+
+# Run one task alone and record its verdict
+run_task() {
+  local name=$1 task=$2 dir verdict secs
+  local args=()
+  dir=$build/$name
+  if [ "$task" != - ]; then
+    dir=$build/${name}_$task
+    args=("$task")
+  fi
+  echo "== formal ${dir##*/}: running"
+  timeout "$limit" sby -f -j 1 --prefix "$build/$name" "$name.sby" "${args[@]}" > "$dir.log" 2>&1
+  if [ $? -eq 124 ]; then
+    echo "== formal ${dir##*/}: FAIL (time-out after $limit s, log $dir.log)"
+    echo FAIL > "$dir.verdict"
+    return
+  fi
+  verdict=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
+  secs=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" \
+    2> /dev/null | head -n 1)
+  if [ "$verdict" = "PASS" ]; then
+    echo "== formal ${dir##*/}: PASS (${secs:-?} s)"
+    echo PASS > "$dir.verdict"
+  else
+    echo "== formal ${dir##*/}: FAIL (${verdict:-no result}, log $dir/logfile.txt)"
+    grep -h "Assert failed\|assertion\|ERROR" "$dir/logfile.txt" 2> /dev/null | head -n 5
+    echo FAIL > "$dir.verdict"
+  fi
+}
+export -f run_task
+export build limit
+
+echo "== formal: ${#ordered[@]} tasks of ${#files[@]} files, $jobs at a time"
+start=$SECONDS
+rm -f "$build"/*.verdict
+printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
+
+# Read every verdict, a missing one as a failure
+failed=0
+for entry in "${ordered[@]}"; do
+  read -r name task <<< "$entry"
+  label=$name
+  [ "$task" != - ] && label=${name}_$task
+  if [ "$(cat "$build/$label.verdict" 2> /dev/null)" != PASS ]; then
+    failed=1
+  fi
 done
 
 echo "formal: total $((SECONDS - start)) s"
