@@ -163,27 +163,29 @@ simulate() {
 # Run tests on the unchanged RTL, so that a kill means the fault was seen. The top-level tests
 # share one build, which also fills the cache for the mutant builds.
 baseline() {
-  local test dir=build/mutants/base/top built=1 result
+  local test dir=build/mutants/base/top built=1 result begin=$(date +%s)
   if [ "${1%%:*}" = unit ]; then
     dir=build/mutants/base/${1#*:}
   fi
   if ! build "$root" "$1" "$dir"; then
     built=0
   fi
+  echo "== mutants: baseline build of ${dir##*/} done ($(( $(date +%s) - begin )) s)"
   for test in "$@"; do
     result="BUILD failed, see $dir.log"
+    begin=$(date +%s)
     if [ $built -eq 1 ]; then
       result=$(simulate "$root/$dir/V$(module_of "$test")" "$out/base/$test.log" "$test")
     fi
     echo "$test $result" > "$out/base/$test.verdict"
-    echo "== mutants: baseline $test $result"
+    echo "== mutants: baseline $test $result ($(( $(date +%s) - begin )) s)"
   done
 }
 
 # Apply one row to a copy of the tree and run its test or its proof
 run_row() {
   local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
-  local copy=$out/rows/$id base result verdict begin
+  local copy=$out/rows/$id base result verdict begin built=0
   begin=$(date +%s)
   echo "== mutants: $id start, $test"
   rm -rf "$copy"
@@ -198,6 +200,7 @@ run_row() {
     elif ! build "$copy" "$test" build/sim; then
       verdict="NOTRUN does not build, see $copy/build/sim.log"
     else
+      built=$(( $(date +%s) - begin ))
       result=$(simulate "$copy/build/sim/V$(module_of "$test")" "$copy/run.log" "$test")
       case "$result" in
         PASSED) verdict="SURVIVED $test passed" ;;
@@ -220,7 +223,7 @@ run_row() {
       verdict="NOTRUN $test passed and eqy did not decide, see $copy/eqy.log"
     fi
   fi
-  echo "$id $verdict ($(( $(date +%s) - begin )) s)" > "$out/rows/$id.verdict"
+  echo "$id $verdict ($(( $(date +%s) - begin )) s, $built s to build)" > "$out/rows/$id.verdict"
   if [[ $verdict == KILLED* || $verdict == EQUIVALENT* ]]; then
     rm -rf "$copy"
   fi
