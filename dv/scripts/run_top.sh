@@ -34,6 +34,7 @@ for word in $sim_flags; do
 done
 
 echo "== $name: build"
+begin=$SECONDS
 # shellcheck disable=SC2086
 if ! verilator $sim_flags -f dv/tb/files.f --top-module tb_top -Mdir "$dir" \
     > "$dir/build.log" 2>&1; then
@@ -41,6 +42,7 @@ if ! verilator $sim_flags -f dv/tb/files.f --top-module tb_top -Mdir "$dir" \
   reason="build error, see $dir/build.log"
   build_failed "$@"
 fi
+echo "== $name: built in $((SECONDS - begin)) s"
 
 # Run one test and record its verdict
 run_test() {
@@ -48,6 +50,7 @@ run_test() {
   local run=$test.$seed
   local log=$dir/$run.log
   local result=$build/results/$name.$run
+  local begin=$SECONDS
   echo "== $name $run: run"
   # shellcheck disable=SC2086
   timeout 1800 "$dir/Vtb_top" $run_flags "+TEST=$test" "+SEED=$seed" "+corpus=$build/corpus" \
@@ -57,14 +60,14 @@ run_test() {
   if [ $status -eq 0 ] && grep -q "TEST PASSED" "$log" \
       && ! grep -qE "TEST FAILED|%Error|%Fatal" "$log"; then
     echo "PASS" > "$result"
-    echo "== $name $run: PASS"
+    echo "== $name $run: PASS ($((SECONDS - begin)) s)"
   elif [ $status -eq 124 ]; then
     echo "FAIL timeout, see $log" > "$result"
     echo "== $name $run: FAIL (wall-clock time-out, log $log)"
   else
     tail -n 10 "$log"
     echo "FAIL exit $status, see $log" > "$result"
-    echo "== $name $run: FAIL (exit $status, log $log)"
+    echo "== $name $run: FAIL (exit $status after $((SECONDS - begin)) s, log $log)"
   fi
 }
 export -f run_test

@@ -10,6 +10,7 @@ result=$build/results/unit.$name
 mkdir -p "$dir" "$build/results" "$build/coverage/data"
 
 echo "== unit $name: build"
+begin=$SECONDS
 # shellcheck disable=SC2086
 if ! verilator $sim_flags -f "dv/unit/$name/files.f" --top-module "tb_$name" -Mdir "$dir" \
     > "$dir/build.log" 2>&1; then
@@ -19,7 +20,8 @@ if ! verilator $sim_flags -f "dv/unit/$name/files.f" --top-module "tb_$name" -Md
   exit 1
 fi
 
-echo "== unit $name: run"
+echo "== unit $name: run, built in $((SECONDS - begin)) s"
+begin=$SECONDS
 # shellcheck disable=SC2086
 timeout 900 "$dir/Vtb_$name" $run_flags "+corpus=$build/corpus" \
   "+verilator+coverage+file+$build/coverage/data/unit_$name.dat" > "$dir/run.log" 2>&1
@@ -28,7 +30,7 @@ tail -n 5 "$dir/run.log"
 if [ $status -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log" \
     && ! grep -qE "TEST FAILED|%Error|%Fatal" "$dir/run.log"; then
   echo "PASS" > "$result"
-  echo "== unit $name: PASS"
+  echo "== unit $name: PASS ($((SECONDS - begin)) s)"
 elif [ $status -eq 124 ]; then
   echo "FAIL timeout, see $dir/run.log" > "$result"
   echo "== unit $name: FAIL (wall-clock time-out, log $dir/run.log)"
