@@ -12,10 +12,12 @@ out=build/mutants
 root=$(pwd)
 start=$(date +%s)
 
-# Mutant builds compile the C++ without optimization and one file per unit, because a build
-# takes far longer than the test, and ccache then reuses every file that the fault leaves alone
+# Mutant builds compile the C++ without optimization, because a build takes far longer than
+# the test. The C++ is joined into four files, because a fault often changes the model header
+# that every file includes, and each small file would then load the large precompiled header
+# again. ccache still reuses every file that the fault leaves alone.
 sim_flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
-  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --output-groups 0 -CFLAGS -O0"
+  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --output-groups 4 -CFLAGS -O0"
 run_flags="+verilator+rand+reset+2 +verilator+seed+1"
 
 # A test is stopped at its first failing check, so a killed mutant does not run to the end
