@@ -24,7 +24,7 @@ run_flags="+verilator+rand+reset+2 +verilator+seed+1"
 stop_pattern='^(ERROR|FAIL)|\] FAIL |TEST FAILED|%Error|%Fatal'
 
 echo "== mutants: table $table, $parallel rows at a time"
-for tool in verilator python3 eqy; do
+for tool in verilator python3 eqy stdbuf; do
   if ! command -v "$tool" > /dev/null; then
     echo "mutants: FAIL (tool $tool is not on PATH)"
     exit 1
@@ -139,8 +139,10 @@ simulate() {
   if [ "${test%%:*}" = top ]; then
     args+=("+TEST=${test#*:}" "+SEED=$(seed_of "$test")")
   fi
+  # Line-buffer the output, because a test that goes on after its first error would otherwise
+  # hold that line in the buffer and run to its end before the stop sees it
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
+  timeout "$limit" stdbuf -oL "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
   pid=$!
   while kill -0 "$pid" 2> /dev/null; do
     if grep -qE "$stop_pattern" "$log" 2> /dev/null; then
