@@ -237,9 +237,12 @@ run_row() {
 export -f build module_of seed_of simulate baseline run_row
 export out root sim_flags run_flags stop_pattern jobs rows
 
-# Start the baselines, the top-level tests on one shared build that also fills the cache
-mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort -u)
-mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort -u)
+# Start the baselines, the top-level tests on one shared build that also fills the cache. The
+# tests with the most rows go first, so that those rows can start early.
+mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort | uniq -c \
+  | sort -k1,1nr -k2,2 | awk '{print $2}')
+mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort | uniq -c \
+  | sort -k1,1nr -k2,2 | awk '{print $2}')
 echo "== mutants: baseline of $(( ${#top_tests[@]} + ${#unit_tests[@]} )) tests and $rows rows"
 mapfile -t top_tests < <(for test in "${top_tests[@]}"; do
   [ -f "$out/base/$test.verdict" ] || echo "$test"
@@ -257,8 +260,10 @@ for test in "${unit_tests[@]}"; do
   baseline "$test" &
 done
 
-# Start each row once its test has passed unchanged and a slot is free
-mapfile -t pending < "$out/rows.tsv"
+# Start each row once its test has passed unchanged and a slot is free. The top-level rows,
+# whose builds are the longest, take a free slot first, so none is left to run alone at the end.
+mapfile -t pending < <(awk -F '\t' '$8 ~ /^top:/' "$out/rows.tsv"; \
+  awk -F '\t' '$8 !~ /^top:/' "$out/rows.tsv")
 while [ ${#pending[@]} -gt 0 ]; do
   waiting=()
   for entry in "${pending[@]}"; do
