@@ -12,17 +12,19 @@ out=build/mutants
 root=$(pwd)
 start=$(date +%s)
 
-# Mutant builds compile the C++ without optimization and one file per unit, because a build
-# takes far longer than the test, and ccache then reuses every file that the fault leaves alone
+# Mutant builds compile the C++ without optimization, because a build takes far longer than
+# the test. The C++ is joined into four files, because a fault often changes the model header
+# that every file includes, and each small file would then load the large precompiled header
+# again. ccache still reuses every file that the fault leaves alone.
 sim_flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
-  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --output-groups 0 -CFLAGS -O0"
+  -Irtl/include -Idv/tb -Idv/model -O2 -j $jobs -LDFLAGS -lz --output-groups 4 -CFLAGS -O0"
 run_flags="+verilator+rand+reset+2 +verilator+seed+1"
 
 # A test is stopped at its first failing check, so a killed mutant does not run to the end
 stop_pattern='^(ERROR|FAIL)|\] FAIL |TEST FAILED|%Error|%Fatal'
 
 echo "== mutants: table $table, $parallel rows at a time"
-for tool in verilator python3 eqy; do
+for tool in verilator python3 eqy stdbuf; do
   if ! command -v "$tool" > /dev/null; then
     echo "mutants: FAIL (tool $tool is not on PATH)"
     exit 1
@@ -137,8 +139,10 @@ simulate() {
   if [ "${test%%:*}" = top ]; then
     args+=("+TEST=${test#*:}" "+SEED=$(seed_of "$test")")
   fi
+  # Line-buffer the output, because a test that goes on after its first error would otherwise
+  # hold that line in the buffer and run to its end before the stop sees it
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
+  timeout "$limit" stdbuf -oL "$binary" $run_flags "${args[@]}" > "$log" 2>&1 &
   pid=$!
   while kill -0 "$pid" 2> /dev/null; do
     if grep -qE "$stop_pattern" "$log" 2> /dev/null; then
@@ -163,27 +167,29 @@ simulate() {
 # Run tests on the unchanged RTL, so that a kill means the fault was seen. The top-level tests
 # share one build, which also fills the cache for the mutant builds.
 baseline() {
-  local test dir=build/mutants/base/top built=1 result
+  local test dir=build/mutants/base/top built=1 result begin=$(date +%s)
   if [ "${1%%:*}" = unit ]; then
     dir=build/mutants/base/${1#*:}
   fi
   if ! build "$root" "$1" "$dir"; then
     built=0
   fi
+  echo "== mutants: baseline build of ${dir##*/} done ($(( $(date +%s) - begin )) s)"
   for test in "$@"; do
     result="BUILD failed, see $dir.log"
+    begin=$(date +%s)
     if [ $built -eq 1 ]; then
       result=$(simulate "$root/$dir/V$(module_of "$test")" "$out/base/$test.log" "$test")
     fi
     echo "$test $result" > "$out/base/$test.verdict"
-    echo "== mutants: baseline $test $result"
+    echo "== mutants: baseline $test $result ($(( $(date +%s) - begin )) s)"
   done
 }
 
 # Apply one row to a copy of the tree and run its test or its proof
 run_row() {
   local id=$1 file=$3 line=$4 old=$6 new=$7 test=$8
-  local copy=$out/rows/$id base result verdict begin
+  local copy=$out/rows/$id base result verdict begin built=0
   begin=$(date +%s)
   echo "== mutants: $id start, $test"
   rm -rf "$copy"
@@ -198,6 +204,7 @@ run_row() {
     elif ! build "$copy" "$test" build/sim; then
       verdict="NOTRUN does not build, see $copy/build/sim.log"
     else
+      built=$(( $(date +%s) - begin ))
       result=$(simulate "$copy/build/sim/V$(module_of "$test")" "$copy/run.log" "$test")
       case "$result" in
         PASSED) verdict="SURVIVED $test passed" ;;
@@ -220,7 +227,7 @@ run_row() {
       verdict="NOTRUN $test passed and eqy did not decide, see $copy/eqy.log"
     fi
   fi
-  echo "$id $verdict ($(( $(date +%s) - begin )) s)" > "$out/rows/$id.verdict"
+  echo "$id $verdict ($(( $(date +%s) - begin )) s, $built s to build)" > "$out/rows/$id.verdict"
   if [[ $verdict == KILLED* || $verdict == EQUIVALENT* ]]; then
     rm -rf "$copy"
   fi
@@ -230,9 +237,12 @@ run_row() {
 export -f build module_of seed_of simulate baseline run_row
 export out root sim_flags run_flags stop_pattern jobs rows
 
-# Start the baselines, the top-level tests on one shared build that also fills the cache
-mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort -u)
-mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort -u)
+# Start the baselines, the top-level tests on one shared build that also fills the cache. The
+# tests with the most rows go first, so that those rows can start early.
+mapfile -t top_tests < <(cut -f8 "$out/rows.tsv" | grep '^top:' | sort | uniq -c \
+  | sort -k1,1nr -k2,2 | awk '{print $2}')
+mapfile -t unit_tests < <(cut -f8 "$out/rows.tsv" | grep '^unit:' | sort | uniq -c \
+  | sort -k1,1nr -k2,2 | awk '{print $2}')
 echo "== mutants: baseline of $(( ${#top_tests[@]} + ${#unit_tests[@]} )) tests and $rows rows"
 mapfile -t top_tests < <(for test in "${top_tests[@]}"; do
   [ -f "$out/base/$test.verdict" ] || echo "$test"
@@ -250,8 +260,10 @@ for test in "${unit_tests[@]}"; do
   baseline "$test" &
 done
 
-# Start each row once its test has passed unchanged and a slot is free
-mapfile -t pending < "$out/rows.tsv"
+# Start each row once its test has passed unchanged and a slot is free. The top-level rows,
+# whose builds are the longest, take a free slot first, so none is left to run alone at the end.
+mapfile -t pending < <(awk -F '\t' '$8 ~ /^top:/' "$out/rows.tsv"; \
+  awk -F '\t' '$8 !~ /^top:/' "$out/rows.tsv")
 while [ ${#pending[@]} -gt 0 ]; do
   waiting=()
   for entry in "${pending[@]}"; do
