@@ -856,10 +856,10 @@ Running the checks
 Run ``make formal``. It calls ``dv/formal/run_formal.sh``, which runs every
 ``.sby`` file in ``dv/formal`` and prints one line per task with its result
 and run time. The run fails when a task ends in anything other than PASS,
-including an error, a time-out (600 s per file) or an undecided proof, and
-when a tool is missing. Work directories are placed under ``build/formal``.
-``FORMAL_JOBS`` sets the number of tasks of one file that run at once (4 by
-default).
+including an error, a time-out (1,800 s per task, ``FORMAL_TIMEOUT``) or an
+undecided proof, and when a tool is missing. The tasks of all files share one
+queue, longest first, and ``FORMAL_JOBS`` of them run at once (one per core by
+default). Work directories are placed under ``build/formal``.
 
 The concurrent versions run in two places:
 
