@@ -122,33 +122,40 @@ same data.
 times it at the slow corner after buffering nets to a fanout of 24. Every RAM
 wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
-for `clk_i` paths with the port budgets of `syn/constraint.sdc`.
+for `clk_i` paths with the port budgets of `syn/constraint.sdc`. Every row
+below comes from one `make synth` run of `abz_top` at commit dec7b5b: Yosys
+took 1 h 13 min at a peak of 6.0 GB, and the timing report 22 min, of which
+buffering took 19. The cells are counted after buffering.
 
-| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Time, peak memory | Commit |
-|---|---:|---:|---:|---:|---|---|
-| `make synth` (`abz_top`), before the RAM mapping | 1,733,535 | 456,125 | 857 | -1,199.3 | 2 h 1 min, 6.1 GB | a7d6132 |
-| `make synth` (`abz_top`), after the RAM mapping | 1,109,605 before buffering | 384,189 | 946 | not finished | 2 h 4 min, 5.9 GB | c26f0f3 |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 276,136 | 143,268 | 387 | +1,139.3 |
+| `abz_tok_buf` | 90,561 | 113,696 | 368 | +1,583.8 |
+| `abz_huff_tree` | 218,603 | 27,839 | 26 | +688.6 |
+| `abz_enc` | 93,904 | 21,512 | 40 | +1,285.4 |
+| `abz_deflate` (the four above and the checksum) | 689,906 | 307,680 | 821 | +688.6 |
+| `abz_inf_dec` | 217,479 | 27,036 | 8 | +85.9 |
+| `abz_inf_copy` | 21,445 | 20,352 | 64 | +388.9 |
+| `abz_inflate` (decoder, copier, checksum) | 250,743 | 48,923 | 72 | -12.5 |
+| `abz_dma_rd` | 125,551 | 21,808 | 40 | +1,007.0 |
+| `abz_dma_wr` | 81,333 | 10,443 | 3 | +1,343.0 |
+| `abz_cmd` | 60,173 | 8,399 | 10 | +1,223.9 |
+| `abz_verify` | 21,903 | 2,894 | 0 | +1,495.5 |
+| `abz_integrity` | 1,210 | 160 | 0 | +838.2 |
+| `abz_top` | 1,231,998 | 400,426 | 946 | -12.5 (total -22.4) |
 
-The worst paths of that run all start at the decoder's bit window and run
-through the code-length decode of the dynamic header into the header state
-(4,166 ps of arrival at WC). Earlier runs of the decoder used one code-length
-lane, which hides this path. The header parse now registers the decoded
-symbols, but that RTL has not been synthesized (known issues).
+A unit's slack is that of the worst path ending in it. The two failing paths
+(-12.5 and -9.9 ps) run from the copier's history read, through its SECDED
+correction and output merge, into the CRC-32 register of the decompressor's
+checksum. The header parse meets timing: its worst path from the bit window
+through the code-length decode into the pending symbols has +310.7 ps, and
+its worst path into the table build +165.7 ps. The worst path through the
+decoder's distance table has +729.1 ps. The worst hold slack before clock tree
+synthesis is -0.1 ps, at a register-file macro's write data, which layout
+repairs after clock tree synthesis.
 
-Before the RAM mapping the units were synthesized one by one (`make synth
-SYN_TOP=<unit>`, commit 866d1f0 unless noted). Each unit's own run after the
-mapping is listed beside it. The tree builder's "before" figure is from its
-own run at commit 4bfac17.
-
-| Unit | Cells before | Area before (um2) | Cells after | Area after (um2) | Macros after | Slack after (ps) | Commit after |
-|---|---:|---:|---:|---:|---:|---:|---|
-| `abz_cmd` | 76,058 | 9,735 | 60,341 | 8,481 | 10 | +811.3 | a9059fb |
-| `abz_dma_wr` | 85,440 (ec72367) | 10,447 | 80,968 | 10,423 | 3 | +493.3 | c8b5ccf |
-| `abz_dma_rd` | 176,143 | 25,255 | 124,784 | 21,700 | 40 | +689.0 | a9059fb |
-| `abz_enc` | 107,425 | 22,826 | 90,234 | 21,098 | 40 | +896.3 | 79b00ee |
-| `abz_huff_tree` | 252,784 (4bfac17) | 30,014 | 218,569 | 27,887 | 26 | +728.8 | 398a574 |
-| `abz_lz_match` | 309,367 | 146,533 | 277,365 | 143,366 | 387 | +1,250.4 | 79b00ee |
-| `abz_tok_buf` | 421,316 | 155,235 | 91,401 | 113,800 | 368 | +379.4 | 6e83688 |
+An earlier whole-engine run at a7d6132, before the RAM mapping and with a
+single-cycle code-length decode, had -1,199.3 ps on the header parse.
 
 The RAM rule was then changed to count 0.80 um2 a flop bit and a 2 um halo
 around each macro (verification document, Synthesis and layout). The two
@@ -209,8 +216,8 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Whole-engine synthesis (`make synth`) | done, timing not complete | `abz_top` now finishes, hierarchically, in about 2 hours with a peak near 6 GB, before the RAM mapping (a7d6132) and after it (c26f0f3, table above). The timing report of the second run was stopped while it buffered the netlist, so the mapped engine has no slack figure. Neither run has the registered header decode |
-| Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
+| Whole-engine synthesis (`make synth`) | done at dec7b5b | The run of `abz_top` at dec7b5b finished with its timing report (table above). Changes merged since then (the split tree build, the RAM rule, the checksum split, the shorter dynamic-table wait) were not synthesized as a whole engine |
+| Timing at 3 ns | failing at dec7b5b | The whole-engine run at dec7b5b has -12.5 ps at WC (total -22.4 ps) on two paths from the copier's history read into the decompressor's CRC-32 register. Every other path meets 3 ns, the header parse included |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
 | Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
