@@ -488,6 +488,11 @@ running value by 0 to 8 zero bytes. Adler-32 sums are kept below 2\ :sup:`17`
 by folding 2\ :sup:`16` into 15, and are reduced below 65,521 only at the
 output, so no divider is needed.
 
+The two checksums are separate modules, ``abz_crc32`` and ``abz_adler32``, each
+with the ports above less the other result and with the same timing.
+``abz_cksum`` holds one of each. The frame parser needs only the CRC of the gzip
+header, so it holds an ``abz_crc32`` alone.
+
 Unit testbench
 --------------
 

@@ -17,6 +17,8 @@ rtl/prim/abz_secded_dec.sv
 rtl/prim/abz_secded_enc.sv
 rtl/prim/abz_skid.sv
 rtl/integrity/abz_integrity.sv
+rtl/cksum/abz_crc32.sv
+rtl/cksum/abz_adler32.sv
 rtl/cksum/abz_cksum.sv
 rtl/lz_match/abz_lz_hash.sv
 rtl/lz_match/abz_lz_match.sv

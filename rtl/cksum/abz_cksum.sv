@@ -1,7 +1,5 @@
 // CRC-32 and Adler-32 unit
 
-`include "abz_assert.svh"
-
 module abz_cksum
   import abz_pkg::*;
 (
@@ -15,144 +13,24 @@ module abz_cksum
     output logic [31:0] adler32_o
 );
 
-  localparam int unsigned WordBytes = 8;
-  localparam logic [31:0] CrcPoly = 32'hedb88320;
-  localparam logic [31:0] CrcInit = 32'hffffffff;
-  localparam int unsigned AdlerMod = 65521;
-  localparam int unsigned AdlerW = 17;
-  localparam int unsigned SumW = 12;
-  localparam int unsigned WeightedW = 14;
+  abz_crc32 u_crc32 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .valid_i (valid_i),
+      .data_i  (data_i),
+      .nbytes_i(nbytes_i),
+      .crc32_o (crc32_o)
+  );
 
-  typedef logic [AdlerW-1:0] adler_t;
-
-  // Reflected CRC over whole bytes, no inversion
-  function automatic logic [31:0] crc_raw(input logic [31:0] state, input logic [63:0] word,
-                                          input int unsigned nbytes);
-    logic [31:0] crc;
-    crc = state;
-    for (int unsigned b = 0; b < nbytes; b++) begin
-      crc = crc ^ {24'd0, word[8*b+:8]};
-      for (int unsigned i = 0; i < 8; i++) begin
-        crc = crc[0] ? ((crc >> 1) ^ CrcPoly) : (crc >> 1);
-      end
-    end
-    return crc;
-  endfunction
-
-  // Fold 2^16 into 15, which keeps a value under 2^17
-  function automatic adler_t adler_fold(input logic [20:0] value);
-    return adler_t'(value[15:0]) + adler_t'({value[20:16], 4'd0}) - adler_t'(value[20:16]);
-  endfunction
-
-  // Reduce a folded value below the modulus
-  function automatic logic [15:0] adler_final(input adler_t value);
-    adler_t reduced;
-    reduced = value;
-    if (reduced >= adler_t'(AdlerMod)) reduced = reduced - adler_t'(AdlerMod);
-    if (reduced >= adler_t'(AdlerMod)) reduced = reduced - adler_t'(AdlerMod);
-    return reduced[15:0];
-  endfunction
-
-  // Input stage
-  logic                 clear_q;
-  logic                 valid_q;
-  logic [          3:0] nbytes_q;
-  logic [         31:0] crc_data_q;
-  logic [     SumW-1:0] sum_q;
-  logic [WeightedW-1:0] weighted_q;
-
-  logic [         63:0] aligned;
-  logic [          3:0] nbytes_clamped;
-  logic [         31:0] crc_data_d;
-  logic [     SumW-1:0] sum_d;
-  logic [WeightedW-1:0] weighted_d;
-
-  // Right-align the bytes so leading zeros stand in for absent bytes
-  always_comb begin
-    nbytes_clamped = (nbytes_i > 4'(WordBytes)) ? 4'(WordBytes) : nbytes_i;
-    aligned        = data_i << (8 * (4'(WordBytes) - nbytes_clamped));
-    crc_data_d     = crc_raw(32'd0, aligned, WordBytes);
-    sum_d          = '0;
-    weighted_d     = '0;
-    for (int unsigned p = 0; p < WordBytes; p++) begin
-      sum_d      = sum_d + SumW'(aligned[8*p+:8]);
-      weighted_d = weighted_d + WeightedW'(aligned[8*p+:8]) * WeightedW'(WordBytes - p);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_q    <= 1'b0;
-      valid_q    <= 1'b0;
-      nbytes_q   <= '0;
-      crc_data_q <= '0;
-      sum_q      <= '0;
-      weighted_q <= '0;
-    end else begin
-      clear_q <= clear_i;
-      valid_q <= valid_i;
-      if (valid_i) begin
-        nbytes_q   <= nbytes_clamped;
-        crc_data_q <= crc_data_d;
-        sum_q      <= sum_d;
-        weighted_q <= weighted_d;
-      end
-    end
-  end
-
-  // Running state
-  logic   [31:0] crc_q;
-  logic   [31:0] crc_d;
-  logic   [31:0] crc_base;
-  logic   [31:0] crc_shifted;
-  adler_t        a_q;
-  adler_t        a_d;
-  adler_t        a_base;
-  adler_t        b_q;
-  adler_t        b_d;
-  adler_t        b_base;
-  logic   [20:0] b_sum;
-
-  // Advance the state over nbytes zero bytes
-  always_comb begin
-    crc_base    = clear_q ? CrcInit : crc_q;
-    a_base      = clear_q ? adler_t'(1) : a_q;
-    b_base      = clear_q ? adler_t'(0) : b_q;
-
-    crc_shifted = crc_base;
-    for (int unsigned n = 0; n <= WordBytes; n++) begin
-      if (nbytes_q == 4'(n)) crc_shifted = crc_raw(crc_base, 64'd0, n);
-    end
-
-    b_sum = 21'(b_base) + 21'(a_base) * 21'(nbytes_q) + 21'(weighted_q);
-    crc_d = crc_base;
-    a_d   = a_base;
-    b_d   = b_base;
-    if (valid_q) begin
-      crc_d = crc_shifted ^ crc_data_q;
-      a_d   = adler_fold(21'(a_base) + 21'(sum_q));
-      b_d   = adler_fold(b_sum);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      crc_q <= CrcInit;
-      a_q   <= adler_t'(1);
-      b_q   <= '0;
-    end else begin
-      crc_q <= crc_d;
-      a_q   <= a_d;
-      b_q   <= b_d;
-    end
-  end
-
-  assign crc32_o   = ~crc_q;
-  assign adler32_o = {adler_final(b_q), adler_final(a_q)};
-
-  // Checks
-  `ABZ_ASSERT_KNOWN(CksumValidKnown, valid_i)
-  `ABZ_ASSERT(CksumNbytesRange, valid_i |-> nbytes_i <= 4'(WordBytes))
-  `ABZ_ASSERT(CksumAdlerBound, a_q < adler_t'(2 * AdlerMod) && b_q < adler_t'(2 * AdlerMod))
+  abz_adler32 u_adler32 (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .valid_i  (valid_i),
+      .data_i   (data_i),
+      .nbytes_i (nbytes_i),
+      .adler32_o(adler32_o)
+  );
 
 endmodule

@@ -46,23 +46,21 @@ module abz_inf_frame
   logic                hcrc_valid;
   logic         [ 3:0] hcrc_nbytes;
   logic         [31:0] hcrc_value;
-  logic         [31:0] hcrc_adler;
   logic                unused_hcrc;
   logic         [ 3:0] take_bytes;
 
-  abz_cksum u_hcrc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (start_i),
-      .valid_i  (hcrc_valid),
-      .data_i   (bits_i),
-      .nbytes_i (hcrc_nbytes),
-      .crc32_o  (hcrc_value),
-      .adler32_o(hcrc_adler)
+  abz_crc32 u_hcrc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start_i),
+      .valid_i (hcrc_valid),
+      .data_i  (bits_i),
+      .nbytes_i(hcrc_nbytes),
+      .crc32_o (hcrc_value)
   );
 
   // The header check keeps only the low half of the CRC
-  assign unused_hcrc = ^{hcrc_value[31:16], hcrc_adler};
+  assign unused_hcrc = ^hcrc_value[31:16];
 
   // Multiple of 31 test on a 16-bit value, by folding 32 into 1
   function automatic logic mod31_zero(input logic [15:0] value);

@@ -7,6 +7,8 @@ rtl/prim/abz_ram_1rw.sv
 rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_ram_1r1w_ecc.sv
 rtl/prim/abz_fifo.sv
+rtl/cksum/abz_crc32.sv
+rtl/cksum/abz_adler32.sv
 rtl/cksum/abz_cksum.sv
 rtl/inflate/abz_inflate_pkg.sv
 rtl/inflate/abz_inf_canon.sv
