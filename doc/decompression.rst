@@ -560,7 +560,7 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 192 cycles on average, 290 at most (264 blocks)
+     - 192 cycles on average, 290 at most (269 blocks)
      - at most 300
 
 The header figure was 191 on average and 289 at most before the code-length

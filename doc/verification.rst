@@ -770,7 +770,7 @@ acceptance to completion, by the state of the decoder. It runs one job at a
 time with no backpressure and offers the source as soon as the job. The table
 gives the mean over the 24 pieces of 4 KiB in the corpus, compressed by zlib
 at level 6 with zlib framing, as printed by ``make test-inflate`` (seed 1). A
-piece takes 1,726 cycles, which is 2.37 output bytes per cycle.
+piece takes 1,727 cycles, which is 2.37 output bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -783,11 +783,11 @@ piece takes 1,726 cycles, which is 2.37 output bytes per cycle.
      - 5
      - 0.3%
    * - Dynamic header
-     - 47
-     - 2.7%
+     - 49
+     - 2.8%
    * - Table build after the header
-     - 174
-     - 10.1%
+     - 173
+     - 10.0%
    * - Decode, one token a cycle
      - 1,336
      - 77.4%

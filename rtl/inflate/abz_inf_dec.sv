@@ -127,7 +127,6 @@ module abz_inf_dec
   logic                                              fixed_tab_q;
   logic                                              fixed_tab_d;
   logic                                              fixed_start_q;
-  logic                                              waited_q;
 
   abz_inf_src u_src (
       .clk_i      (clk_i),
@@ -414,14 +413,11 @@ module abz_inf_dec
         if (fixed_start_q) begin
           tab_start = 1'b1;
         end else if (!ll_started_q) begin
-          // A header whose last write also ends the literal/length set starts the table on the
-          // second cycle of the wait. A start one cycle sooner would also be correct, but would
-          // change the block times.
-          if (waited_q) begin
-            tab_start    = 1'b1;
-            ll_started_d = 1'b1;
-            fixed_tab_d  = 1'b0;
-          end
+          // A header whose last write also ends the literal/length set starts the table in the
+          // first cycle of the wait, as that write lands in the cycle of done
+          tab_start    = 1'b1;
+          ll_started_d = 1'b1;
+          fixed_tab_d  = 1'b0;
         end else if (tab_done && dtab_done && !tab_start) begin
           if (ll_len_q[EobSym] == 4'd0) begin
             err_d   = ErrNoEob;
@@ -603,7 +599,6 @@ module abz_inf_dec
       ll_started_q      <= 1'b0;
       fixed_tab_q       <= 1'b0;
       fixed_start_q     <= 1'b0;
-      waited_q          <= 1'b0;
     end else begin
       state_q           <= state_d;
       err_q             <= err_d;
@@ -622,7 +617,6 @@ module abz_inf_dec
       ll_started_q      <= ll_started_d;
       fixed_tab_q       <= fixed_tab_d;
       fixed_start_q     <= lens_fixed;
-      waited_q          <= (state_q == DecDynWait);
 
       // Token stage; its position and distance are known one cycle later
       tok_stage_valid_q <= emit;
