@@ -523,6 +523,15 @@ in the first cycle after reset are checked too. The testbench fails if no
 two-literal entry, no secondary table read, no copy from the history RAM or
 no copy from the recent-byte register was seen.
 
+The last batch starves the header parser. Each of its 12 raw streams holds
+three to six short dynamic blocks, and every block has random complete codes
+of 286 literal/length and 30 distance lengths, sent one code-length symbol
+apiece. The source idles for 24 to 48 cycles after each beat, so the parser
+often runs out of bits in the middle of the lengths. Because a source beat
+other than the last always holds 32 bytes, the bits arrive 64 at a time, not
+a few at a time. The testbench fails if no waiting code-length symbol was
+dropped and decoded again, or if none was decoded again after a refill.
+
 With ``+corpus=<dir>`` it also measures output bytes per cycle on the corpus
 (made by the corpus script in ``dv/tests/cases``), compressed by zlib at
 level 6 with zlib framing, from job acceptance to completion with no
@@ -545,7 +554,7 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - Result
      - Target
    * - Verdicts matching zlib (directed, zlib-made and bit-flipped streams)
-     - 285 of 285
+     - 297 of 297
      - every stream
    * - Corpus whole files, level 6, bytes per cycle over all bytes
      - 3.65 (26 files)
@@ -562,6 +571,9 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
    * - Header parsing and table build per dynamic or fixed block
      - 192 cycles on average, 290 at most (269 blocks)
      - at most 300
+   * - Waiting code-length symbols dropped and decoded again
+     - 2,891 times, 2,837 of them in the last batch and 124 after a refill
+     - at least once after a refill
 
 The header figure was 191 on average and 289 at most before the code-length
 symbols were registered. The figures below come from the RTL before that change.

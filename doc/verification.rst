@@ -1255,7 +1255,7 @@ the decoder (input starvation inside a few header fields).
 Cover points
 ~~~~~~~~~~~~
 
-The RTL contains 21 cover points, and the test plan lists the same 21. In that run
+In that run the RTL contained 21 cover points, and the test plan listed the same 21.
 ``ListShort_C`` in ``abz_dma_sg_walk`` was not hit, because it requires the walk to reach
 the end of a short list with no extent pending, and in every short list of the regression
 the last extent was still waiting for its consumer. ``sg_walk`` now also gives a source and a
@@ -1263,6 +1263,11 @@ destination list of one 100-byte extent followed by 200 empty entries, and each 
 seeds then hit ``ListShort_C`` twice (``make test-top`` on ``sg_walk`` alone, with coverage
 data). The other 20 points were hit in the full run, among them ``ExtentsSkipped_C`` (12)
 and ``WalkStopped_C`` (6).
+
+``HdrRedecode_C`` in ``abz_inf_hdr`` was added to the RTL and the test plan after that run, so
+there are now 22. It counts the cycles in which the header parser drops waiting code-length
+symbols whose bits had not all arrived. ``make test-inflate`` hit it 2,891 times, 2,837 of them
+in the batch of long dynamic headers from a bursty source. The full run has not been repeated.
 
 Not measured
 ~~~~~~~~~~~~

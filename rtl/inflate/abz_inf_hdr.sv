@@ -326,4 +326,7 @@ module abz_inf_hdr
   `ABZ_STATIC_ASSERT(HdrLookaheadFits, 2 * ClWinW <= WinBits)
   `ABZ_ASSERT_KNOWN(HdrStateKnown, state_q)
 
+  // Waiting symbols dropped for want of bits, to be decoded again
+  `ABZ_COVER(HdrRedecode_C, pend_valid_q && !pend_valid_d && !finish && err == ErrNone && !abort_i)
+
 endmodule

@@ -1176,6 +1176,64 @@ module tb_inflate #(
     end
   endfunction
 
+  // Random complete code of the given number of symbols, no code longer than max_len
+  function automatic void random_code(int nsyms, int max_len, output int lens[]);
+    int leaves[$];
+    leaves = '{0};
+    while (leaves.size() < nsyms) begin
+      int pick;
+      pick = $urandom_range(0, leaves.size() - 1);
+      if (leaves[pick] < max_len) begin
+        leaves.push_back(leaves[pick] + 1);
+        leaves[pick]++;
+      end
+    end
+    leaves.shuffle();
+    lens = new[nsyms];
+    foreach (lens[i]) lens[i] = leaves[i];
+  endfunction
+
+  // Streams of three to six short dynamic blocks, each with 286 literal/length and 30 distance
+  // lengths sent one code-length symbol apiece
+  function automatic void build_long_headers(int count);
+    for (int k = 0; k < count; k++) begin
+      bit_writer    w;
+      block_coder   bc;
+      byte unsigned s       [];
+      int           ll      [];
+      int           dl      [];
+      int           cl      [];
+      int           seq     [$];
+      int           ext     [$];
+      int           produced;
+      int           blocks;
+      w        = new();
+      produced = 0;
+      blocks   = $urandom_range(3, 6);
+      for (int b = 0; b < blocks; b++) begin
+        random_code(286, 15, ll);
+        random_code(30, 15, dl);
+        random_code(19, 7, cl);
+        bc = new(ll, dl);
+        dyn_header(w, b == blocks - 1, ll, dl, cl, seq, ext);
+        repeat ($urandom_range(4, 40)) begin
+          if (produced >= 3 && $urandom_range(0, 3) == 0) begin
+            int len;
+            len = $urandom_range(3, 40);
+            bc.match(w, len, $urandom_range(1, (produced < 32768) ? produced : 32768));
+            produced += len;
+          end else begin
+            bc.lit(w, $urandom_range(0, 255));
+            produced++;
+          end
+        end
+        bc.eob(w);
+      end
+      w.get(s);
+      add($sformatf("long_headers_%0d_b%0d", k, blocks), 0, s, produced, ErrNone);
+    end
+  endfunction
+
   // zlib-made streams over levels, framings and data
   function automatic void build_random(int count);
     byte unsigned d[];
@@ -1330,9 +1388,16 @@ module tb_inflate #(
     end
   end
 
+  // Idle cycles after each source beat, drawn up to src_gap, for a bursty source
+  int src_gap;
+  int src_hold;
+
   always @(posedge clk_i) begin
     if (rst_ni && (!src_valid || src_ready)) begin
-      if (src_idx < batch_end && !stall()) begin
+      if (src_hold > 0) begin
+        src_hold  <= src_hold - 1;
+        src_valid <= 1'b0;
+      end else if (src_idx < batch_end && !stall()) begin
         beat_t b;
         int    n;
         int    size;
@@ -1345,6 +1410,7 @@ module tb_inflate #(
         b.err    = b.last ? cases[src_idx].src_err : ErrNone;
         src       <= b;
         src_valid <= 1'b1;
+        src_hold  <= (src_gap == 0) ? 0 : $urandom_range(src_gap / 2, src_gap);
         if (src_pos + n == size) begin
           src_idx <= src_idx + 1;
           src_pos <= 0;
@@ -1441,13 +1507,17 @@ module tb_inflate #(
   // Code-length symbols decoded ahead and then dropped, because a waiting symbol ran past the
   // bits it was decoded from, and headers stopped by the end of the source
   int hdr_redecodes;
+  int hdr_refilled;
   int hdr_stuck;
+  int redecodes_before;
+  int burst_redecodes;
 
   always @(posedge clk_i) begin
     if (rst_ni && u_dut.u_dec.u_hdr.pend_valid_q && !u_dut.u_dec.u_hdr.pend_valid_d &&
         !u_dut.u_dec.u_hdr.finish && u_dut.u_dec.u_hdr.err == ErrNone &&
         !u_dut.u_dec.u_hdr.abort_i) begin
       hdr_redecodes++;
+      if (u_dut.u_dec.u_hdr.pend_avail_q < u_dut.u_dec.u_hdr.nbits_i) hdr_refilled++;
     end
     if (rst_ni && u_dut.u_dec.u_hdr.pend_stuck) hdr_stuck++;
   end
@@ -1912,7 +1982,13 @@ module tb_inflate #(
     dyn_max           = 0;
     dyn_run           = 0;
     slow_source       = 1'b0;
+    src_gap           = 0;
+    src_hold          = 0;
     early_starts      = 0;
+    hdr_redecodes     = 0;
+    hdr_refilled      = 0;
+    hdr_stuck         = 0;
+    burst_redecodes   = 0;
     landing_starts    = 0;
     rst_ni            = 1'b0;
     job_valid         = 1'b0;
@@ -1959,6 +2035,14 @@ module tb_inflate #(
         build_random(8);
         slow_source = 1'b1;
         run_batch(first, cases.size(), 95);
+        first = cases.size();
+        $display("long dynamic headers, bursty source");
+        build_long_headers(12);
+        redecodes_before = hdr_redecodes;
+        src_gap          = 48;
+        run_batch(first, cases.size(), 0);
+        src_gap = 0;
+        burst_redecodes = hdr_redecodes - redecodes_before;
       end
       begin
         watchdog = 0;
@@ -1987,11 +2071,12 @@ module tb_inflate #(
       fails++;
       $display("FAIL table start against the literal/length writes");
     end
-    $display("code-length symbols decoded again: %0d times, headers stopped at the source end: %0d",
-             hdr_redecodes, hdr_stuck);
-    if (hdr_redecodes == 0) begin
+    $display("code-length symbols decoded again: %0d times, %0d after a refill, %0d bursty",
+             hdr_redecodes, hdr_refilled, burst_redecodes);
+    $display("headers stopped at the source end: %0d", hdr_stuck);
+    if (hdr_redecodes == 0 || hdr_refilled == 0 || burst_redecodes == 0) begin
       fails++;
-      $display("FAIL no code-length symbol was decoded again");
+      $display("FAIL code-length symbols were not decoded again, or never after a refill");
     end
     $display("dynamic headers: %0d blocks, %0d cycles average, %0d most (target 300)", dyn_blocks,
              (dyn_blocks == 0) ? 0 : dyn_cycles / dyn_blocks, dyn_max);
