@@ -114,8 +114,8 @@ module abz_adler32
   assign adler32_o = {adler_final(b_q), adler_final(a_q)};
 
   // Checks
-  `ABZ_ASSERT_KNOWN(AdlerValidKnown, valid_i)
-  `ABZ_ASSERT(AdlerNbytesRange, valid_i |-> nbytes_i <= 4'(WordBytes))
-  `ABZ_ASSERT(AdlerBound, a_q < adler_t'(2 * AdlerMod) && b_q < adler_t'(2 * AdlerMod))
+  `ABZ_ASSERT_KNOWN(AdlerValidKnown_A, valid_i)
+  `ABZ_ASSERT(AdlerNbytesRange_A, valid_i |-> nbytes_i <= 4'(WordBytes))
+  `ABZ_ASSERT(AdlerBound_A, a_q < adler_t'(2 * AdlerMod) && b_q < adler_t'(2 * AdlerMod))
 
 endmodule

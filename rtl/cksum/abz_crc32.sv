@@ -92,7 +92,7 @@ module abz_crc32
   assign crc32_o = ~crc_q;
 
   // Checks
-  `ABZ_ASSERT_KNOWN(CrcValidKnown, valid_i)
-  `ABZ_ASSERT(CrcNbytesRange, valid_i |-> nbytes_i <= 4'(WordBytes))
+  `ABZ_ASSERT_KNOWN(CrcValidKnown_A, valid_i)
+  `ABZ_ASSERT(CrcNbytesRange_A, valid_i |-> nbytes_i <= 4'(WordBytes))
 
 endmodule

@@ -51,6 +51,6 @@ module abz_inf_canon #(
     sym_o = (32'(rank_o) < NumSyms) ? sorted_i[rank_o] : '0;
   end
 
-  `ABZ_STATIC_ASSERT(CanonLenFits, MaxLen <= 15)
+  `ABZ_STATIC_ASSERT(CanonLenFits_A, MaxLen <= 15)
 
 endmodule

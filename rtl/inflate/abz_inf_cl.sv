@@ -183,10 +183,10 @@ module abz_inf_cl
   end
 
   // Checks
-  `ABZ_ASSERT(ClFirstFits, end_o[0] != '0 && end_o[0] <= 6'(ClBitsW))
+  `ABZ_ASSERT(ClFirstFits_A, end_o[0] != '0 && end_o[0] <= 6'(ClBitsW))
   if (ClLanes > 1) begin : gen_second_check
-    `ABZ_ASSERT(ClSecondFits, end_o[1] > end_o[0] && end_o[1] - end_o[0] <= 6'(ClBitsW))
+    `ABZ_ASSERT(ClSecondFits_A, end_o[1] > end_o[0] && end_o[1] - end_o[0] <= 6'(ClBitsW))
   end
-  `ABZ_ASSERT_KNOWN(ClErrKnown, err_q)
+  `ABZ_ASSERT_KNOWN(ClErrKnown_A, err_q)
 
 endmodule

@@ -360,22 +360,22 @@ module abz_inf_copy
   end
 
   // Checks
-  `ABZ_ASSERT_HANDSHAKE(CopyTokHold, tok_valid_i, tok_ready_o, tok_i)
-  `ABZ_ASSERT_HANDSHAKE(CopyChunkHold, chunk_valid_o, chunk_ready_i, chunk_o)
-  `ABZ_ASSERT(CopyWithinJob, b_valid_q && b_q.copy && !b_drop_q |-> b_q.nbytes <= 4'd8)
+  `ABZ_ASSERT_HANDSHAKE(CopyTokHold_A, tok_valid_i, tok_ready_o, tok_i)
+  `ABZ_ASSERT_HANDSHAKE(CopyChunkHold_A, chunk_valid_o, chunk_ready_i, chunk_o)
+  `ABZ_ASSERT(CopyWithinJob_A, b_valid_q && b_q.copy && !b_drop_q |-> b_q.nbytes <= 4'd8)
   `ABZ_ASSERT(
-      CopyNoOverflow,
+      CopyNoOverflow_A,
       item_valid && tok_valid_i && !item.job_end |-> pos_q + len_t'(item.nbytes) <= dst_len_q)
-  `ABZ_ASSERT(CopyDistChecked,
+  `ABZ_ASSERT(CopyDistChecked_A,
               item_valid && tok_valid_i && item.copy |-> len_t'(tok_i.data[31:16]) <= pos_q)
-  `ABZ_ASSERT(CopyHistPointer,
+  `ABZ_ASSERT(CopyHistPointer_A,
               item_valid && tok_valid_i && !item.job_end |-> item.dst_addr == HistAddrW'(pos_q))
-  `ABZ_ASSERT(CopyAsmClean,
+  `ABZ_ASSERT(CopyAsmClean_A,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
-  `ABZ_ASSERT(CopyOneWrite, !(hist_wr[0] && hist_wr[1]))
+  `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))
   `ABZ_STATIC_ASSERT(HistBytesPow2_A, HistBytes == 2 ** $clog2(HistBytes))
   `ABZ_ASSERT(
-      CopyHistBehind,
+      CopyHistBehind_A,
       b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)
 
 endmodule

@@ -673,20 +673,20 @@ module abz_inf_dec
       (hdr_err != ErrNone || hdr_done || (src_exhausted && hdr_stall));
 
   // Checks
-  `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
-  `ABZ_ASSERT_HANDSHAKE(DecTokHold, tok_valid_o, tok_ready_i, tok_o)
-  `ABZ_ASSERT(DecTokFifoRoom, tok_stage_valid_q |-> fifo_ready)
-  `ABZ_ASSERT(DecWindowBound, nbits_q <= WinCntW'(WinBits))
-  `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
+  `ABZ_ASSERT_HANDSHAKE(DecJobHold_A, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT_HANDSHAKE(DecTokHold_A, tok_valid_o, tok_ready_i, tok_o)
+  `ABZ_ASSERT(DecTokFifoRoom_A, tok_stage_valid_q |-> fifo_ready)
+  `ABZ_ASSERT(DecWindowBound_A, nbits_q <= WinCntW'(WinBits))
+  `ABZ_ASSERT(DecConsumeFits_A, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
   `ABZ_ASSERT(
-      DecShiftAgrees,
+      DecShiftAgrees_A,
       state_q == DecDecode && state_d inside {DecDecode, DecBlkHdr, DecTrailer} |-> shift == consume)
-  `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
-  `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
-  `ABZ_ASSERT(DecFixedStartWaits, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
-  `ABZ_ASSERT(DecFrameAbortExits,
+  `ABZ_ASSERT(DecWindowClean_A, (win_q >> nbits_q) == '0)
+  `ABZ_ASSERT(DecFrameInStep_A, (state_q == DecFrame) == frame_busy)
+  `ABZ_ASSERT(DecFixedStartWaits_A, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
+  `ABZ_ASSERT(DecFrameAbortExits_A,
               frame_abort == (state_q == DecFrame && state_d != DecFrame && !frame_done))
-  `ABZ_ASSERT(DecHdrAbortExits, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
-  `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
+  `ABZ_ASSERT(DecHdrAbortExits_A, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
+  `ABZ_ASSERT_KNOWN(DecStateKnown_A, state_q)
 
 endmodule

@@ -153,7 +153,7 @@ module abz_inf_dtab
       rank_o[o] = rank;
     end
 
-    `ABZ_ASSERT(DtabStepMatches,
+    `ABZ_ASSERT(DtabStepMatches_A,
                 done_o && err_q == ErrNone && valid |->
                 step_o[o] == ConsumeW'(o) + ConsumeW'(code_len) + ConsumeW'(dist_extra(
                     sorted_q[rank]
@@ -170,6 +170,6 @@ module abz_inf_dtab
   end
 
   // Checks
-  `ABZ_ASSERT_KNOWN(DtabStateKnown, state_q)
+  `ABZ_ASSERT_KNOWN(DtabStateKnown_A, state_q)
 
 endmodule

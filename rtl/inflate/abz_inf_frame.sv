@@ -240,9 +240,9 @@ module abz_inf_frame
   assign busy_o = (state_q != FrIdle);
 
   // Checks
-  `ABZ_ASSERT(FrameStartIdle, start_i |-> state_q == FrIdle)
-  `ABZ_ASSERT(FrameConsumeFits, consume_o != '0 |-> WinCntW'(consume_o) <= nbits_i)
-  `ABZ_ASSERT(FrameErrOnlyAtEnd, err_o != ErrNone |-> done_o)
-  `ABZ_ASSERT_KNOWN(FrameStateKnown, state_q)
+  `ABZ_ASSERT(FrameStartIdle_A, start_i |-> state_q == FrIdle)
+  `ABZ_ASSERT(FrameConsumeFits_A, consume_o != '0 |-> WinCntW'(consume_o) <= nbits_i)
+  `ABZ_ASSERT(FrameErrOnlyAtEnd_A, err_o != ErrNone |-> done_o)
+  `ABZ_ASSERT_KNOWN(FrameStateKnown_A, state_q)
 
 endmodule

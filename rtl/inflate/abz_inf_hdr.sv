@@ -316,15 +316,15 @@ module abz_inf_hdr
   end
 
   // Checks
-  `ABZ_ASSERT(HdrLlLanded, ll_known_o |-> !ll_pending)
-  `ABZ_ASSERT(HdrDoneLanded, done_o |=> lw_valid_q == '0)
-  `ABZ_ASSERT(HdrHaveBound, state_q == HdrLens |-> have_q <= 10'(nlen_q) + 10'(ndist_q))
-  `ABZ_ASSERT(HdrStartIdle, start_i |-> state_q == HdrIdle)
-  `ABZ_ASSERT(HdrConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_i)
-  `ABZ_ASSERT(HdrSkipFits, pend_valid_d && pend_valid_q |-> WinCntW'(cl_skip) <= nbits_i)
-  `ABZ_ASSERT(HdrPendingIdle, state_q != HdrLens |-> !pend_valid_q)
-  `ABZ_STATIC_ASSERT(HdrLookaheadFits, 2 * ClWinW <= WinBits)
-  `ABZ_ASSERT_KNOWN(HdrStateKnown, state_q)
+  `ABZ_ASSERT(HdrLlLanded_A, ll_known_o |-> !ll_pending)
+  `ABZ_ASSERT(HdrDoneLanded_A, done_o |=> lw_valid_q == '0)
+  `ABZ_ASSERT(HdrHaveBound_A, state_q == HdrLens |-> have_q <= 10'(nlen_q) + 10'(ndist_q))
+  `ABZ_ASSERT(HdrStartIdle_A, start_i |-> state_q == HdrIdle)
+  `ABZ_ASSERT(HdrConsumeFits_A, consume != '0 |-> WinCntW'(consume) <= nbits_i)
+  `ABZ_ASSERT(HdrSkipFits_A, pend_valid_d && pend_valid_q |-> WinCntW'(cl_skip) <= nbits_i)
+  `ABZ_ASSERT(HdrPendingIdle_A, state_q != HdrLens |-> !pend_valid_q)
+  `ABZ_STATIC_ASSERT(HdrLookaheadFits_A, 2 * ClWinW <= WinBits)
+  `ABZ_ASSERT_KNOWN(HdrStateKnown_A, state_q)
 
   // Waiting symbols dropped for want of bits, to be decoded again
   `ABZ_COVER(HdrRedecode_C, pend_valid_q && !pend_valid_d && !finish && err == ErrNone && !abort_i)

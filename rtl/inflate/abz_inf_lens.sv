@@ -90,8 +90,8 @@ module abz_inf_lens
   end
 
   // Checks
-  `ABZ_ASSERT(LensOneSource, !(clear_i && fixed_i))
-  `ABZ_ASSERT(LensWritesInRange, wr_valid_i[0] |-> wr_start_i[0] < 10'(nlen_i) + 10'(NumDist))
-  `ABZ_ASSERT(LensCountBound, ll_cnt_o[1] <= LlCntW'(NumLitLenFixed))
+  `ABZ_ASSERT(LensOneSource_A, !(clear_i && fixed_i))
+  `ABZ_ASSERT(LensWritesInRange_A, wr_valid_i[0] |-> wr_start_i[0] < 10'(nlen_i) + 10'(NumDist))
+  `ABZ_ASSERT(LensCountBound_A, ll_cnt_o[1] <= LlCntW'(NumLitLenFixed))
 
 endmodule

@@ -97,10 +97,10 @@ module abz_inf_src
   assign total_o     = total_q;
 
   // Checks
-  `ABZ_ASSERT_HANDSHAKE(SrcHold, src_valid_i, src_ready_o, src_i)
-  `ABZ_ASSERT(SrcCountRange, count_q <= CountW'(BufBytes))
-  `ABZ_ASSERT(SrcFullBeats, load && !src_i.last |-> src_i.nbytes == BeatCntW'(BeatBytes))
-  `ABZ_ASSERT(SrcAligned, !seen_last_q |-> count_q[2:0] == 3'd0)
-  `ABZ_ASSERT(SrcNoStartWhileBusy, start_i |-> count_q == '0 && !load)
+  `ABZ_ASSERT_HANDSHAKE(SrcHold_A, src_valid_i, src_ready_o, src_i)
+  `ABZ_ASSERT(SrcCountRange_A, count_q <= CountW'(BufBytes))
+  `ABZ_ASSERT(SrcFullBeats_A, load && !src_i.last |-> src_i.nbytes == BeatCntW'(BeatBytes))
+  `ABZ_ASSERT(SrcAligned_A, !seen_last_q |-> count_q[2:0] == 3'd0)
+  `ABZ_ASSERT(SrcNoStartWhileBusy_A, start_i |-> count_q == '0 && !load)
 
 endmodule

@@ -605,19 +605,19 @@ module abz_inf_tab
   assign err_o  = err_q;
 
   // Checks
-  `ABZ_ASSERT(TabNoReadWhileBuilding, rd_en_i |-> state_q == TabDone || state_q == TabIdle)
+  `ABZ_ASSERT(TabNoReadWhileBuilding_A, rd_en_i |-> state_q == TabDone || state_q == TabIdle)
   `ABZ_ASSERT(
-      TabSubFits,
+      TabSubFits_A,
       state_q == TabSub |-> int'(sub_base_q) + int'(sub_size) <= int'(TabEntries - PrimaryEntries))
-  `ABZ_ASSERT(TabSortRank, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
-  `ABZ_ASSERT_KNOWN(TabStateKnown, state_q)
+  `ABZ_ASSERT(TabSortRank_A, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
+  `ABZ_ASSERT_KNOWN(TabStateKnown_A, state_q)
   `ABZ_STATIC_ASSERT(TabLanesPow2_A, FillLanes == 2 ** $clog2(FillLanes))
-  `ABZ_STATIC_ASSERT(TabTwoLanes, FillLanes >= 2)
-  `ABZ_STATIC_ASSERT(TabLimitSteps, MaxCodeBits > LimitLanes)
+  `ABZ_STATIC_ASSERT(TabTwoLanes_A, FillLanes >= 2)
+  `ABZ_STATIC_ASSERT(TabLimitSteps_A, MaxCodeBits > LimitLanes)
 
   for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
     `ABZ_ASSERT(
-        TabPairFits,
+        TabPairFits_A,
         s3_valid_q[j] && s3_entry[j].kind == EntLit2 |-> s3_entry[j].nbits <= 5'(PrimaryBits))
   end
 

@@ -229,16 +229,16 @@ module abz_inflate
   );
 
   // Checks
-  `ABZ_ASSERT_HANDSHAKE(InfOutHold, out_valid_o, out_ready_i, out_o)
-  `ABZ_ASSERT_HANDSHAKE(InfDoneHold, done_valid_o, done_ready_i, done_o)
-  `ABZ_ASSERT_HANDSHAKE(InfSrcHold, src_valid_i, src_ready_o, src_i)
-  `ABZ_ASSERT(InfBeatRoom, beat_push |-> beat_ready)
-  `ABZ_ASSERT(InfDoneRoom, done_push |-> done_fifo_ready)
-  `ABZ_ASSERT(InfFullBeats, beat_push && !beat.last |-> beat.nbytes == BeatCntW'(BeatBytes))
-  `ABZ_ASSERT(InfChunkBound, chunk_valid |-> chunk.nbytes <= 4'd8)
-  `ABZ_ASSERT(InfOutFifoBound, out_count <= 2'd2)
-  `ABZ_ASSERT(InfDoneFifoBound, done_count <= 2'd2)
-  `ABZ_ASSERT(InfDoneAfterLast, done_push |-> beat_push && beat.last)
-  `ABZ_ASSERT(InfFillBound, ending_q |-> wait_q < 2'(CksumWait))
+  `ABZ_ASSERT_HANDSHAKE(InfOutHold_A, out_valid_o, out_ready_i, out_o)
+  `ABZ_ASSERT_HANDSHAKE(InfDoneHold_A, done_valid_o, done_ready_i, done_o)
+  `ABZ_ASSERT_HANDSHAKE(InfSrcHold_A, src_valid_i, src_ready_o, src_i)
+  `ABZ_ASSERT(InfBeatRoom_A, beat_push |-> beat_ready)
+  `ABZ_ASSERT(InfDoneRoom_A, done_push |-> done_fifo_ready)
+  `ABZ_ASSERT(InfFullBeats_A, beat_push && !beat.last |-> beat.nbytes == BeatCntW'(BeatBytes))
+  `ABZ_ASSERT(InfChunkBound_A, chunk_valid |-> chunk.nbytes <= 4'd8)
+  `ABZ_ASSERT(InfOutFifoBound_A, out_count <= 2'd2)
+  `ABZ_ASSERT(InfDoneFifoBound_A, done_count <= 2'd2)
+  `ABZ_ASSERT(InfDoneAfterLast_A, done_push |-> beat_push && beat.last)
+  `ABZ_ASSERT(InfFillBound_A, ending_q |-> wait_q < 2'(CksumWait))
 
 endmodule
