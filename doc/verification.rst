@@ -807,7 +807,7 @@ parsing and table build take 13% of a piece against 2% of a whole file.
 
 At the top level, ``perf_decompress`` (``make perf``) submits the same pieces
 over the eight queues with a 150-cycle memory and measures 2.36 bytes per
-cycle, 1,735 cycles a piece. Descriptor fetch, source latency and the record
+cycle, 1,736 cycles a piece. Descriptor fetch, source latency and the record
 write add only 9 cycles a job on average, because they overlap the job before.
 
 The next job cannot start its header or table build much earlier than it does.
