@@ -788,7 +788,7 @@ acceptance to completion, by the state of the decoder. It runs one job at a
 time with no backpressure and offers the source as soon as the job. The table
 gives the mean over the 24 pieces of 4 KiB in the corpus, compressed by zlib
 at level 6 with zlib framing, as printed by ``make test-inflate`` (seed 1). A
-piece takes 1,726 cycles, which is 2.37 output bytes per cycle.
+piece takes 1,727 cycles, which is 2.37 output bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -801,11 +801,11 @@ piece takes 1,726 cycles, which is 2.37 output bytes per cycle.
      - 5
      - 0.3%
    * - Dynamic header
-     - 47
-     - 2.7%
+     - 49
+     - 2.8%
    * - Table build after the header
-     - 174
-     - 10.1%
+     - 173
+     - 10.0%
    * - Decode, one token a cycle
      - 1,336
      - 77.4%
@@ -825,7 +825,7 @@ parsing and table build take 13% of a piece against 2% of a whole file.
 
 At the top level, ``perf_decompress`` (``make perf``) submits the same pieces
 over the eight queues with a 150-cycle memory and measures 2.36 bytes per
-cycle, 1,735 cycles a piece. Descriptor fetch, source latency and the record
+cycle, 1,736 cycles a piece. Descriptor fetch, source latency and the record
 write add only 9 cycles a job on average, because they overlap the job before.
 
 The next job cannot start its header or table build much earlier than it does.
@@ -1273,7 +1273,7 @@ the decoder (input starvation inside a few header fields).
 Cover points
 ~~~~~~~~~~~~
 
-The RTL contains 21 cover points, and the test plan lists the same 21. In that run
+In that run the RTL contained 21 cover points, and the test plan listed the same 21.
 ``ListShort_C`` in ``abz_dma_sg_walk`` was not hit, because it requires the walk to reach
 the end of a short list with no extent pending, and in every short list of the regression
 the last extent was still waiting for its consumer. ``sg_walk`` now also gives a source and a
@@ -1281,6 +1281,11 @@ destination list of one 100-byte extent followed by 200 empty entries, and each 
 seeds then hit ``ListShort_C`` twice (``make test-top`` on ``sg_walk`` alone, with coverage
 data). The other 20 points were hit in the full run, among them ``ExtentsSkipped_C`` (12)
 and ``WalkStopped_C`` (6).
+
+``HdrRedecode_C`` in ``abz_inf_hdr`` was added to the RTL and the test plan after that run, so
+there are now 22. It counts the cycles in which the header parser drops waiting code-length
+symbols whose bits had not all arrived. ``make test-inflate`` hit it 2,891 times, 2,837 of them
+in the batch of long dynamic headers from a bursty source. The full run has not been repeated.
 
 Not measured
 ~~~~~~~~~~~~

@@ -128,7 +128,6 @@ module abz_inf_dec
   logic                                              fixed_tab_q;
   logic                                              fixed_tab_d;
   logic                                              fixed_start_q;
-  logic                                              waited_q;
 
   abz_inf_src u_src (
       .clk_i      (clk_i),
@@ -415,14 +414,11 @@ module abz_inf_dec
         if (fixed_start_q) begin
           tab_start = 1'b1;
         end else if (!ll_started_q) begin
-          // A header whose last write also ends the literal/length set starts the table on the
-          // second cycle of the wait. A start one cycle sooner would also be correct, but would
-          // change the block times.
-          if (waited_q) begin
-            tab_start    = 1'b1;
-            ll_started_d = 1'b1;
-            fixed_tab_d  = 1'b0;
-          end
+          // A header whose last write also ends the literal/length set starts the table in the
+          // first cycle of the wait, as that write lands in the cycle of done
+          tab_start    = 1'b1;
+          ll_started_d = 1'b1;
+          fixed_tab_d  = 1'b0;
         end else if (tab_done && dtab_done && !tab_start) begin
           if (ll_len_q[EobSym] == 4'd0) begin
             err_d   = ErrNoEob;
@@ -604,7 +600,6 @@ module abz_inf_dec
       ll_started_q      <= 1'b0;
       fixed_tab_q       <= 1'b0;
       fixed_start_q     <= 1'b0;
-      waited_q          <= 1'b0;
     end else begin
       state_q           <= state_d;
       err_q             <= err_d;
@@ -623,7 +618,6 @@ module abz_inf_dec
       ll_started_q      <= ll_started_d;
       fixed_tab_q       <= fixed_tab_d;
       fixed_start_q     <= lens_fixed;
-      waited_q          <= (state_q == DecDynWait);
 
       // Token stage; its position and distance are known one cycle later
       tok_stage_valid_q <= emit;
@@ -680,20 +674,20 @@ module abz_inf_dec
       (hdr_err != ErrNone || hdr_done || (src_exhausted && hdr_stall));
 
   // Checks
-  `ABZ_ASSERT_HANDSHAKE(DecJobHold, job_valid_i, job_ready_o, job_i)
-  `ABZ_ASSERT_HANDSHAKE(DecTokHold, tok_valid_o, tok_ready_i, tok_o)
-  `ABZ_ASSERT(DecTokFifoRoom, tok_stage_valid_q |-> fifo_ready)
-  `ABZ_ASSERT(DecWindowBound, nbits_q <= WinCntW'(WinBits))
-  `ABZ_ASSERT(DecConsumeFits, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
+  `ABZ_ASSERT_HANDSHAKE(DecJobHold_A, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT_HANDSHAKE(DecTokHold_A, tok_valid_o, tok_ready_i, tok_o)
+  `ABZ_ASSERT(DecTokFifoRoom_A, tok_stage_valid_q |-> fifo_ready)
+  `ABZ_ASSERT(DecWindowBound_A, nbits_q <= WinCntW'(WinBits))
+  `ABZ_ASSERT(DecConsumeFits_A, consume != '0 |-> WinCntW'(consume) <= nbits_plus)
   `ABZ_ASSERT(
-      DecShiftAgrees,
+      DecShiftAgrees_A,
       state_q == DecDecode && state_d inside {DecDecode, DecBlkHdr, DecTrailer} |-> shift == consume)
-  `ABZ_ASSERT(DecWindowClean, (win_q >> nbits_q) == '0)
-  `ABZ_ASSERT(DecFrameInStep, (state_q == DecFrame) == frame_busy)
-  `ABZ_ASSERT(DecFixedStartWaits, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
-  `ABZ_ASSERT(DecFrameAbortExits,
+  `ABZ_ASSERT(DecWindowClean_A, (win_q >> nbits_q) == '0)
+  `ABZ_ASSERT(DecFrameInStep_A, (state_q == DecFrame) == frame_busy)
+  `ABZ_ASSERT(DecFixedStartWaits_A, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
+  `ABZ_ASSERT(DecFrameAbortExits_A,
               frame_abort == (state_q == DecFrame && state_d != DecFrame && !frame_done))
-  `ABZ_ASSERT(DecHdrAbortExits, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
-  `ABZ_ASSERT_KNOWN(DecStateKnown, state_q)
+  `ABZ_ASSERT(DecHdrAbortExits_A, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
+  `ABZ_ASSERT_KNOWN(DecStateKnown_A, state_q)
 
 endmodule
