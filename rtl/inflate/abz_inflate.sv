@@ -99,6 +99,9 @@ module abz_inflate
   logic                      done_fifo_ready;
   logic                      ck_clear;
   logic                      ck_valid;
+  logic                      ck_valid_q;
+  logic      [         63:0] ck_data_q;
+  logic      [          3:0] ck_nbytes_q;
   logic      [         31:0] crc32;
   logic      [         31:0] adler32;
   logic      [AxiDataW+63:0] merged;
@@ -187,13 +190,30 @@ module abz_inflate
     end
   end
 
+  // Register the checksum input, because the history read, SECDED decode and merge leave no
+  // time for the CRC input stage in the same cycle. The last data word then settles in crc32
+  // one wait cycle later, which CksumWait still covers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ck_valid_q  <= 1'b0;
+      ck_data_q   <= '0;
+      ck_nbytes_q <= '0;
+    end else begin
+      ck_valid_q <= ck_valid;
+      if (ck_valid) begin
+        ck_data_q   <= chunk.data;
+        ck_nbytes_q <= chunk.nbytes;
+      end
+    end
+  end
+
   abz_cksum u_cksum (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (ck_clear),
-      .valid_i  (ck_valid),
-      .data_i   (chunk.data),
-      .nbytes_i (chunk.nbytes),
+      .valid_i  (ck_valid_q),
+      .data_i   (ck_data_q),
+      .nbytes_i (ck_nbytes_q),
       .crc32_o  (crc32),
       .adler32_o(adler32)
   );
@@ -241,5 +261,7 @@ module abz_inflate
   `ABZ_ASSERT(InfDoneFifoBound_A, done_count <= 2'd2)
   `ABZ_ASSERT(InfDoneAfterLast_A, done_push |-> beat_push && beat.last)
   `ABZ_ASSERT(InfFillBound_A, ending_q |-> wait_q < 2'(CksumWait))
+  `ABZ_ASSERT(InfCksumDrained_A, ending_q |-> !ck_valid_q)
+  `ABZ_STATIC_ASSERT(InfCksumWait_A, CksumWait >= 2 && CksumWait <= 4)
 
 endmodule
