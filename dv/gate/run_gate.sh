@@ -18,6 +18,10 @@ cells=$flow_home/platforms/asap7/verilog/stdcell
 build_limit=${GATE_BUILD_TIMEOUT:-14400}
 run_limit=${GATE_RUN_TIMEOUT:-3600}
 floor_mb=${GATE_MEM_FLOOR_MB:-2048}
+hier=${GATE_HIER:-1}
+hier_jobs=${GATE_HIER_JOBS:-2}
+block_max=${GATE_BLOCK_MAX:-300000}
+block_min=${GATE_BLOCK_MIN:-2000}
 mkdir -p "$dir"
 rm -f "$dir"/*.result
 
@@ -49,6 +53,7 @@ done
 for entry in "${tests[@]}"; do
   [[ $entry =~ ^[a-z0-9_]+:[0-9]+$ ]] || fail "$entry is neither reset_x nor test:seed"
 done
+[[ $hier =~ ^[01]$ ]] || fail "GATE_HIER is 1 for a hierarchical build or 0 for a flat one, not $hier"
 [ -f "$netlist" ] || fail "no netlist at $netlist, run make synth first"
 cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v 2> /dev/null)
 [ "$(echo "$cell_models" | grep -c .)" -eq 5 ] || fail "ASAP7 RVT cell models missing in $cells"
@@ -76,6 +81,26 @@ else
 fi
 echo "== gate: swapped instances $instances"
 
+# Build one hierarchy block into a library. Verilator builds only a block below its top, so the
+# run has a holder module as its top. The C++ is compiled by a second make, because with a job
+# count the make that Verilator starts verilates the block twice at once.
+build_block() {
+  local block=$1 work=$dir/hier/$1
+  mkdir -p "$work"
+  echo "module gate_hold; $block u_block (); endmodule" > "$work/gate_hold.v"
+  # shellcheck disable=SC2016
+  if limited "block $block" "$build_limit" "$work.log" bash -c \
+      'verilator "${@:2}" && make -C "$1" -f Vgate_hold_hier.mk -j 2 hier_build' _ "$work" \
+      --cc --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+      --output-groups 0 -CFLAGS -O0 -fno-dfg --hierarchical "$dir/blocks.vlt" \
+      rtl/prim/asap7/*.sv "$work/gate_hold.v" -y "$dir/blocks" --top-module gate_hold \
+      -Mdir "$work"; then
+    touch "$work/built"
+  else
+    grep -E "%Error|Error [0-9]" "$work.log" | head -n 10
+  fi
+}
+
 # Build the top-level testbench with the netlist in place of the RTL
 build_tb() {
   local flat="" code missing
@@ -84,9 +109,10 @@ build_tb() {
     return 1
   fi
 
-  # Write the cell functions, and flatten a unit so that its modules cannot clash with the RTL
-  echo "== gate build: cell functions$([ "$top" != abz_top ] && echo " and flat $top") in yosys"
-  [ "$top" != abz_top ] && flat=$dir/${top}_flat.v
+  # Write the cell functions. A flat build flattens a unit, so that its modules cannot clash
+  # with the RTL, and a hierarchical build renames them instead.
+  [ "$top" != abz_top ] && [ "$hier" -eq 0 ] && flat=$dir/${top}_flat.v
+  echo "== gate build: cell functions$([ -n "$flat" ] && echo " and flat $top") in yosys"
   if ! limited yosys "$build_limit" "$dir/yosys.log" env GATE_NETLIST="$netlist" GATE_TOP="$top" \
       GATE_CELLS="$dir/cells.v" GATE_FLAT="$flat" FLOW_HOME="$flow_home" TMPDIR=/tmp \
       yosys -c dv/gate/netlist.tcl; then
@@ -122,6 +148,39 @@ build_tb() {
   fi
   cat "$dir/inline.log"
 
+  # Build each hierarchy block apart, with a Verilator run that reads only the block's own
+  # modules. The testbench is kept out of these runs, because Verilator refuses to build a block
+  # library where a delay is left.
+  hier_libs=""
+  if [ "$hier" -eq 1 ]; then
+    echo "== gate build: hierarchy blocks of $block_min to $block_max cells"
+    rm -rf "$dir/blocks" "$dir/blocks.vlt" "$dir/blocks.list" "$dir/hier"
+    mkdir -p "$dir/blocks" "$dir/hier"
+    if ! limited split "$build_limit" "$dir/split.log" python3 dv/gate/split_blocks.py \
+        "$netlist" "$dir/${top}_gates.v" "$top" "$dir/blocks" \
+        --max-cells "$block_max" --min-cells "$block_min"; then
+      tail -n 5 "$dir/split.log"
+      return 1
+    fi
+    cat "$dir/split.log"
+    echo "== gate build: verilator on $(grep -c . "$dir/blocks.list") blocks, $hier_jobs at a time"
+    for block in $(cat "$dir/blocks.list"); do
+      while [ "$(jobs -rp | wc -l)" -ge "$hier_jobs" ]; do
+        wait -n
+      done
+      build_block "$block" &
+    done
+    wait
+    for block in $(cat "$dir/blocks.list"); do
+      if [ ! -f "$dir/hier/$block/built" ]; then
+        echo "== gate build: verilator failed on $block, log $dir/hier/$block.log"
+        return 1
+      fi
+      hier_libs="$hier_libs $(sed -n '/^VM_HIER_LIBS :=/,/^$/p' "$dir/hier/$block/Vgate_hold_hier.mk" \
+        | grep -oE '[^ ]+\.a' | sed "s#^#$(realpath "$dir/hier/$block")/#")"
+    done
+  fi
+
   # List the sources, keeping the RTL of every other unit
   {
     echo "+incdir+rtl/include"
@@ -130,10 +189,20 @@ build_tb() {
     else
       grep -vxF "$unit_file" rtl/abz_top.f | grep -v '^+incdir+rtl/include$'
     fi
-    echo "$dir/${top}_gates.v"
+    if [ "$hier" -eq 1 ]; then
+      echo "$dir/blocks/$top.v"
+      for library in $hier_libs; do
+        wrapper=$(basename "$library" .a)
+        echo "$(dirname "$library")/${wrapper#lib}.sv"
+      done
+      echo "-y $dir/blocks"
+    else
+      echo "$dir/${top}_gates.v"
+    fi
     ls rtl/prim/asap7/*.sv
     grep -v -e '^-f rtl/abz_top.f' -e 'tb_top\.sv$' -e '^+incdir+rtl/include' dv/tb/files.f
     echo "$dir/tb_top.sv"
+    echo "$hier_libs"
   } > "$dir/files.f"
 
   # Build without line coverage, which would count every gate. The C++ is compiled one file at a

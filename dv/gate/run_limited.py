@@ -23,7 +23,9 @@ def available_mb():
 
 
 def session_rss_kb(session):
+    """Return the summed and the largest resident memory of the processes in a session"""
     total = 0
+    largest = 0
     for entry in os.listdir("/proc"):
         if not entry.isdigit():
             continue
@@ -34,8 +36,10 @@ def session_rss_kb(session):
             continue
         # Fields after the name start at state, so session is index 3 and rss index 21
         if int(fields[3]) == session:
-            total += int(fields[21]) * PAGE_KB
-    return total
+            rss = int(fields[21]) * PAGE_KB
+            total += rss
+            largest = max(largest, rss)
+    return total, largest
 
 
 def main():
@@ -56,10 +60,13 @@ def main():
         child = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                  start_new_session=True)
     peak_kb = 0
+    largest_kb = 0
     lowest_mb = available_mb()
     verdict = None
     while child.poll() is None:
-        peak_kb = max(peak_kb, session_rss_kb(child.pid))
+        total_kb, process_kb = session_rss_kb(child.pid)
+        peak_kb = max(peak_kb, total_kb)
+        largest_kb = max(largest_kb, process_kb)
         free_mb = available_mb()
         lowest_mb = min(lowest_mb, free_mb)
         elapsed = time.monotonic() - start
@@ -78,8 +85,10 @@ def main():
     # Take the largest single process too, which a short step can reach between samples
     code = verdict or child.returncode
     elapsed = time.monotonic() - start
-    peak_kb = max(peak_kb, resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss)
-    print(f"== gate {args.label}: {elapsed:.0f} s, peak {peak_kb / 1048576:.2f} GB, "
+    largest_kb = max(largest_kb, resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss)
+    peak_kb = max(peak_kb, largest_kb)
+    print(f"== gate {args.label}: {elapsed:.0f} s, peak {peak_kb / 1048576:.2f} GB "
+          f"(largest process {largest_kb / 1048576:.2f} GB), "
           f"lowest available {lowest_mb / 1024:.1f} GB, exit {code}")
     if verdict == EXIT_MEMORY:
         print(f"== gate {args.label}: stopped with {peak_kb / 1048576:.2f} GB in use, because "
