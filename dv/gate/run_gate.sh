@@ -22,6 +22,7 @@ hier=${GATE_HIER:-1}
 hier_jobs=${GATE_HIER_JOBS:-2}
 block_max=${GATE_BLOCK_MAX:-300000}
 block_min=${GATE_BLOCK_MIN:-2000}
+module=$top${GATE_PATH:+\$$GATE_PATH}
 mkdir -p "$dir"
 rm -f "$dir"/*.result
 
@@ -57,9 +58,11 @@ done
 [ -f "$netlist" ] || fail "no netlist at $netlist, run make synth first"
 cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v 2> /dev/null)
 [ "$(echo "$cell_models" | grep -c .)" -eq 5 ] || fail "ASAP7 RVT cell models missing in $cells"
-grep -qE "^module $top *\(" "$netlist" || fail "no module $top in $netlist"
+grep -qF -e "module $module(" -e "module $module (" -e "module \\$module (" "$netlist" \
+  || fail "no module $module in $netlist"
+[ "$module" = "$top" ] || [ "$hier" -eq 1 ] || fail "GATE_PATH needs the hierarchical build"
 : > "$dir/usage.txt"
-echo "== gate: $top netlist $netlist"
+echo "== gate: $top netlist $netlist$([ "$module" != "$top" ] && echo ", module $module")"
 echo "== gate: $(grep -c '^module ' "$netlist") modules," \
   "$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_[RLS] ' "$netlist") standard cells," \
   "$(grep -cE '^ +fake[a-z0-9_]+ ' "$netlist") RAM macros"
@@ -157,7 +160,7 @@ build_tb() {
     rm -rf "$dir/blocks" "$dir/blocks.vlt" "$dir/blocks.list" "$dir/hier"
     mkdir -p "$dir/blocks" "$dir/hier"
     if ! limited split "$build_limit" "$dir/split.log" python3 dv/gate/split_blocks.py \
-        "$netlist" "$dir/${top}_gates.v" "$top" "$dir/blocks" \
+        "$netlist" "$dir/${top}_gates.v" "$top" "$dir/blocks" --module "$module" \
         --max-cells "$block_max" --min-cells "$block_min"; then
       tail -n 5 "$dir/split.log"
       return 1
@@ -272,6 +275,10 @@ fi
 reset_x() {
   local code reason
   echo "== gate reset_x: testbench"
+  if [ "$module" != "$top" ]; then
+    verdict reset_x "FAIL (cannot run on the module $module of a larger netlist)"
+    return
+  fi
   if ! python3 dv/gate/make_reset_tb.py "$netlist" "$top" "$dir/tb_reset_x.v" \
       > "$dir/reset_x_tb.log" 2>&1; then
     reason=$(tail -n 1 "$dir/reset_x_tb.log")

@@ -52,8 +52,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist", help="netlist as synthesis wrote it, for the cell counts")
     parser.add_argument("gates", help="the same netlist with every cell written as logic")
-    parser.add_argument("top")
+    parser.add_argument("top", help="name under which the top module is written")
     parser.add_argument("out_dir")
+    parser.add_argument("--module", help="netlist module to take as the top, if not the top")
     parser.add_argument("--max-cells", type=int, required=True)
     parser.add_argument("--min-cells", type=int, required=True)
     args = parser.parse_args()
@@ -61,8 +62,10 @@ def main():
     # Read the hierarchy and count the cells under each module
     print(f"split_blocks: reading {args.netlist}", flush=True)
     order, instances, own = read_netlist(args.netlist)
-    if args.top not in instances:
-        sys.exit(f"split_blocks: no module {args.top} in {args.netlist}")
+    root = args.module or args.top
+    root = root if root in instances else "\\" + root
+    if root not in instances:
+        sys.exit(f"split_blocks: no module {args.module or args.top} in {args.netlist}")
     children = {name: [child for child in found if child in instances]
                 for name, found in instances.items()}
     total = {}
@@ -72,12 +75,13 @@ def main():
             total[name] = own[name] + sum(count(child) for child in children[name])
         return total[name]
 
-    count(args.top)
+    count(root)
+    order = [name for name in order if name in total]
 
     # Take the modules below the top as blocks, and split a block that is too large into the
     # modules below it. Its own cells and every small module stay in the testbench build.
     blocks = []
-    pending = list(children[args.top])
+    pending = list(children[root])
     while pending:
         name = pending.pop(0)
         if total[name] > args.max_cells and children[name]:
@@ -88,9 +92,9 @@ def main():
 
     # Give each module below the top a plain name of its own, so that none clashes with the RTL
     taken = {args.top}
-    names = {args.top: args.top}
+    names = {root: args.top}
     for name in order:
-        if name != args.top:
+        if name != root:
             names[name] = plain_name(name, taken)
 
     # Write each module to a file of its own name, so that Verilator reads only those it needs
@@ -100,6 +104,8 @@ def main():
         for line in source:
             match = MODULE.match(line)
             if match:
+                if match.group(1) not in names:
+                    continue
                 name = names[match.group(1)]
                 handle = open(f"{args.out_dir}/{name}.v", "w", encoding="utf-8")
                 line = MODULE.sub(f"module {name}(", line, count=1)
@@ -122,8 +128,8 @@ def main():
             vlt.write(f'hier_block -module "{names[block]}"\n')
             listing.write(f"{names[block]}\n")
 
-    kept = total[args.top] - sum(total[block] for block in blocks)
-    print(f"split_blocks: {len(order)} modules, {total[args.top]} cells, {len(blocks)} blocks, "
+    kept = total[root] - sum(total[block] for block in blocks)
+    print(f"split_blocks: {len(order)} modules, {total[root]} cells, {len(blocks)} blocks, "
           f"{kept} cells left in the testbench build")
     for block in blocks:
         print(f"split_blocks: block {names[block]}, {total[block]} cells")
