@@ -1701,9 +1701,33 @@ RTL. Verilator cannot read the PDK's cell models, so ``dv/gate/netlist.tcl``
 writes a model of every logic cell as one expression from its Liberty function
 and the flops and latches as Liberty gives them, and ``dv/gate/inline_cells.py``
 replaces each cell instance with its logic. A netlist that uses a cell without
-a Liberty function (a clock gate, for example) is refused. A hierarchical
-netlist is taken as it is, every module included. The RAM macros run on the
-models in ``rtl/prim/asap7``. The sources are those of ``rtl/abz_top.f``
+a Liberty function (a clock gate, for example) is refused. The RAM macros run
+on the models in ``rtl/prim/asap7``.
+
+The Verilator build is hierarchical by default (``GATE_HIER=1``), so that its
+memory follows the largest block instead of the whole netlist.
+``dv/gate/split_blocks.py`` reads the module tree of the netlist and takes each
+module right below the top as a block. A module of more than
+``GATE_BLOCK_MAX`` cells (300,000) is split into the modules below it, and a
+module of fewer than ``GATE_BLOCK_MIN`` cells (2,000) is left to the testbench
+build. The script writes every module to a file of its own under a plain name
+that starts with ``gate_``, so that no netlist module clashes with an RTL
+module, and lists the blocks as ``hier_block`` lines in
+``build/gate/<top>/blocks.vlt``. Each block is then built into a library by a
+Verilator run of its own with ``--hierarchical``, ``GATE_HIER_JOBS`` runs at a
+time (2 by default). The top of such a run is a holder module that instantiates
+the block, because Verilator builds only a block below its top into a library.
+The testbench build takes the wrapper and library of every block, the netlist
+modules that are not in a block and the RTL of the rest of the engine.
+
+A single ``--hierarchical`` run of the testbench does not work here, for two
+reasons. Verilator gives every block run all the source files of the build, so
+each block run would read the whole netlist, and it refuses to build a block
+library where a delay is left, which the testbench package brings into every
+block run. As for any hierarchy block of Verilator, the wrapper of a block
+evaluates its combinational and its clocked outputs apart. ``GATE_HIER=0``
+builds flat, with a unit flattened by Yosys,
+under ``build/gate/<top>_flat``. The sources are those of ``rtl/abz_top.f``
 without the file that defines the unit, so every instance of the unit runs as
 the netlist, and for ``abz_top`` only the packages are kept. The testbench is
 used unchanged, except that a test which forces a signal inside a swapped
@@ -1764,10 +1788,24 @@ reset testbench was written for its 49 bits.
    * - ``abz_huff_tree``, commit 398a574 (230,880 cells, 11 modules, 7 macros)
      - ``reset_x``
      - Passed. Icarus build 37 s and 2.33 GB, run 39 s and 0.85 GB
+   * - ``abz_dma_wr``, commit dec7b5b (75,189 cells, 14 modules, 3 macros),
+       hierarchical, three blocks of about 23,500 cells
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Blocks 55 to 61 s and at most 0.50 GB each, two at a time.
+       Testbench build 305 s and 1.63 GB (largest process 0.45 GB), runs 6 s
+       and 49 s
+   * - ``abz_dma_wr``, commit dec7b5b, flat (``GATE_HIER=0``)
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Build 430 s and 2.18 GB (largest process 0.84 GB), runs 4 s
+       and 45 s
 
 The ``abz_integrity`` run used the flow as it was before the cell rewrite,
 which was checked against Icarus with the PDK models on that netlist over
-20,000 random cycles with no mismatch.
+20,000 random cycles with no mismatch. The two ``abz_dma_wr`` runs were made by
+``make gate GATE_TOP=abz_dma_wr JOBS=4`` with and without ``GATE_HIER=0``, at
+the same time on a shared machine. Their peak memory is the sum over every
+process of a step, C++ compiles included. In a unit run the testbench build
+also holds the RTL of the rest of the engine, which is most of its memory.
 
 Earlier runs
 ~~~~~~~~~~~~

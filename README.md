@@ -91,6 +91,13 @@ testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 `SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
 size.
 
+`make gate` runs `smoke` and `verify_errors` with the netlist of `make synth` in
+place of the RTL (`GATE_TOP=<unit>` for a unit), and releases reset from X on
+the netlist in Icarus. The Verilator build is hierarchical: every large module
+of the netlist is built into a library by a Verilator run of its own, so that
+the memory of a run follows the largest module rather than the whole netlist
+(verification document, Gate-level checks).
+
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on the
