@@ -1794,6 +1794,12 @@ reset testbench was written for its 49 bits.
      - Passed. Blocks 55 to 61 s and at most 0.50 GB each, two at a time.
        Testbench build 305 s and 1.63 GB (largest process 0.45 GB), runs 6 s
        and 49 s
+   * - ``abz_dma_wr``, commit dec7b5b, hierarchical with
+       ``GATE_BLOCK_MAX=20000``, three FIFO blocks of 11,311 cells and
+       41,256 cells in the testbench build
+     - ``smoke:1``, ``verify_errors:22``
+     - Passed. Blocks 32 to 36 s and at most 0.46 GB each. Testbench build
+       276 s and 1.84 GB (largest process 0.57 GB), runs 5 s and 52 s
    * - ``abz_dma_wr``, commit dec7b5b, flat (``GATE_HIER=0``)
      - ``smoke:1``, ``verify_errors:22``, ``reset_x``
      - Passed. Build 430 s and 2.18 GB (largest process 0.84 GB), runs 4 s
