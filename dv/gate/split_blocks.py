@@ -79,12 +79,13 @@ def main():
     order = [name for name in order if name in total]
 
     # Take the modules below the top as blocks, and split a block that is too large into the
-    # modules below it. Its own cells and every small module stay in the testbench build.
+    # modules below it, unless most of its cells are its own. The cells of a split module and
+    # every small module stay in the testbench build.
     blocks = []
     pending = list(children[root])
     while pending:
         name = pending.pop(0)
-        if total[name] > args.max_cells and children[name]:
+        if total[name] > args.max_cells and 2 * own[name] < total[name]:
             pending.extend(children[name])
         elif total[name] >= args.min_cells and name not in blocks:
             blocks.append(name)
