@@ -1708,9 +1708,10 @@ The Verilator build is hierarchical by default (``GATE_HIER=1``), so that its
 memory follows the largest block instead of the whole netlist.
 ``dv/gate/split_blocks.py`` reads the module tree of the netlist and takes each
 module right below the top as a block. A module of more than
-``GATE_BLOCK_MAX`` cells (300,000) is split into the modules below it, and a
-module of fewer than ``GATE_BLOCK_MIN`` cells (2,000) is left to the testbench
-build. The script writes every module to a file of its own under a plain name
+``GATE_BLOCK_MAX`` cells (300,000) is split into the modules below it, unless
+most of its cells are its own, and a module of fewer than ``GATE_BLOCK_MIN``
+cells (2,000) is left to the testbench build, as are the own cells of a split
+module. The script writes every module to a file of its own under a plain name
 that starts with ``gate_``, so that no netlist module clashes with an RTL
 module, and lists the blocks as ``hier_block`` lines in
 ``build/gate/<top>/blocks.vlt``. Each block is then built into a library by a
