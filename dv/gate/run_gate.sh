@@ -84,11 +84,17 @@ else
 fi
 echo "== gate: swapped instances $instances"
 
-# Build one hierarchy block into a library. Verilator builds only a block below its top, so the
-# run has a holder module as its top. The C++ is compiled by a second make, because with a job
-# count the make that Verilator starts verilates the block twice at once.
+# Build one hierarchy block into a library, or keep the library of an earlier run of the same
+# block. Verilator builds only a block below its top, so the run has a holder module as its top.
+# The C++ is compiled by a second make, because with a job count the make that Verilator starts
+# verilates the block twice at once.
 build_block() {
-  local block=$1 work=$dir/hier/$1
+  local block=$1 signature=$2 work=$dir/hier/$1
+  if [ "$(cat "$work/built" 2> /dev/null)" = "$signature" ]; then
+    echo "== gate block $block: kept from an earlier build of the same netlist"
+    return
+  fi
+  rm -rf "$work"
   mkdir -p "$work"
   echo "module gate_hold; $block u_block (); endmodule" > "$work/gate_hold.v"
   # shellcheck disable=SC2016
@@ -98,7 +104,7 @@ build_block() {
       --output-groups 0 -CFLAGS -O0 -fno-dfg --hierarchical "$dir/blocks.vlt" \
       rtl/prim/asap7/*.sv "$work/gate_hold.v" -y "$dir/blocks" --top-module gate_hold \
       -Mdir "$work"; then
-    touch "$work/built"
+    echo "$signature" > "$work/built"
   else
     grep -E "%Error|Error [0-9]" "$work.log" | head -n 10
   fi
@@ -157,7 +163,7 @@ build_tb() {
   hier_libs=""
   if [ "$hier" -eq 1 ]; then
     echo "== gate build: hierarchy blocks of $block_min to $block_max cells"
-    rm -rf "$dir/blocks" "$dir/blocks.vlt" "$dir/blocks.list" "$dir/hier"
+    rm -rf "$dir/blocks" "$dir/blocks.vlt" "$dir/blocks.list"
     mkdir -p "$dir/blocks" "$dir/hier"
     if ! limited split "$build_limit" "$dir/split.log" python3 dv/gate/split_blocks.py \
         "$netlist" "$dir/${top}_gates.v" "$top" "$dir/blocks" --module "$module" \
@@ -167,14 +173,15 @@ build_tb() {
     fi
     cat "$dir/split.log"
     echo "== gate build: verilator on $(grep -c . "$dir/blocks.list") blocks, $hier_jobs at a time"
-    for block in $(cat "$dir/blocks.list"); do
+    prims=$(cat rtl/prim/asap7/*.sv dv/gate/run_gate.sh | sha1sum | cut -c1-40)
+    while read -r block signature; do
       while [ "$(jobs -rp | wc -l)" -ge "$hier_jobs" ]; do
         wait -n
       done
-      build_block "$block" &
-    done
+      build_block "$block" "$signature$prims" < /dev/null &
+    done < "$dir/blocks.list"
     wait
-    for block in $(cat "$dir/blocks.list"); do
+    for block in $(cut -d' ' -f1 "$dir/blocks.list"); do
       if [ ! -f "$dir/hier/$block/built" ]; then
         echo "== gate build: verilator failed on $block, log $dir/hier/$block.log"
         return 1

@@ -2,6 +2,7 @@
 """Split a gate netlist into hierarchy blocks for Verilator"""
 
 import argparse
+import hashlib
 import re
 import sys
 
@@ -101,15 +102,17 @@ def main():
     # Write each module to a file of its own name, so that Verilator reads only those it needs
     print(f"split_blocks: writing {args.out_dir}", flush=True)
     handle = None
+    digests = {}
     with open(args.gates, encoding="utf-8") as source:
         for line in source:
             match = MODULE.match(line)
             if match:
                 if match.group(1) not in names:
                     continue
-                name = names[match.group(1)]
-                handle = open(f"{args.out_dir}/{name}.v", "w", encoding="utf-8")
-                line = MODULE.sub(f"module {name}(", line, count=1)
+                module = match.group(1)
+                handle = open(f"{args.out_dir}/{names[module]}.v", "w", encoding="utf-8")
+                digests[module] = hashlib.sha1()
+                line = MODULE.sub(f"module {names[module]}(", line, count=1)
             elif handle is None:
                 continue
             else:
@@ -117,9 +120,17 @@ def main():
                 if match and match.group(2) in names:
                     line = match.group(1) + names[match.group(2)] + match.group(3)
             handle.write(line)
+            digests[module].update(line.encode())
             if line.startswith("endmodule"):
                 handle.close()
                 handle = None
+
+    # Sign each block with the text of its modules, so that an unchanged block can be reused
+    def sign(name, digest):
+        digest.update(digests[name].digest())
+        for child in children[name]:
+            sign(child, digest)
+        return digest
 
     # Mark the blocks for Verilator, largest first
     with open(f"{args.out_dir}.vlt", "w", encoding="utf-8") as vlt, \
@@ -127,7 +138,7 @@ def main():
         vlt.write("`verilator_config\n")
         for block in blocks:
             vlt.write(f'hier_block -module "{names[block]}"\n')
-            listing.write(f"{names[block]}\n")
+            listing.write(f"{names[block]} {sign(block, hashlib.sha1()).hexdigest()}\n")
 
     kept = total[root] - sum(total[block] for block in blocks)
     print(f"split_blocks: {len(order)} modules, {total[root]} cells, {len(blocks)} blocks, "
