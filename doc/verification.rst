@@ -1766,13 +1766,77 @@ A top that has no output its reset defines fails the check as "cannot run".
 it when free memory falls below ``GATE_MEM_FLOOR_MB`` (2,048 MB). It writes the
 wall time and peak memory of each step to ``build/gate/<top>/usage.txt``.
 
-The Verilator build needs about 15 KB for each cell of the netlist (a test
-build of 113,000 cells took 1.66 GB) and Icarus about 10 KB. The ``abz_top``
-netlist of the whole-engine run has about 1.58 million cells, so its top-level
-tests would need 20 to 23 GB and its reset check about 16 GB. Neither fits on
-a 24 GB machine beside other work, and neither has run (see the known issues).
-The rewrite of that netlist ran (44 s, 74 cell types, no clock gate), and the
-reset testbench was written for its 49 bits.
+A flat Verilator build needs about 15 KB for each cell of the netlist (a test
+build of 113,000 cells took 1.66 GB) and Icarus about 10 KB, so a flat build of
+the whole engine does not fit on a 24 GB machine beside other work. The
+hierarchical build of the whole-engine netlist of commit dec7b5b (1,110,340
+cells: 1,109,394 standard cells in 75 types, 113,589 of them flops or latches,
+and 946 RAM macros, in 330 modules) was run by::
+
+   make gate GATE_NETLIST=<work>/syn/results/asap7/abadan_cde/abz_top/1_2_yosys.v \
+     JOBS=2 GATE_HIER_JOBS=2 GATE_BLOCK_MAX=200000 GATE_TESTS="smoke:1 verify_errors:22"
+
+with ``GATE_MEM_FLOOR_MB=4096``. It made 26 blocks of 3,525 to 198,416 cells
+and left 36,146 cells to the testbench build. Three blocks are over 100,000
+cells, and each of them took at most 3.30 GB:
+
+.. list-table:: Blocks of the whole-engine netlist
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Time (s)
+     - Peak (GB)
+     - Largest process (GB)
+   * - ``u_deflate.u_huff_tree``
+     - 198,416
+     - 273
+     - 3.01
+     - 1.59
+   * - ``u_inflate.u_dec``
+     - 198,182
+     - 253
+     - 3.00
+     - 1.57
+   * - ``u_deflate.u_lz_match.u_table``
+     - 146,413
+     - 229
+     - 3.30
+     - 1.88
+   * - ``u_deflate.u_enc``
+     - 86,131
+     - 129
+     - 1.49
+     - 0.79
+   * - ``u_dma_wr``
+     - 75,465
+     - 123
+     - 1.19
+     - 0.67
+   * - ``u_deflate.u_tok_buf``
+     - 71,037
+     - 100
+     - 1.33
+     - 0.69
+   * - ``u_deflate.u_lz_match.u_window``
+     - 65,244
+     - 98
+     - 1.05
+     - 0.59
+   * - 19 blocks of 3,525 to 20,437 cells
+     - 233,306
+     - 16 to 34 each
+     - 0.50 at most
+     - 0.29
+
+The tree builder's block was built by an earlier start of the same command
+with one block at a time, and the run above kept its library. The rewrite of
+the cells took 24 s and the split 22 s. The testbench build took 177 s and
+1.16 GB (largest process 0.51 GB). Both tests passed on the netlist, with no
+RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
+``verify_errors:22`` in 687 s (155 us simulated, 16 jobs checked), each at
+0.10 GB. The record checker was not bound, because the netlist has no module
+``abz_cmd``.
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
@@ -1780,6 +1844,11 @@ reset testbench was written for its 49 bits.
    * - Netlist
      - Checks
      - Result, time, peak memory
+   * - ``abz_top``, commit dec7b5b (1,110,340 cells, 330 modules, 946
+       macros), hierarchical, 26 blocks
+     - ``smoke:1``, ``verify_errors:22``
+     - Passed. Blocks at most 273 s and 3.30 GB each, two at a time.
+       Testbench build 177 s and 1.16 GB, runs 52 s and 687 s
    * - ``abz_integrity``, full size, commit 4bfac17 (1,134 cells)
      - ``smoke:1``, ``verify_errors:22``, ``reset_x``
      - Passed. Build 238 s and 1.56 GB, runs 5 s and 49 s
