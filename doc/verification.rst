@@ -1702,7 +1702,13 @@ writes a model of every logic cell as one expression from its Liberty function
 and the flops and latches as Liberty gives them, and ``dv/gate/inline_cells.py``
 replaces each cell instance with its logic. A netlist that uses a cell without
 a Liberty function (a clock gate, for example) is refused. The RAM macros run
-on the models in ``rtl/prim/asap7``.
+on the models in ``rtl/prim/asap7``. The sources are those of
+``rtl/abz_top.f`` without the file that defines the unit, so every instance of
+the unit runs as the netlist, and for ``abz_top`` only the packages are kept. The testbench is
+used unchanged, except that a test which forces a signal inside a swapped
+instance is failed by name (``verify_compare`` forces the decompressor's CRC-32
+through ``crc_corrupt``). ``smoke`` and ``verify_errors`` force nothing, so
+``verify_errors`` runs the CRC error path of the verify jobs on the netlist.
 
 The Verilator build is hierarchical by default (``GATE_HIER=1``), so that its
 memory follows the largest block instead of the whole netlist.
@@ -1719,7 +1725,8 @@ Verilator run of its own with ``--hierarchical``, ``GATE_HIER_JOBS`` runs at a
 time (2 by default). The top of such a run is a holder module that instantiates
 the block, because Verilator builds only a block below its top into a library.
 The testbench build takes the wrapper and library of every block, the netlist
-modules that are not in a block and the RTL of the rest of the engine.
+modules that are not in a block and the RTL of the rest of the engine. A block
+whose modules have not changed since an earlier run keeps its library.
 
 A single ``--hierarchical`` run of the testbench does not work here, for two
 reasons. Verilator gives every block run all the source files of the build, so
@@ -1727,14 +1734,13 @@ each block run would read the whole netlist, and it refuses to build a block
 library where a delay is left, which the testbench package brings into every
 block run. As for any hierarchy block of Verilator, the wrapper of a block
 evaluates its combinational and its clocked outputs apart. ``GATE_HIER=0``
-builds flat, with a unit flattened by Yosys,
-under ``build/gate/<top>_flat``. The sources are those of ``rtl/abz_top.f``
-without the file that defines the unit, so every instance of the unit runs as
-the netlist, and for ``abz_top`` only the packages are kept. The testbench is
-used unchanged, except that a test which forces a signal inside a swapped
-instance is failed by name (``verify_compare`` forces the decompressor's CRC-32
-through ``crc_corrupt``). ``smoke`` and ``verify_errors`` force nothing, so
-``verify_errors`` runs the CRC error path of the verify jobs on the netlist.
+builds flat, with a unit flattened by Yosys, under ``build/gate/<top>_flat``.
+
+``GATE_PATH`` takes one unit out of a larger netlist by its instance path, for
+example ``GATE_TOP=abz_verify GATE_PATH=abz_top.u_verify`` with the
+whole-engine netlist as ``GATE_NETLIST``. The module of that instance replaces
+the unit's RTL and the rest of the engine stays RTL. The reset check cannot run
+on such a module and fails.
 
 The reset check starts the netlist from X in Icarus Verilog with the PDK's own
 cell models (``*_RVT_TT_*.v`` and ``empty.v``) and the RAM models.
@@ -1776,7 +1782,7 @@ and 946 RAM macros, in 330 modules) was run by::
    make gate GATE_NETLIST=<work>/syn/results/asap7/abadan_cde/abz_top/1_2_yosys.v \
      JOBS=2 GATE_HIER_JOBS=2 GATE_BLOCK_MAX=200000 GATE_TESTS="smoke:1 verify_errors:22"
 
-with ``GATE_MEM_FLOOR_MB=4096``. It made 26 blocks of 3,525 to 198,416 cells
+with ``GATE_MEM_FLOOR_MB=4096`` in the environment. It made 26 blocks of 3,525 to 198,416 cells
 and left 36,146 cells to the testbench build. Three blocks are over 100,000
 cells, and each of them took at most 3.30 GB:
 
@@ -1836,7 +1842,7 @@ the cells took 24 s and the split 22 s. The testbench build took 177 s and
 RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
 ``verify_errors:22`` in 687 s (155 us simulated, 16 jobs checked), each at
 0.10 GB. The record checker was not bound, because the netlist has no module
-``abz_cmd``.
+``abz_cmd``. Reset from X has not run on this netlist (see the known issues).
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
@@ -1877,9 +1883,9 @@ RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
 
 The ``abz_integrity`` run used the flow as it was before the cell rewrite,
 which was checked against Icarus with the PDK models on that netlist over
-20,000 random cycles with no mismatch. The two ``abz_dma_wr`` runs were made by
-``make gate GATE_TOP=abz_dma_wr JOBS=4`` with and without ``GATE_HIER=0``, at
-the same time on a shared machine. Their peak memory is the sum over every
+20,000 random cycles with no mismatch. The first and the last ``abz_dma_wr``
+runs were made by ``make gate GATE_TOP=abz_dma_wr JOBS=4`` with and without
+``GATE_HIER=0``, at the same time on a shared machine. Their peak memory is the sum over every
 process of a step, C++ compiles included. In a unit run the testbench build
 also holds the RTL of the rest of the engine, which is most of its memory.
 
