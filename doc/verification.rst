@@ -1740,7 +1740,10 @@ builds flat, with a unit flattened by Yosys, under ``build/gate/<top>_flat``.
 example ``GATE_TOP=abz_verify GATE_PATH=abz_top.u_verify`` with the
 whole-engine netlist as ``GATE_NETLIST``. The module of that instance replaces
 the unit's RTL and the rest of the engine stays RTL. The reset check cannot run
-on such a module and fails.
+on such a module and fails. ``make gate GATE_TOP=abz_verify
+GATE_PATH=abz_top.u_verify JOBS=4 GATE_TESTS="smoke:1 verify_errors:22"`` on
+the whole-engine netlist of commit dec7b5b (20,437 cells, one block of 10,646)
+passed both tests, in 4 s and 44 s.
 
 The reset check starts the netlist from X in Icarus Verilog with the PDK's own
 cell models (``*_RVT_TT_*.v`` and ``empty.v``) and the RAM models.
