@@ -1845,7 +1845,9 @@ the cells took 24 s and the split 22 s. The testbench build took 177 s and
 RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
 ``verify_errors:22`` in 687 s (155 us simulated, 16 jobs checked), each at
 0.10 GB. The record checker was not bound, because the netlist has no module
-``abz_cmd``. Reset from X has not run on this netlist (see the known issues).
+``abz_cmd``. Reset from X has not run on this netlist, because Icarus would
+need about 11 GB for it and was not started while other large jobs held the
+machine. Its testbench was written, for 49 output bits.
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1

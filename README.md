@@ -187,7 +187,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
-| Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 16 GB for it and the machine was not free for it. Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
+| Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 11 GB for it (10 KB a cell) and was not started while other large jobs held the machine; its testbench was written (49 output bits). Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
 | CI on 2 cores | aim missed as measured | `.ci/run` on a clean clone of 8b21de1 with an empty HOME, under `taskset -c 0,1`, took 6,613 s (lint 26 s, test 1,483 s, elab 107 s, coverage 8 s, formal 512 s, mutants 4,462 s), against the 100-minute aim and the 120-minute limit. Other jobs (two syntheses, a layout and testbench builds, a load of 13 to 18) were not kept off those two cores, so the figure is high by an unknown share. From CPU times the run needs about 67 minutes on two idle cores, which was not measured |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
