@@ -1742,15 +1742,49 @@ RTL. Verilator cannot read the PDK's cell models, so ``dv/gate/netlist.tcl``
 writes a model of every logic cell as one expression from its Liberty function
 and the flops and latches as Liberty gives them, and ``dv/gate/inline_cells.py``
 replaces each cell instance with its logic. A netlist that uses a cell without
-a Liberty function (a clock gate, for example) is refused. A hierarchical
-netlist is taken as it is, every module included. The RAM macros run on the
-models in ``rtl/prim/asap7``. The sources are those of ``rtl/abz_top.f``
-without the file that defines the unit, so every instance of the unit runs as
-the netlist, and for ``abz_top`` only the packages are kept. The testbench is
+a Liberty function (a clock gate, for example) is refused. The RAM macros run
+on the models in ``rtl/prim/asap7``. The sources are those of
+``rtl/abz_top.f`` without the file that defines the unit, so every instance of
+the unit runs as the netlist, and for ``abz_top`` only the packages are kept. The testbench is
 used unchanged, except that a test which forces a signal inside a swapped
 instance is failed by name (``verify_compare`` forces the decompressor's CRC-32
 through ``crc_corrupt``). ``smoke`` and ``verify_errors`` force nothing, so
 ``verify_errors`` runs the CRC error path of the verify jobs on the netlist.
+
+The Verilator build is hierarchical by default (``GATE_HIER=1``), so that its
+memory follows the largest block instead of the whole netlist.
+``dv/gate/split_blocks.py`` reads the module tree of the netlist and takes each
+module right below the top as a block. A module of more than
+``GATE_BLOCK_MAX`` cells (300,000) is split into the modules below it, unless
+most of its cells are its own, and a module of fewer than ``GATE_BLOCK_MIN``
+cells (2,000) is left to the testbench build, as are the own cells of a split
+module. The script writes every module to a file of its own under a plain name
+that starts with ``gate_``, so that no netlist module clashes with an RTL
+module, and lists the blocks as ``hier_block`` lines in
+``build/gate/<top>/blocks.vlt``. Each block is then built into a library by a
+Verilator run of its own with ``--hierarchical``, ``GATE_HIER_JOBS`` runs at a
+time (2 by default). The top of such a run is a holder module that instantiates
+the block, because Verilator builds only a block below its top into a library.
+The testbench build takes the wrapper and library of every block, the netlist
+modules that are not in a block and the RTL of the rest of the engine. A block
+whose modules have not changed since an earlier run keeps its library.
+
+A single ``--hierarchical`` run of the testbench does not work here, for two
+reasons. Verilator gives every block run all the source files of the build, so
+each block run would read the whole netlist, and it refuses to build a block
+library where a delay is left, which the testbench package brings into every
+block run. As for any hierarchy block of Verilator, the wrapper of a block
+evaluates its combinational and its clocked outputs apart. ``GATE_HIER=0``
+builds flat, with a unit flattened by Yosys, under ``build/gate/<top>_flat``.
+
+``GATE_PATH`` takes one unit out of a larger netlist by its instance path, for
+example ``GATE_TOP=abz_verify GATE_PATH=abz_top.u_verify`` with the
+whole-engine netlist as ``GATE_NETLIST``. The module of that instance replaces
+the unit's RTL and the rest of the engine stays RTL. The reset check cannot run
+on such a module and fails. ``make gate GATE_TOP=abz_verify
+GATE_PATH=abz_top.u_verify JOBS=4 GATE_TESTS="smoke:1 verify_errors:22"`` on
+the whole-engine netlist of commit dec7b5b (20,437 cells, one block of 10,646)
+passed both tests, in 4 s and 44 s.
 
 The reset check starts the netlist from X in Icarus Verilog with the PDK's own
 cell models (``*_RVT_TT_*.v`` and ``empty.v``) and the RAM models.
@@ -1782,13 +1816,79 @@ A top that has no output its reset defines fails the check as "cannot run".
 it when free memory falls below ``GATE_MEM_FLOOR_MB`` (2,048 MB). It writes the
 wall time and peak memory of each step to ``build/gate/<top>/usage.txt``.
 
-The Verilator build needs about 15 KB for each cell of the netlist (a test
-build of 113,000 cells took 1.66 GB) and Icarus about 10 KB. The ``abz_top``
-netlist of the whole-engine run has about 1.58 million cells, so its top-level
-tests would need 20 to 23 GB and its reset check about 16 GB. Neither fits on
-a 24 GB machine beside other work, and neither has run (see the known issues).
-The rewrite of that netlist ran (44 s, 74 cell types, no clock gate), and the
-reset testbench was written for its 49 bits.
+A flat Verilator build needs about 15 KB for each cell of the netlist (a test
+build of 113,000 cells took 1.66 GB) and Icarus about 10 KB, so a flat build of
+the whole engine does not fit on a 24 GB machine beside other work. The
+hierarchical build of the whole-engine netlist of commit dec7b5b (1,110,340
+cells: 1,109,394 standard cells in 75 types, 113,589 of them flops or latches,
+and 946 RAM macros, in 330 modules) was run by::
+
+   make gate GATE_NETLIST=<work>/syn/results/asap7/abadan_cde/abz_top/1_2_yosys.v \
+     JOBS=2 GATE_HIER_JOBS=2 GATE_BLOCK_MAX=200000 GATE_TESTS="smoke:1 verify_errors:22"
+
+with ``GATE_MEM_FLOOR_MB=4096`` in the environment. It made 26 blocks of 3,525 to 198,416 cells
+and left 36,146 cells to the testbench build. Three blocks are over 100,000
+cells, and each of them took at most 3.30 GB:
+
+.. list-table:: Blocks of the whole-engine netlist
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Time (s)
+     - Peak (GB)
+     - Largest process (GB)
+   * - ``u_deflate.u_huff_tree``
+     - 198,416
+     - 273
+     - 3.01
+     - 1.59
+   * - ``u_inflate.u_dec``
+     - 198,182
+     - 253
+     - 3.00
+     - 1.57
+   * - ``u_deflate.u_lz_match.u_table``
+     - 146,413
+     - 229
+     - 3.30
+     - 1.88
+   * - ``u_deflate.u_enc``
+     - 86,131
+     - 129
+     - 1.49
+     - 0.79
+   * - ``u_dma_wr``
+     - 75,465
+     - 123
+     - 1.19
+     - 0.67
+   * - ``u_deflate.u_tok_buf``
+     - 71,037
+     - 100
+     - 1.33
+     - 0.69
+   * - ``u_deflate.u_lz_match.u_window``
+     - 65,244
+     - 98
+     - 1.05
+     - 0.59
+   * - 19 blocks of 3,525 to 20,437 cells
+     - 233,306
+     - 16 to 34 each
+     - 0.50 at most
+     - 0.29
+
+The tree builder's block was built by an earlier start of the same command
+with one block at a time, and the run above kept its library. The rewrite of
+the cells took 24 s and the split 22 s. The testbench build took 177 s and
+1.16 GB (largest process 0.51 GB). Both tests passed on the netlist, with no
+RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
+``verify_errors:22`` in 687 s (155 us simulated, 16 jobs checked), each at
+0.10 GB. The record checker was not bound, because the netlist has no module
+``abz_cmd``. Reset from X has not run on this netlist, because Icarus would
+need about 11 GB for it and was not started while other large jobs held the
+machine. Its testbench was written, for 49 output bits.
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
@@ -1796,6 +1896,11 @@ reset testbench was written for its 49 bits.
    * - Netlist
      - Checks
      - Result, time, peak memory
+   * - ``abz_top``, commit dec7b5b (1,110,340 cells, 330 modules, 946
+       macros), hierarchical, 26 blocks
+     - ``smoke:1``, ``verify_errors:22``
+     - Passed. Blocks at most 273 s and 3.30 GB each, two at a time.
+       Testbench build 177 s and 1.16 GB, runs 52 s and 687 s
    * - ``abz_integrity``, full size, commit 4bfac17 (1,134 cells)
      - ``smoke:1``, ``verify_errors:22``, ``reset_x``
      - Passed. Build 238 s and 1.56 GB, runs 5 s and 49 s
@@ -1805,10 +1910,30 @@ reset testbench was written for its 49 bits.
    * - ``abz_huff_tree``, commit 398a574 (230,880 cells, 11 modules, 7 macros)
      - ``reset_x``
      - Passed. Icarus build 37 s and 2.33 GB, run 39 s and 0.85 GB
+   * - ``abz_dma_wr``, commit dec7b5b (75,189 cells, 14 modules, 3 macros),
+       hierarchical, three blocks of about 23,500 cells
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Blocks 55 to 61 s and at most 0.50 GB each, two at a time.
+       Testbench build 305 s and 1.63 GB (largest process 0.45 GB), runs 6 s
+       and 49 s
+   * - ``abz_dma_wr``, commit dec7b5b, hierarchical with
+       ``GATE_BLOCK_MAX=20000``, three FIFO blocks of 11,311 cells and
+       41,256 cells in the testbench build
+     - ``smoke:1``, ``verify_errors:22``
+     - Passed. Blocks 32 to 36 s and at most 0.46 GB each. Testbench build
+       276 s and 1.84 GB (largest process 0.57 GB), runs 5 s and 52 s
+   * - ``abz_dma_wr``, commit dec7b5b, flat (``GATE_HIER=0``)
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Build 430 s and 2.18 GB (largest process 0.84 GB), runs 4 s
+       and 45 s
 
 The ``abz_integrity`` run used the flow as it was before the cell rewrite,
 which was checked against Icarus with the PDK models on that netlist over
-20,000 random cycles with no mismatch.
+20,000 random cycles with no mismatch. The first and the last ``abz_dma_wr``
+runs were made by ``make gate GATE_TOP=abz_dma_wr JOBS=4`` with and without
+``GATE_HIER=0``, at the same time on a shared machine. Their peak memory is the sum over every
+process of a step, C++ compiles included. In a unit run the testbench build
+also holds the RTL of the rest of the engine, which is most of its memory.
 
 Earlier runs
 ~~~~~~~~~~~~

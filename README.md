@@ -91,6 +91,13 @@ testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 `SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
 size.
 
+`make gate` runs `smoke` and `verify_errors` with the netlist of `make synth` in
+place of the RTL (`GATE_TOP=<unit>` for a unit), and releases reset from X on
+the netlist in Icarus. The Verilator build is hierarchical: every large module
+of the netlist is built into a library by a Verilator run of its own, so that
+the memory of a run follows the largest module rather than the whole netlist
+(verification document, Gate-level checks).
+
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on the
@@ -220,7 +227,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | failing at dec7b5b | The whole-engine run at dec7b5b has -12.5 ps at WC (total -22.4 ps) on two paths from the copier's history read into the decompressor's CRC-32 register. Every other path meets 3 ns, the header parse included |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
-| Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
+| Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 11 GB for it (10 KB a cell) and was not started while other large jobs held the machine; its testbench was written (49 output bits). Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
 | CI on 2 cores | not measured since the last change | `.ci/run` under `taskset -c 0,1` on two otherwise idle cores took 5,657 s (lint 30 s, test 1,599 s, elab 121 s, coverage 5 s, formal 345 s, mutants 3,551 s), against the 100-minute aim and the 120-minute limit. Since then the mutant builds join their C++ into four files, a mutant test stops at the first error line it prints, and the formal tasks of all files run from one queue. On two cores shared with other work, the 21 top-level mutant rows with their baselines then took 1,256 s and 2,293 CPU seconds, the six decompressor rows with theirs 440 s and 552 CPU seconds (`make mutants` with `MUTANT_ONLY`), and the formal proofs 510 CPU seconds (`make formal`). From these CPU times `make mutants` needs about 2,000 s and `make formal` about 270 s on two idle cores, so about 67 minutes in all, which has not been measured |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
