@@ -113,7 +113,7 @@ testbench or a unit synthesis.
 | 4 KiB compress job, doorbell to record | text 2,197, full alphabet 2,228, full alphabet with an 8-entry SG source 2,388 cycles | at most 3,000 | `make perf` (`perf_latency`) |
 | Tree build, full alphabet (286 + 30 symbols) | 1,100 cycles (Fibonacci-like counts), 1,035 (random counts) | at most 1,500 | `make test-huff_tree` (unit) |
 | Compressed size over the corpus against zlib level 1 | 1.033 times | at most 1.10 | `make test-model` (model) |
-| Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
+| Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
 | RTL line and branch coverage, all tests | 99.4% and 98.6%, and 21 of 21 cover points | 90% | `make coverage` |
@@ -232,6 +232,6 @@ here as KNOWN and does not fail on it.
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
-| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header and table build take 222 of 1,727 cycles. The average over every level 6 stream meets the target |
+| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
