@@ -688,6 +688,9 @@ module abz_inf_dec
   `ABZ_ASSERT(DecFrameAbortExits_A,
               frame_abort == (state_q == DecFrame && state_d != DecFrame && !frame_done))
   `ABZ_ASSERT(DecHdrAbortExits_A, hdr_abort == (state_q == DecDynHdr && state_d != DecDynHdr))
+  `ABZ_ASSERT(DecTabCountHeld_A,
+              ll_started_q && !tab_start && state_q inside {DecDynHdr, DecDynWait, DecDecode} |->
+              $stable(tab_nsyms))
   `ABZ_ASSERT_KNOWN(DecStateKnown_A, state_q)
 
 endmodule

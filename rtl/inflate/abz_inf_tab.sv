@@ -68,6 +68,8 @@ module abz_inf_tab
   // ranks anywhere in the array and the fill reads two FillLanes windows in every cycle.
   logic       [            8:0]             sorted_q    [SortRows][FillLanes];
   logic       [      RankW-1:0]             sort_idx_q;
+  logic       [            8:0]             nsyms_q;
+  logic       [    SortLanes:0]             sort_in_range_q;
 
   // Sweep position
   logic       [      WordW-1:0]             word_q;
@@ -160,6 +162,19 @@ module abz_inf_tab
                   !((kraft == SpaceW'(1 << (MaxCodeBits - 1))) && (counts_i[1] == LlCntW'(1)));
   end
 
+  // Lanes of the next sort step that are below the symbol count, and in bit SortLanes whether
+  // another step follows. The compare is made a cycle ahead, on the count taken at start, to keep
+  // it off the rank path. The first step is formed in the limits cycles.
+  logic  [SortLanes:0] sort_in_range_d;
+  rank_t               sort_next_idx;
+
+  always_comb begin
+    sort_next_idx = (state_q == TabSort) ? sort_idx_q + rank_t'(SortLanes) : '0;
+    for (int unsigned i = 0; i <= SortLanes; i++) begin
+      sort_in_range_d[i] = (10'(sort_next_idx) + 10'(i)) < 10'(nsyms_q);
+    end
+  end
+
   // Sort lanes
   logic  [SortLanes-1:0][3:0] sort_len;
   logic  [SortLanes-1:0]      sort_valid;
@@ -169,7 +184,7 @@ module abz_inf_tab
   always_comb begin
     next_rank_d = next_rank_q;
     for (int unsigned i = 0; i < SortLanes; i++) begin
-      sort_len[i]   = ((sort_idx_q + rank_t'(i)) < nsyms_i) ? lens_i[sort_idx_q+rank_t'(i)] : 4'd0;
+      sort_len[i]   = sort_in_range_q[i] ? lens_i[sort_idx_q+rank_t'(i)] : 4'd0;
       sort_valid[i] = (state_q == TabSort) && (sort_len[i] != 4'd0);
       sort_rank[i]  = '0;
       if (sort_valid[i]) begin
@@ -493,7 +508,7 @@ module abz_inf_tab
         end
       end
       TabSort: begin
-        if ((sort_idx_q + rank_t'(SortLanes)) >= nsyms_i) state_d = TabPrimary;
+        if (!sort_in_range_q[SortLanes]) state_d = TabPrimary;
       end
       TabPrimary: begin
         if (word_q == WordW'(Words - 1)) begin
@@ -528,6 +543,8 @@ module abz_inf_tab
       offs_q      <= '0;
       next_rank_q <= '0;
       sort_idx_q  <= '0;
+      nsyms_q     <= '0;
+      sort_in_range_q <= '0;
       word_q      <= '0;
       prefix_q    <= '0;
       sub_x_q     <= '0;
@@ -536,6 +553,7 @@ module abz_inf_tab
       drain_q     <= '0;
     end else begin
       state_q <= state_d;
+      sort_in_range_q <= sort_in_range_d;
       if (par_inj_i) inj_armed_q <= 1'b1;
       // A restart drops the fill in flight, so allocation starts over with the primary sweep
       if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
@@ -583,6 +601,7 @@ module abz_inf_tab
         inj_build_q <= inj_armed_q || par_inj_i;
         inj_armed_q <= 1'b0;
         sort_idx_q  <= '0;
+        nsyms_q     <= nsyms_i;
         word_q      <= '0;
         sub_alloc_q <= '0;
         sub_x_q     <= '0;
@@ -615,6 +634,12 @@ module abz_inf_tab
   `ABZ_STATIC_ASSERT(TabLanesPow2_A, FillLanes == 2 ** $clog2(FillLanes))
   `ABZ_STATIC_ASSERT(TabTwoLanes_A, FillLanes >= 2)
   `ABZ_STATIC_ASSERT(TabLimitSteps_A, MaxCodeBits > LimitLanes)
+
+  for (genvar i = 0; i <= SortLanes; i++) begin : gen_sort_check
+    `ABZ_ASSERT(TabSortRange_A,
+                state_q == TabSort |-> sort_in_range_q[i] ==
+                                       ((10'(sort_idx_q) + 10'(i)) < 10'(nsyms_q)))
+  end
 
   for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
     `ABZ_ASSERT(
