@@ -590,39 +590,34 @@ a short stream.
 Synthesis
 ---------
 
-The unit was synthesized at a reduced size with ``make synth
-SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2 SortLanes 2 ClLanes
-1"`` (ASAP7, slow corner, 3 ns, high-fanout nets buffered). This size keeps
-the decode loop, the 20 distance decoders, the table build and the copier, and
-its memories are macros. That size has one code-length lane, which hides the
-header path. The first whole-engine run (``make synth``, commit a7d6132, four
-lanes) had -1,199.3 ps at WC from the bit window through the code-length decode
-into the header state, and a unit run at ``HistBytes 4096 TabLanes 2 SortLanes
-2`` on the same RTL had -1,184.1 ps on that path. The code-length symbols are
-now registered after the decode, which takes the decode off that path. The
-timing of that change has not been measured.
+The decompressor is timed as part of the whole engine (``make synth``, ASAP7,
+slow corner, 3 ns, high-fanout nets buffered). In the run at commit dec7b5b
+the decoder ``abz_inf_dec`` has +85.9 ps and the copier ``abz_inf_copy``
++388.9 ps. The header parse has +310.7 ps from the bit window through the
+code-length decode into the waiting symbols, and the worst path through the
+distance table has +729.1 ps. Two paths of that run failed by up to 12.5 ps,
+from a history macro through the ECC decoder and the output merge into the
+CRC-32 input of the checksum unit. The checksum input is now registered in
+``abz_inflate`` ahead of the checksum unit. Because the trailer already waited
+two spare cycles for the checksum, no cycle was added. A run of the unit alone
+(``make synth SYN_TOP=abz_inflate``, commit 35d5f4a) gives +1,007.0 ps on that
+path, now ending at the new register.
 
-.. list-table::
-   :header-rows: 1
+That unit run had -91.0 ps on another path, from the literal/length count of
+the header into the sorted-symbol array of the table build, through the
+count compare of every sort lane and the rank prefix. The table build now
+takes the count at its start and forms the in-range mask of each sort step a
+cycle ahead. ``make synth SYN_TOP=abz_inf_tab`` moves the worst path from the
+count from -806.9 ps (with the 1,000 ps port budget) to +1,916.4 ps into the
+new count register, and the worst register-to-register path of the block from
+-34.2 ps to +26.1 ps. The remaining longest path runs from the lengths through
+the 288-way length select and the rank prefix into the sorted array.
 
-   * - Figure
-     - Reduced size
-   * - Cells
-     - 140,279
-   * - Area
-     - 21,447 um\ :sup:`2`
-   * - Macros
-     - 16 (8 ``fakeram7_256x32`` for the table, 8 ``fakeregfile_128x64`` for
-       the history)
-   * - Worst setup slack
-     - +180 ps, from a history macro through the ECC decoder and the byte
-       select to the CRC-32 input of the checksum unit
-
-No path of the decode loop is among the ten worst. The loop runs from the
+No path of the decode loop is among the ten worst of the whole-engine run. The loop runs from the
 window register through the distance bit count of one offset, the select by
 the table entry and the window shift to the address of the table macros.
 
-The reduced unit is still above 40,000 cells, because most of its logic does
-not scale with the parameters. The 20 distance decoders, the length registers
+The unit stays above 40,000 cells at its smallest parameters, because most of
+its logic does not scale with them. The 20 distance decoders, the length registers
 and table build for 288 symbols, the 192-bit window and the two checksum units
 are present at every setting.
