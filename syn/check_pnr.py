@@ -91,6 +91,13 @@ def main():
     if nets == 0 or unrouted != 0:
         failures.append(f"{unrouted} unrouted nets of {nets}")
 
+    taps = section(text, "taps", signoff)
+    rows = int(number(taps, r"^rows checked (\d+)$", signoff))
+    bare = int(number(taps, r"^rows without tap (\d+)$", signoff))
+    print(f"pnr-check: {rows} rows, {bare} without a tap cell")
+    if rows == 0 or bare != 0:
+        failures.append(f"{bare} rows without a tap cell of {rows}")
+
     # Sum run time and take the peak memory over every step
     seconds = 0.0
     peak_kb = 0

@@ -47,6 +47,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Macro channels
+# Every fakeram and fakeregfile macro has all its signal pins in one column on M4 along one
+# side edge. A 6 um halo at the sides leaves a 12 um channel, enough M5 tracks for two facing
+# pin columns, where a 2 um halo left 4 um and put two columns of 150 pins in it.
+export MACRO_PLACE_HALO = 6 2
+
+# Rows stop at the halo, so the channels hold no cells and are left to the pin routes
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
 
 export TMPDIR = /tmp

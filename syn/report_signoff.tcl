@@ -109,6 +109,38 @@ foreach net [[ord::get_db_block] getNets] {
 puts $out "nets checked $nets"
 puts $out "nets unrouted $unrouted"
 
+# Row segments without a tap cell, as the tap insertion may leave a short row beside a macro
+puts $out "\n== taps"
+set tap_rows [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] getName] ne $::env(TAP_CELL_NAME)} {
+    continue
+  }
+  set box [$inst getBBox]
+  dict lappend tap_rows [$box yMin] [list [$box xMin] [$box xMax]]
+}
+set rows 0
+set bare 0
+foreach row [[ord::get_db_block] getRows] {
+  set box [$row getBBox]
+  incr rows
+  set found 0
+  if {[dict exists $tap_rows [$box yMin]]} {
+    foreach span [dict get $tap_rows [$box yMin]] {
+      if {[lindex $span 0] >= [$box xMin] && [lindex $span 1] <= [$box xMax]} {
+        set found 1
+        break
+      }
+    }
+  }
+  if {!$found} {
+    puts $out "no tap: [$row getName]"
+    incr bare
+  }
+}
+puts $out "rows checked $rows"
+puts $out "rows without tap $bare"
+
 puts $out "\n== end"
 close $out
 puts "signoff: report in $report"
