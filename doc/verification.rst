@@ -1637,6 +1637,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +1,677.7, +1,849.7
      - +1.3, +37.5
      - 13 min, 1.3 GB
+   * - ``abz_dma_wr``, reduced (``PNR_PARAMS="DecompWrite 0 RecordWrite 0"``), commit dec7b5b
+     - 29,047 with one macro
+     - 29,357 of 29,357 nets, 0
+     - +393.1, +719.6
+     - +54.4, +24.6
+     - 98 min, 10.0 GB
    * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``), commit 8ab28e1
      - 29,301 after synthesis
      - not finished
