@@ -1403,11 +1403,37 @@ when all of the following hold:
 * the router ends with no DRC violation,
 * setup and hold slack are not negative at WC and at BC,
 * every port except ``clk_i`` has a minimum and a maximum delay in the written
-  constraints.
+  constraints,
+* every row segment holds at least one tap cell.
 
 It also prints the placed cells, the flow's run time and its peak memory. Run
-one layout at a time on a shared machine. Detailed routing needed 3.6 GB for a
-unit of 4,700 cells and more than 7.5 GB for one of 22,000 cells.
+one layout at a time on a shared machine. Detailed routing with three threads
+needed 3.6 GB for a unit of 4,700 cells and 10.2 GB for one of 29,000 cells,
+and it takes about an hour for 30,000 cells.
+
+Macros in the floorplan
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fakeram and fakeregfile macro of the platform has its signal pins in one
+column on M4 along one side edge, on every second M4 track, and its VDD and VSS
+pins are M4 rails across the macro. The macro placer turns each macro so that
+its pin edge faces the core, and the pins land on the M4 routing tracks in every
+orientation. The platform's macro power grid connects M4 to M5, and the M5
+stripes of the core grid cross every macro, so each power rail of a macro gets
+a via from every M5 stripe above it (eleven vias per net on a
+``fakeregfile_32x46``, one for each rail). The power grid check of the placed write engine found
+every VDD and VSS shape connected.
+
+The halo keeps 6 um free beside each macro and 2 um above and below it
+(``MACRO_PLACE_HALO = 6 2``), and the rows stop at the halo
+(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 12 um
+channel between them that holds routes only. With the 2 um halo of the earlier
+runs, the macro placer put two macros of the command processor's completion
+block 4 um apart with their pin edges facing, so 300 pins shared a channel
+with about 80 M5 tracks. The tap insertion of the platform uses its tap cell as
+the end cap too, so every row segment gets a tap cell at each end. In the
+floorplans checked so far the shortest segment beside a macro was 10 um long and
+had two, and ``make pnr-check`` fails on any segment without one.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
