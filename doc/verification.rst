@@ -1669,12 +1669,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +393.1, +719.6
      - +54.4, +24.6
      - 98 min, 10.0 GB
-   * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``), commit 8ab28e1
-     - 29,301 after synthesis
-     - not finished
-     - +798.6, +1,390.7 after global routing
-     - +41.3, +36.6 after global routing
-     - 38 min for the first detailed routing pass, 7.9 GB
+   * - ``abz_huff_build``, distance build (``PNR_PARAMS="Symbols 30 NumRd 3"``), commit 2e768ba
+     - 25,833 with one macro
+     - 25,743 of 25,743 nets, 0
+     - +693.5, +1,282.3
+     - +21.0, +15.2
+     - 67 min, 8.7 GB
 
 ``abz_verify`` passes ``make pnr-check``. Its detailed routing was started a
 second time from the global routes, because the first run was stopped by the
