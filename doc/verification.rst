@@ -1676,43 +1676,73 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +21.0, +15.2
      - 67 min, 8.7 GB
 
-``abz_verify`` passes ``make pnr-check``. Its detailed routing was started a
-second time from the global routes, because the first run was stopped by the
+Every layout in the table passes ``make pnr-check``. The first three were
+checked before the check counted rows without a tap cell. The detailed routing
+of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
 the sum of the stages that finished.
+
+The write engine and the distance build each hold one ``fakeregfile_32x46``
+(the track FIFO of the compressor channel, and the rank table of the third
+read port). In both, the macro placer put the macro in a corner of the core
+with its pin edge facing the cells. The write engine was laid out before the
+side halo was widened to 6 um, so its macro had the 2 um halo. Commit 2e768ba
+differs from dec7b5b only in the layout configuration and checks.
+
+The detailed router's violation counts after each pass show the same pattern in
+both runs. The first pass leaves several thousand violations, most of them on
+M2 (end-of-line keep-out, spacing and shorts between the standard cells' pin
+wires) and a few percent on M4, V4 and M5, the layers of the macro pins and
+the vias above them. The later passes repair them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Violations after each pass
+     - Of the first pass, on M2
+     - Of the first pass, on M4, V4 and M5
+     - Detailed routing time
+   * - ``abz_dma_wr``, reduced
+     - 6,697, 679, 415, 2, 2, 0
+     - 5,016
+     - 170
+     - 51 min
+   * - ``abz_huff_build``, distance build
+     - 7,902, 1,070, 786, 4, 0
+     - 6,006
+     - 292
+     - 45 min
+
+The router wrote no per-violation report until its fifth pass, so the places
+of the first-pass violations were not read. Both runs had no global routing
+overflow.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
 through the code length lookup to ``rd_len_o``, which the port budgets give
-1,000 ps. The lookup now registers the symbol's rank, and the second layout has
-+798.6 ps at the same stage (``make pnr-report PNR_TOP=abz_huff_build
-PNR_PARAMS="Symbols 30 NumRd 3" PNR_STAGE=5_1_grt``). It was stopped in
-detailed routing with 8,168 violations after the first pass, when there was no
-time left to finish it.
+1,000 ps. The lookup now registers the symbol's rank. Three earlier layouts of
+it (the last at 8b21de1) were stopped in detailed routing for lack of time.
 
-The other units have not been laid out:
+The other units have not been laid out. Their smallest figures are from
+synthesis:
 
-* The reduced command processor (``Queues 2 Tags 4``), write engine
-  (``DecompWrite 0 RecordWrite 0``) and read engine (``SqeRead 0 DecompRead 0
-  DstWalks 0 ListDepth 4 SrcInfoDepth 4``, with four macros) were started and
-  then stopped during synthesis and floorplanning when the machine ran short of
-  memory. They were not restarted.
+* The command processor has 31,426 cells and ten macros at ``Queues 1 Tags 2``
+  and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
+  that one layout run beside other work can take. Its completion block
+  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells.
+* The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
+  SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
+  (commit 2e768ba).
+* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
+  with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
+  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
+* The literal/length build of the tree builder has 165,605 cells, and it has
+  not been synthesized at a reduced symbol count.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results), far beyond a
-  layout run on this machine.
-* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pipe``
-  (38,749 cells) and ``abz_enc_pack`` with ``OutDepth 8`` (23,320 cells) could
-  be laid out alone, but have not been.
-* The literal/length build of the tree builder has 165,605 cells.
-
-``abz_integrity`` passes ``make pnr-check``. The distance build was laid out a
-third time at commit 8b21de1, where its node queue, merge record and rank
-tables sit in ``fakeregfile_32x46`` macros (28,086 cells after synthesis). The
-clock had +598.9 ps at WC after global routing, and detailed routing had 7,726
-violations after its first pass at a peak of 8.3 GB. It was stopped in the
-second pass for lack of time, so no layout with a RAM macro has
-finished.
+  at their smallest parameter settings (Synthesis results), and none of their
+  blocks has been laid out.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
