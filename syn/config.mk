@@ -58,4 +58,8 @@ export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
+# Hold buffers at the macro write pins (syn/repair_buffers.tcl)
+export PRE_CTS_TCL = $(ABZ_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ABZ_ROOT)/syn/repair_buffers.tcl
+
 export TMPDIR = /tmp
