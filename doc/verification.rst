@@ -1435,6 +1435,14 @@ the end cap too, so every row segment gets a tap cell at each end. In the
 floorplans checked so far the shortest segment beside a macro was 10 um long and
 had two, and ``make pnr-check`` fails on any segment without one.
 
+The Liberty files of the macros ask 50 ps of hold at the write pins in both
+corners. A write pin driven straight from a flop misses that by up to 41 ps,
+so the clock tree stage puts a chain of hold buffers in front of every such
+pin. The completion block of the command processor, with ten macros, needed
+3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
+instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
+to 50% for the repair at the clock tree and global routing stages.
+
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
