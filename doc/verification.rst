@@ -1683,8 +1683,14 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +693.5, +1,282.3
      - +21.0, +15.2
      - 67 min, 8.7 GB
+   * - ``abz_cmd_cpl``, block of ``abz_cmd``, full (``make pnr PNR_TOP=abz_cmd_cpl``), commit 9f1755e
+     - 11,024 with ten macros after synthesis
+     - not finished
+     - +156.9, +573.1 after global routing
+     - +30.0, +27.7 after global routing
+     - not finished
 
-Every layout in the table passes ``make pnr-check``. The first three were
+Every finished layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
@@ -1739,7 +1745,9 @@ synthesis:
 * The command processor has 31,426 cells and ten macros at ``Queues 1 Tags 2``
   and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
   that one layout run beside other work can take. Its completion block
-  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells.
+  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
+  with the default port budget (table above). It had not finished detailed
+  routing when these results were written.
 * The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
   SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
   (commit 2e768ba).
