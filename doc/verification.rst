@@ -1732,6 +1732,14 @@ The router wrote no per-violation report until its fifth pass, so the places
 of the first-pass violations were not read. Both runs had no global routing
 overflow.
 
+The completion block was routed with a report after every pass
+(``DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step
+1"``). Its first pass left 3,474 violations and its second 461. Of those 461,
+432 lie more than 3 um from any macro and 3 inside the channels. The densest
+place is the first 6 um of rows in front of the pin edges of the right-hand
+macro column, with 129, where the cells that drive and receive the pins end
+their rows.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
