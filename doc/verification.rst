@@ -1684,13 +1684,13 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +21.0, +15.2
      - 67 min, 8.7 GB
    * - ``abz_cmd_cpl``, block of ``abz_cmd``, full (``make pnr PNR_TOP=abz_cmd_cpl``), commit 9f1755e
-     - 11,024 with ten macros after synthesis
-     - not finished
-     - +156.9, +573.1 after global routing
-     - +30.0, +27.7 after global routing
-     - not finished
+     - 16,228 with ten macros
+     - 17,439 of 17,439 nets, 0
+     - +165.2, +598.3
+     - +40.4, +37.1
+     - 37 min, 5.5 GB
 
-Every finished layout in the table passes ``make pnr-check``. The first three were
+Every layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
@@ -1734,7 +1734,7 @@ overflow.
 
 The completion block was routed with a report after every pass
 (``DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step
-1"``). Its first pass left 3,474 violations and its second 461. Of those 461,
+1"``). Its passes left 3,474, 461, 221, 5, 1 and 0 violations in 23 min. Of those 461,
 432 lie more than 3 um from any macro and 3 inside the channels. The densest
 place is the first 6 um of rows in front of the pin edges of the right-hand
 macro column, with 129, where the cells that drive and receive the pins end
@@ -1754,8 +1754,8 @@ synthesis:
   and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
   that one layout run beside other work can take. Its completion block
   ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
-  with the default port budget (table above). It had not finished detailed
-  routing when these results were written.
+  with the default port budget (table above). Its run time is the sum of the
+  stages of two runs, because the first stopped at the hold buffer limit.
 * The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
   SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
   (commit 2e768ba).

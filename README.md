@@ -170,7 +170,7 @@ the parameters of its top module, as given in the first column.
 | `abz_integrity`, full | 1,567 | 0 | all, 0 | +1,677.7, +1,849.7 | +1.3, +37.5 | 4bfac17 | passes |
 | `abz_dma_wr`, reduced (`DecompWrite 0 RecordWrite 0`) | 29,047 | 1 | 29,357 of 29,357, 0 | +393.1, +719.6 | +54.4, +24.6 | dec7b5b | passes |
 | `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 25,833 | 1 | 25,743 of 25,743, 0 | +693.5, +1,282.3 | +21.0, +15.2 | 2e768ba | passes |
-| `abz_cmd_cpl`, block of `abz_cmd`, full | 11,024 after synthesis | 10 | not finished | +156.9, +573.1 after global routing | +30.0, +27.7 after global routing | 9f1755e | not run |
+| `abz_cmd_cpl`, block of `abz_cmd`, full | 16,228 | 10 | 17,439 of 17,439, 0 | +165.2, +598.3 | +40.4, +37.1 | 9f1755e | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -179,7 +179,8 @@ document, Macros in the floorplan). Commits 2e768ba and 9f1755e have the RTL
 of dec7b5b. The completion block of the command processor holds all ten of its
 macros and was laid out alone at its full size, with the default port budget of
 `syn/constraint.sdc` at its ports, because the command processor stays over
-30,000 cells at its smallest size. The other units have not been laid out (see the known
+30,000 cells at its smallest size. It carries 3,516 hold buffers at the macro
+write pins. The other units have not been laid out (see the known
 issues).
 
 ## Known issues
@@ -193,7 +194,7 @@ here as KNOWN and does not fail on it.
 | Whole-engine synthesis (`make synth`) | done, timing not complete | `abz_top` now finishes, hierarchically, in about 2 hours with a peak near 6 GB, before the RAM mapping (a7d6132) and after it (c26f0f3, table above). The timing report of the second run was stopped while it buffered the netlist, so the mapped engine has no slack figure. Neither run has the registered header decode |
 | Timing at 3 ns | not shown | The whole-engine run at a7d6132 has -1,199.3 ps at WC (total -1.04 us) on the decoder's header parse: bit window, code-length decode of four lanes, consume and header state. The decoded code-length symbols are now registered before they drive the consume and the state, at one more cycle per dynamic header, but no synthesis of that RTL has finished, so its slack is not known. The unit runs of every other unit meet 3 ns |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The wrapper rule counts 0.40 um2 a flop bit, while synthesis shows 0.72 to 0.81 with the read mux, and ignores the macro halo, so a few arrays near the break-even point may sit on the wrong side |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) had +156.9 ps setup at WC after global routing and had not finished detailed routing. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
 | Gate-level checks (`make gate`) | check not complete | The `abz_top` netlist (1.58 million cells) needs about 20 to 23 GB for its Verilator build and about 16 GB for the Icarus reset check, so neither ran on this 24 GB machine beside other work. Runs of the current flow: `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed. The nine unit netlists of commit 866d1f0 passed smoke with the earlier flow (verification document, Gate-level checks) |
 | CI on 2 cores | aim missed as measured | `.ci/run` on a clean clone of 8b21de1 with an empty HOME, under `taskset -c 0,1`, took 6,613 s (lint 26 s, test 1,483 s, elab 107 s, coverage 8 s, formal 512 s, mutants 4,462 s), against the 100-minute aim and the 120-minute limit. Other jobs (two syntheses, a layout and testbench builds, a load of 13 to 18) were not kept off those two cores, so the figure is high by an unknown share. From CPU times the run needs about 67 minutes on two idle cores, which was not measured |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
