@@ -1734,8 +1734,8 @@ overflow.
 
 The completion block was routed with a report after every pass
 (``DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step
-1"``). Its passes left 3,474, 461, 221, 5, 1 and 0 violations in 23 min. Of those 461,
-432 lie more than 3 um from any macro and 3 inside the channels. The densest
+1"``). Its passes left 3,474, 461, 221, 5, 1 and 0 violations in 23 min. Of the 461
+after the second pass, 432 lie more than 3 um from any macro and 3 inside the channels. The densest
 place is the first 6 um of rows in front of the pin edges of the right-hand
 macro column, with 129, where the cells that drive and receive the pins end
 their rows.
