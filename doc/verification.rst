@@ -1444,11 +1444,45 @@ when all of the following hold:
 * the router ends with no DRC violation,
 * setup and hold slack are not negative at WC and at BC,
 * every port except ``clk_i`` has a minimum and a maximum delay in the written
-  constraints.
+  constraints,
+* every row segment holds at least one tap cell.
 
 It also prints the placed cells, the flow's run time and its peak memory. Run
-one layout at a time on a shared machine. Detailed routing needed 3.6 GB for a
-unit of 4,700 cells and more than 7.5 GB for one of 22,000 cells.
+one layout at a time on a shared machine. Detailed routing with three threads
+needed 3.6 GB for a unit of 4,700 cells and 10.2 GB for one of 29,000 cells,
+and it takes about an hour for 30,000 cells.
+
+Macros in the floorplan
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fakeram and fakeregfile macro of the platform has its signal pins in one
+column on M4 along one side edge, on every second M4 track, and its VDD and VSS
+pins are M4 rails across the macro. The macro placer turns each macro so that
+its pin edge faces the core, and the pins land on the M4 routing tracks in every
+orientation. The platform's macro power grid connects M4 to M5, and the M5
+stripes of the core grid cross every macro, so each power rail of a macro gets
+a via from every M5 stripe above it (eleven vias per net on a
+``fakeregfile_32x46``, one for each rail). The power grid check of the placed write engine found
+every VDD and VSS shape connected.
+
+The halo keeps 6 um free beside each macro and 2 um above and below it
+(``MACRO_PLACE_HALO = 6 2``), and the rows stop at the halo
+(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 12 um
+channel between them that holds routes only. With the 2 um halo of the earlier
+runs, the macro placer put two macros of the command processor's completion
+block 4 um apart with their pin edges facing, so 300 pins shared a channel
+with about 80 M5 tracks. The tap insertion of the platform uses its tap cell as
+the end cap too, so every row segment gets a tap cell at each end. In the
+floorplans checked so far the shortest segment beside a macro was 10 um long and
+had two, and ``make pnr-check`` fails on any segment without one.
+
+The Liberty files of the macros ask 50 ps of hold at the write pins in both
+corners. A write pin driven straight from a flop misses that by up to 41 ps,
+so the clock tree stage puts a chain of hold buffers in front of every such
+pin. The completion block of the command processor, with ten macros, needed
+3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
+instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
+to 50% for the repair at the clock tree and global routing stages.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -1678,50 +1712,102 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +1,677.7, +1,849.7
      - +1.3, +37.5
      - 13 min, 1.3 GB
-   * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``), commit 8ab28e1
-     - 29,301 after synthesis
-     - not finished
-     - +798.6, +1,390.7 after global routing
-     - +41.3, +36.6 after global routing
-     - 38 min for the first detailed routing pass, 7.9 GB
+   * - ``abz_dma_wr``, reduced (``PNR_PARAMS="DecompWrite 0 RecordWrite 0"``), commit dec7b5b
+     - 29,047 with one macro
+     - 29,357 of 29,357 nets, 0
+     - +393.1, +719.6
+     - +54.4, +24.6
+     - 98 min, 10.0 GB
+   * - ``abz_huff_build``, distance build (``PNR_PARAMS="Symbols 30 NumRd 3"``), commit 2e768ba
+     - 25,833 with one macro
+     - 25,743 of 25,743 nets, 0
+     - +693.5, +1,282.3
+     - +21.0, +15.2
+     - 67 min, 8.7 GB
+   * - ``abz_cmd_cpl``, block of ``abz_cmd``, full (``make pnr PNR_TOP=abz_cmd_cpl``), commit 9f1755e
+     - 16,228 with ten macros
+     - 17,439 of 17,439 nets, 0
+     - +165.2, +598.3
+     - +40.4, +37.1
+     - 37 min, 5.5 GB
 
-``abz_verify`` passes ``make pnr-check``. Its detailed routing was started a
-second time from the global routes, because the first run was stopped by the
+Every layout in the table passes ``make pnr-check``. The first three were
+checked before the check counted rows without a tap cell. The detailed routing
+of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
 the sum of the stages that finished.
+
+The write engine and the distance build each hold one ``fakeregfile_32x46``
+(the track FIFO of the compressor channel, and the rank table of the third
+read port). In both, the macro placer put the macro in a corner of the core
+with its pin edge facing the cells. The write engine was laid out before the
+side halo was widened to 6 um, so its macro had the 2 um halo. Commit 2e768ba
+differs from dec7b5b only in the layout configuration and checks.
+
+The detailed router's violation counts after each pass show the same pattern in
+both runs. The first pass leaves several thousand violations, most of them on
+M2 (end-of-line keep-out, spacing and shorts between the standard cells' pin
+wires) and a few percent on M4, V4 and M5, the layers of the macro pins and
+the vias above them. The later passes repair them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Violations after each pass
+     - Of the first pass, on M2
+     - Of the first pass, on M4, V4 and M5
+     - Detailed routing time
+   * - ``abz_dma_wr``, reduced
+     - 6,697, 679, 415, 2, 2, 0
+     - 5,016
+     - 170
+     - 51 min
+   * - ``abz_huff_build``, distance build
+     - 7,902, 1,070, 786, 4, 0
+     - 6,006
+     - 292
+     - 45 min
+
+The router wrote no per-violation report until its fifth pass, so the places
+of the first-pass violations were not read. Both runs had no global routing
+overflow.
+
+The completion block was routed with a report after every pass
+(``DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step
+1"``). Its passes left 3,474, 461, 221, 5, 1 and 0 violations in 23 min. Of the 461
+after the second pass, 432 lie more than 3 um from any macro and 3 inside the channels. The densest
+place is the first 6 um of rows in front of the pin edges of the right-hand
+macro column, with 129, where the cells that drive and receive the pins end
+their rows.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
 through the code length lookup to ``rd_len_o``, which the port budgets give
-1,000 ps. The lookup now registers the symbol's rank, and the second layout has
-+798.6 ps at the same stage (``make pnr-report PNR_TOP=abz_huff_build
-PNR_PARAMS="Symbols 30 NumRd 3" PNR_STAGE=5_1_grt``). It was stopped in
-detailed routing with 8,168 violations after the first pass, when there was no
-time left to finish it.
+1,000 ps. The lookup now registers the symbol's rank. Three earlier layouts of
+it (the last at 8b21de1) were stopped in detailed routing for lack of time.
 
-The other units have not been laid out:
+The other units have not been laid out. Their smallest figures are from
+synthesis:
 
-* The reduced command processor (``Queues 2 Tags 4``), write engine
-  (``DecompWrite 0 RecordWrite 0``) and read engine (``SqeRead 0 DecompRead 0
-  DstWalks 0 ListDepth 4 SrcInfoDepth 4``, with four macros) were started and
-  then stopped during synthesis and floorplanning when the machine ran short of
-  memory. They were not restarted.
+* The command processor has 31,426 cells and ten macros at ``Queues 1 Tags 2``
+  and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
+  that one layout run beside other work can take. Its completion block
+  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
+  with the default port budget (table above). Its run time is the sum of the
+  stages of two runs, because the first stopped at the hold buffer limit.
+* The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
+  SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
+  (commit 2e768ba).
+* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
+  with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
+  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
+* The literal/length build of the tree builder has 165,605 cells, and it has
+  not been synthesized at a reduced symbol count.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results), far beyond a
-  layout run on this machine.
-* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pipe``
-  (38,749 cells) and ``abz_enc_pack`` with ``OutDepth 8`` (23,320 cells) could
-  be laid out alone, but have not been.
-* The literal/length build of the tree builder has 165,605 cells.
-
-``abz_integrity`` passes ``make pnr-check``. The distance build was laid out a
-third time at commit 8b21de1, where its node queue, merge record and rank
-tables sit in ``fakeregfile_32x46`` macros (28,086 cells after synthesis). The
-clock had +598.9 ps at WC after global routing, and detailed routing had 7,726
-violations after its first pass at a peak of 8.3 GB. It was stopped in the
-second pass for lack of time, so no layout with a RAM macro has
-finished.
+  at their smallest parameter settings (Synthesis results), and none of their
+  blocks has been laid out.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

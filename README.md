@@ -204,16 +204,31 @@ are read or written at several places per cycle.
 
 ### Layout
 
-Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` and passes
-`make pnr-check` where marked.
+Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC`, and the last column
+gives the result of `make pnr-check` on it. Cells are the placed cells without
+fill and tap cells, macros included. The commit names the tree that was laid
+out. A unit too large for one layout run is laid out at a reduced size through
+the parameters of its top module, as given in the first column.
 
-| Unit and size | Cells | Routed, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Check |
-|---|---:|---|---|---|---|
-| `abz_cksum`, full | 4,727 | all nets, 0 | +408.9, +1,275.5 | +11.3, +46.9 | passes |
-| `abz_verify`, full | 23,676 | all nets, 0 | +203.8, +610.1 | +41.8, +47.6 | passes |
-| `abz_integrity`, full (4bfac17) | 1,567 | all nets, 0 | +1,677.7, +1,849.7 | +1.3, +37.5 | passes |
+| Unit, size and parameters | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Commit | Check |
+|---|---:|---:|---|---|---|---|---|
+| `abz_cksum`, full | 4,727 | 0 | all, 0 | +408.9, +1,275.5 | +11.3, +46.9 | not recorded | passes |
+| `abz_verify`, full | 23,676 | 0 | all, 0 | +203.8, +610.1 | +41.8, +47.6 | 866d1f0 | passes |
+| `abz_integrity`, full | 1,567 | 0 | all, 0 | +1,677.7, +1,849.7 | +1.3, +37.5 | 4bfac17 | passes |
+| `abz_dma_wr`, reduced (`DecompWrite 0 RecordWrite 0`) | 29,047 | 1 | 29,357 of 29,357, 0 | +393.1, +719.6 | +54.4, +24.6 | dec7b5b | passes |
+| `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 25,833 | 1 | 25,743 of 25,743, 0 | +693.5, +1,282.3 | +21.0, +15.2 | 2e768ba | passes |
+| `abz_cmd_cpl`, block of `abz_cmd`, full | 16,228 | 10 | 17,439 of 17,439, 0 | +165.2, +598.3 | +40.4, +37.1 | 9f1755e | passes |
 
-No other unit has been laid out (see the known issues).
+The rows before the write engine were checked before the layout check counted
+rows without a tap cell. The write engine was laid out with a 2 um macro halo
+and the distance build with the 6 um side halo of `syn/config.mk` (verification
+document, Macros in the floorplan). Commits 2e768ba and 9f1755e have the RTL
+of dec7b5b. The completion block of the command processor holds all ten of its
+macros and was laid out alone at its full size, with the default port budget of
+`syn/constraint.sdc` at its ports, because the command processor stays over
+30,000 cells at its smallest size. It carries 3,516 hold buffers at the macro
+write pins. The other units have not been laid out (see the known
+issues).
 
 ## Known issues
 
@@ -226,7 +241,7 @@ here as KNOWN and does not fail on it.
 | Whole-engine synthesis (`make synth`) | done at dec7b5b | The run of `abz_top` at dec7b5b finished with its timing report (table above). Changes merged since then (the split tree build, the RAM rule, the checksum split, the shorter dynamic-table wait) were not synthesized as a whole engine |
 | Timing at 3 ns | failing at dec7b5b | The whole-engine run at dec7b5b has -12.5 ps at WC (total -22.4 ps) on two paths from the copier's history read into the decompressor's CRC-32 register. Every other path meets 3 ns, the header parse included |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity`, full size. No other unit has a finished layout, and no layout with a RAM macro has finished. The tree builder's distance build, now with RAM macros, was stopped in detailed routing for the third time (7,726 violations after the first pass, +598.9 ps at WC after global routing, commit 8b21de1). Every other unit is over 40,000 cells at its default size (table above), and the reduced-size and sub-block layouts of the units with macros have not run |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
 | Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 11 GB for it (10 KB a cell) and was not started while other large jobs held the machine; its testbench was written (49 output bits). Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
 | CI on 2 cores | not measured since the last change | `.ci/run` under `taskset -c 0,1` on two otherwise idle cores took 5,657 s (lint 30 s, test 1,599 s, elab 121 s, coverage 5 s, formal 345 s, mutants 3,551 s), against the 100-minute aim and the 120-minute limit. Since then the mutant builds join their C++ into four files, a mutant test stops at the first error line it prints, and the formal tasks of all files run from one queue. On two cores shared with other work, the 21 top-level mutant rows with their baselines then took 1,256 s and 2,293 CPU seconds, the six decompressor rows with theirs 440 s and 552 CPU seconds (`make mutants` with `MUTANT_ONLY`), and the formal proofs 510 CPU seconds (`make formal`). From these CPU times `make mutants` needs about 2,000 s and `make formal` about 270 s on two idle cores, so about 67 minutes in all, which has not been measured |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
