@@ -129,40 +129,49 @@ same data.
 times it at the slow corner after buffering nets to a fanout of 24. Every RAM
 wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
-for `clk_i` paths with the port budgets of `syn/constraint.sdc`. Every row
-below comes from one `make synth` run of `abz_top` at commit dec7b5b: Yosys
-took 1 h 13 min at a peak of 6.0 GB, and the timing report 22 min, of which
-buffering took 19. The cells are counted after buffering.
+for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
+slack is that of the worst path ending in it. The cells are counted after
+buffering. The engine was synthesized twice: at dec7b5b, and at b672a3b after
+the tree build split, the measured RAM rule, the checksum split and the
+shorter dynamic-table wait. Yosys took 1 h 13 min and 1 h 11 min at a peak of
+6.0 and 5.9 GB, and the timing report 22 min each, most of it buffering.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) |
-|---|---:|---:|---:|---:|
-| `abz_lz_match` | 276,136 | 143,268 | 387 | +1,139.3 |
-| `abz_tok_buf` | 90,561 | 113,696 | 368 | +1,583.8 |
-| `abz_huff_tree` | 218,603 | 27,839 | 26 | +688.6 |
-| `abz_enc` | 93,904 | 21,512 | 40 | +1,285.4 |
-| `abz_deflate` (the four above and the checksum) | 689,906 | 307,680 | 821 | +688.6 |
-| `abz_inf_dec` | 217,479 | 27,036 | 8 | +85.9 |
-| `abz_inf_copy` | 21,445 | 20,352 | 64 | +388.9 |
-| `abz_inflate` (decoder, copier, checksum) | 250,743 | 48,923 | 72 | -12.5 |
-| `abz_dma_rd` | 125,551 | 21,808 | 40 | +1,007.0 |
-| `abz_dma_wr` | 81,333 | 10,443 | 3 | +1,343.0 |
-| `abz_cmd` | 60,173 | 8,399 | 10 | +1,223.9 |
-| `abz_verify` | 21,903 | 2,894 | 0 | +1,495.5 |
-| `abz_integrity` | 1,210 | 160 | 0 | +838.2 |
-| `abz_top` | 1,231,998 | 400,426 | 946 | -12.5 (total -22.4) |
+| Unit | Cells | Area (um2) | Macros | Slack (ps), dec7b5b | Slack (ps), b672a3b |
+|---|---:|---:|---:|---:|---:|
+| `abz_lz_match` | 276,013 | 143,097 | 387 | +1,139.3 | +1,101.1 |
+| `abz_tok_buf` | 87,236 | 113,172 | 368 | +1,583.8 | +1,671.5 |
+| `abz_huff_tree` | 213,913 | 27,887 | 15 | +688.6 | +942.7 |
+| `abz_enc` | 93,807 | 21,429 | 40 | +1,285.4 | +1,345.3 |
+| `abz_deflate` (the four above and the checksum) | 682,346 | 307,024 | 810 | +688.6 | +942.7 |
+| `abz_inf_dec` | 215,209 | 26,676 | 8 | +85.9 | +35.9 |
+| `abz_inf_copy` | 21,407 | 20,354 | 64 | +388.9 | +456.9 |
+| `abz_inflate` (decoder, copier, checksum) | 249,165 | 48,644 | 72 | -12.5 | +35.9 |
+| `abz_dma_rd` | 125,170 | 21,774 | 40 | +1,007.0 | +1,017.4 |
+| `abz_dma_wr` | 80,646 | 10,392 | 3 | +1,343.0 | +1,325.8 |
+| `abz_cmd` | 60,092 | 8,392 | 10 | +1,223.9 | +1,229.0 |
+| `abz_verify` | 21,865 | 2,897 | 0 | +1,495.5 | +1,396.6 |
+| `abz_integrity` | 1,211 | 160 | 0 | +838.2 | +907.1 |
+| `abz_top` | 1,221,678 | 399,402 | 935 | -12.5 | +35.9 |
 
-A unit's slack is that of the worst path ending in it. The two failing paths
-(-12.5 and -9.9 ps) run from the copier's history read, through its SECDED
-correction and output merge, into the CRC-32 register of the decompressor's
-checksum. The header parse meets timing: its worst path from the bit window
-through the code-length decode into the pending symbols has +310.7 ps, and
-its worst path into the table build +165.7 ps. The worst path through the
-decoder's distance table has +729.1 ps. The worst hold slack before clock tree
-synthesis is -0.1 ps, at a register-file macro's write data, which layout
-repairs after clock tree synthesis.
+Cells, area and macros are those of b672a3b. The tree builder has 11 fewer
+macros there, because the measured rule maps its arrays to fewer, larger
+register files. At dec7b5b two paths failed, by 12.5 and 9.9 ps, from the
+copier's history read through its SECDED correction and output merge into the
+CRC-32 register of the decompressor's checksum. At b672a3b the same paths meet
+timing, and the worst path of the engine (+35.9 ps) runs from the table
+build's sort position through the rank prefix into its sorted-symbol array.
+Both paths were shortened after that run (commits 35d5f4a and 26d2024): the
+checksum input is now registered, and the table build forms the in-range mask
+of each sort step a cycle ahead. Neither change adds a cycle, and neither has
+been through a whole-engine run (decompression document, Synthesis).
 
-An earlier whole-engine run at a7d6132, before the RAM mapping and with a
-single-cycle code-length decode, had -1,199.3 ps on the header parse.
+The header parse meets timing in both runs. At b672a3b its worst path from
+the bit window through the code-length decode into the waiting symbols has
++342.4 ps, and its worst path into the table build +77.0 ps. The worst path
+through the decoder's distance table has +677.7 ps. The worst hold slack
+before clock tree synthesis is -0.1 ps, at a register-file macro's write data,
+which layout repairs after clock tree synthesis. An earlier run at a7d6132,
+with a single-cycle code-length decode, had -1,199.3 ps on the header parse.
 
 The RAM rule was then changed to count 0.80 um2 a flop bit and a 2 um halo
 around each macro (verification document, Synthesis and layout). The two
@@ -238,8 +247,8 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Whole-engine synthesis (`make synth`) | done at dec7b5b | The run of `abz_top` at dec7b5b finished with its timing report (table above). Changes merged since then (the split tree build, the RAM rule, the checksum split, the shorter dynamic-table wait) were not synthesized as a whole engine |
-| Timing at 3 ns | failing at dec7b5b | The whole-engine run at dec7b5b has -12.5 ps at WC (total -22.4 ps) on two paths from the copier's history read into the decompressor's CRC-32 register. Every other path meets 3 ns, the header parse included |
+| Whole-engine synthesis (`make synth`) | done, not on the last RTL | `abz_top` was synthesized and timed at dec7b5b and b672a3b (table above). The two decompressor path changes made after b672a3b (35d5f4a, 26d2024) were measured only in unit runs, so the engine at the head has no whole-engine run of its own |
+| Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
 | Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 11 GB for it (10 KB a cell) and was not started while other large jobs held the machine; its testbench was written (49 output bits). Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
