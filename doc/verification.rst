@@ -1487,128 +1487,25 @@ to 50% for the repair at the clock tree and global routing stages.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-``make synth`` on the whole engine finished twice, hierarchically, on one
-machine with other work beside it. Commit a7d6132 (before the RAM mapping)
-gave 1,576,339 cells and 438,202 um2 from Yosys in 2 h 1 min at a peak of
-6.1 GB, and 1,733,535 cells, 456,125 um2 and 857 macros after buffering, with
-a worst setup slack of -1,199.3 ps at WC and a total of -1.04 us. Every one of
-its ten worst paths runs from the decoder's bit window through the code-length
-decode into the header state. Commit c26f0f3 (after the mapping) gave
-1,109,605 cells and 384,189 um2 from Yosys in 2 h 4 min at a peak of 5.9 GB.
-Its timing report was stopped before it finished. The per-unit rows
-of the first report were empty, because the unit prefixes did not match the
-names of a hierarchical netlist; that is fixed in ``syn/report_timing.tcl``,
-which also reports the worst path through the decoder's distance table.
+``make synth`` of ``abz_top`` ran at commits dec7b5b and b672a3b on a machine
+shared with other work. Yosys took 1 h 13 min and 1 h 11 min at a peak of 6.0
+and 5.9 GB for about 1.10 million cells, and the timing report took 22 min
+each, of which buffering took 18 to 19 min. The report keeps its buffered
+netlist, so ``make synth-report SYN_REUSE=1`` prints it again in about 5 min.
+The README gives cells, area, macros and slack of every unit from both runs.
 
-The rows below are the unit runs from before the mapping.
+At dec7b5b the engine failed by 12.5 ps (total -22.4 ps) on two paths from the
+copier's history read into the decompressor's CRC-32 register. At b672a3b
+every path meets 3 ns, with +35.9 ps on the table build's sort. Both paths were
+changed after that run, as the decompression document describes under
+Synthesis, and the changes were measured only in unit runs of ``abz_inflate``
+and ``abz_inf_tab``. The header parse meets timing in both runs.
 
-Each row comes from its own ``make synth SYN_TOP=<unit>`` run at the default
-size. Slack is the worst path of ``clk_i`` at WC after buffering, in
-picoseconds, with the port budgets above. The commit column names the RTL that
-was synthesized. Commit 56861aa has the same RTL as 866d1f0.
+Earlier runs synthesized the units one by one, because the first whole-engine
+runs ran out of memory or time before hierarchical synthesis was used.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Worst setup slack (ps)
-     - Commit
-   * - ``abz_cksum``
-     - 5,011
-     - 571
-     - 0
-     - +485.8
-     - 866d1f0
-   * - ``abz_verify``
-     - 22,142
-     - 2,875
-     - 0
-     - +486.2
-     - 866d1f0
-   * - ``abz_cmd``
-     - 76,058
-     - 9,735
-     - 0
-     - +738.7
-     - 866d1f0
-   * - ``abz_dma_wr``
-     - 85,440
-     - 10,447
-     - 0
-     - +572.6
-     - ec72367
-   * - ``abz_enc``
-     - 107,425
-     - 22,826
-     - 34
-     - +549.8
-     - 866d1f0
-   * - ``abz_dma_rd``
-     - 176,143
-     - 25,255
-     - 8
-     - +637.7
-     - 56861aa
-   * - ``abz_huff_tree``
-     - 225,850
-     - 28,164
-     - 7
-     - +578.8
-     - 866d1f0
-   * - ``abz_lz_match``
-     - 309,367
-     - 146,533
-     - 384
-     - +990.7
-     - 866d1f0
-   * - ``abz_tok_buf``
-     - 421,316
-     - 155,235
-     - 352
-     - +255.7
-     - 866d1f0
-   * - ``abz_inflate``
-     - not finished
-     -
-     -
-     -
-     -
-   * - ``abz_top``
-     - not finished
-     -
-     -
-     -
-     -
-
-Every unit's worst path is a port path, and in each case it has the 1,000 ps
-port budget on one side. At 866d1f0 the write engine failed by 48.9 ps on three
-paths from a channel's input beat to its own ready output (``rec_i`` to
-``rec_ready_o``, ``dout_i`` to ``dout_ready_o``, ``cout_i`` to
-``cout_ready_o``). The channel now decides whether to take the next beat from
-the beat it holds, and the row above is the run after that change. No listed
-path of the match finder, the tree builder or the decoder loop (design review
-DR-09) is among the ten worst paths of its unit.
-
-``abz_inflate`` at full size was still in technology mapping after more than
-two hours, so it has no row. Its timing comes from the reduced size in the next
-table. The units of 866d1f0 have been given size parameters since. Their defaults
-build the same logic, and the unit and top-level tests give the same cycle
-counts, but only the rows whose commit is later than 866d1f0 were synthesized
-again. Two changes were made after these runs. The tree builder now registers
-the rank in its length lookup, which was synthesized as a block (next table),
-not as part of ``abz_huff_tree``. The decoder forms the distance value a stage
-after its loop.
-
-``abz_top`` did not finish. Three runs were made, and each was stopped for
-memory or still in technology mapping after more than an hour, with a peak
-above 7.5 GB. The whole engine is therefore synthesized unit by unit from the
-same configuration.
-
-Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` for layout and
-for the timing of single blocks:
+Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at earlier
+commits, to size the layouts:
 
 .. list-table::
    :header-rows: 1
