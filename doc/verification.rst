@@ -1201,7 +1201,7 @@ Results
 ~~~~~~~
 
 The figures below come from ``make test`` followed by ``make coverage`` in ``.ci/run`` at
-commit e38fcb5, over the 58 runs of the regression (seven unit testbenches, 48 top-level runs and
+commit 35d5f4a, over the 58 runs of the regression (seven unit testbenches, 48 top-level runs and
 three runs of the macro build), all of which passed. The macro models under ``rtl/prim/asap7``
 are not scored.
 
@@ -1214,56 +1214,56 @@ are not scored.
      - Branches
      - Verdict
    * - cksum
-     - 64 / 65 (98.5%)
-     - 23 / 24 (95.8%)
+     - 81 / 82 (98.8%)
+     - 35 / 38 (92.1%)
      - met
    * - cmd
-     - 576 / 596 (96.6%)
-     - 171 / 178 (96.1%)
+     - 583 / 603 (96.7%)
+     - 185 / 192 (96.4%)
      - met
    * - deflate
-     - 17 / 17 (100.0%)
-     - 4 / 4 (100.0%)
+     - 18 / 18 (100.0%)
+     - 6 / 6 (100.0%)
      - met
    * - dma
-     - 645 / 645 (100.0%)
-     - 213 / 218 (97.7%)
+     - 652 / 652 (100.0%)
+     - 226 / 232 (97.4%)
      - met
    * - enc
-     - 628 / 630 (99.7%)
-     - 181 / 182 (99.5%)
+     - 633 / 635 (99.7%)
+     - 191 / 192 (99.5%)
      - met
    * - huff_tree
-     - 897 / 897 (100.0%)
-     - 318 / 320 (99.4%)
+     - 919 / 919 (100.0%)
+     - 336 / 338 (99.4%)
      - met
    * - inflate
-     - 1330 / 1330 (100.0%)
-     - 412 / 418 (98.6%)
+     - 1347 / 1347 (100.0%)
+     - 434 / 440 (98.6%)
      - met
    * - integrity
-     - 17 / 17 (100.0%)
-     - 8 / 8 (100.0%)
+     - 18 / 18 (100.0%)
+     - 10 / 10 (100.0%)
      - met
    * - lz_match
-     - 570 / 570 (100.0%)
-     - 194 / 194 (100.0%)
+     - 577 / 577 (100.0%)
+     - 208 / 208 (100.0%)
      - met
    * - prim
-     - 163 / 172 (94.8%)
-     - 87 / 90 (96.7%)
+     - 176 / 176 (100.0%)
+     - 105 / 106 (99.1%)
      - met
    * - tok_buf
-     - 259 / 259 (100.0%)
-     - 70 / 70 (100.0%)
+     - 261 / 261 (100.0%)
+     - 74 / 74 (100.0%)
      - met
    * - top
-     - 51 / 51 (100.0%)
-     - 24 / 24 (100.0%)
+     - 53 / 53 (100.0%)
+     - 28 / 28 (100.0%)
      - met
    * - total
-     - 5217 / 5249 (99.4%)
-     - 1705 / 1730 (98.6%)
+     - 5318 / 5341 (99.6%)
+     - 1838 / 1864 (98.6%)
      -
 
 ``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
@@ -1273,7 +1273,7 @@ the decoder (input starvation inside a few header fields).
 Cover points
 ~~~~~~~~~~~~
 
-In that run the RTL contained 21 cover points, and the test plan listed the same 21.
+In the run at e38fcb5 the RTL contained 21 cover points, and the test plan listed the same 21.
 ``ListShort_C`` in ``abz_dma_sg_walk`` was not hit, because it requires the walk to reach
 the end of a short list with no extent pending, and in every short list of the regression
 the last extent was still waiting for its consumer. ``sg_walk`` now also gives a source and a
@@ -1282,10 +1282,11 @@ seeds then hit ``ListShort_C`` twice (``make test-top`` on ``sg_walk`` alone, wi
 data). The other 20 points were hit in the full run, among them ``ExtentsSkipped_C`` (12)
 and ``WalkStopped_C`` (6).
 
-``HdrRedecode_C`` in ``abz_inf_hdr`` was added to the RTL and the test plan after that run, so
-there are now 22. It counts the cycles in which the header parser drops waiting code-length
-symbols whose bits had not all arrived. ``make test-inflate`` hit it 2,891 times, 2,837 of them
-in the batch of long dynamic headers from a bursty source. The full run has not been repeated.
+``HdrRedecode_C`` in ``abz_inf_hdr`` was added later, so the test plan now lists 22 points, and
+the run at 35d5f4a hit all 22 (the RTL holds 25, three of them outside the plan). The new point
+counts the cycles in which the header parser drops waiting code-length symbols whose bits had
+not all arrived. ``make test-inflate`` hits it 2,891 times, 2,837 of them in the batch of long
+dynamic headers from a bursty source.
 
 Not measured
 ~~~~~~~~~~~~
