@@ -1870,9 +1870,11 @@ the cells took 24 s and the split 22 s. The testbench build took 177 s and
 RTL left but the packages: ``smoke:1`` in 52 s (13 us simulated) and
 ``verify_errors:22`` in 687 s (155 us simulated, 16 jobs checked), each at
 0.10 GB. The record checker was not bound, because the netlist has no module
-``abz_cmd``. Reset from X has not run on this netlist, because Icarus would
-need about 11 GB for it and was not started while other large jobs held the
-machine. Its testbench was written, for 49 output bits.
+``abz_cmd``. Reset from X ran on the same netlist in Icarus, alone on the
+machine apart from a two-core CI run: the compile took 450 s at a peak of
+12.0 GB and the run 149 s at 4.4 GB (``make gate GATE_TESTS=reset_x``). After
+reset every one of the 49 ready, valid and ``irq_o`` bits of the ports was
+known, and the check passed.
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1

@@ -251,8 +251,8 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
-| Gate-level checks (`make gate`) | check not complete | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each. Reset from X was not run on that netlist, because Icarus needs about 11 GB for it (10 KB a cell) and was not started while other large jobs held the machine; its testbench was written (49 output bits). Runs of the current flow on units: `abz_dma_wr` (hierarchical and flat) and `abz_integrity` (smoke, verify_errors and reset from X), `abz_cksum` and `abz_huff_tree` (reset from X), all passed (verification document, Gate-level checks) |
-| CI on 2 cores | not measured since the last change | `.ci/run` under `taskset -c 0,1` on two otherwise idle cores took 5,657 s (lint 30 s, test 1,599 s, elab 121 s, coverage 5 s, formal 345 s, mutants 3,551 s), against the 100-minute aim and the 120-minute limit. Since then the mutant builds join their C++ into four files, a mutant test stops at the first error line it prints, and the formal tasks of all files run from one queue. On two cores shared with other work, the 21 top-level mutant rows with their baselines then took 1,256 s and 2,293 CPU seconds, the six decompressor rows with theirs 440 s and 552 CPU seconds (`make mutants` with `MUTANT_ONLY`), and the formal proofs 510 CPU seconds (`make formal`). From these CPU times `make mutants` needs about 2,000 s and `make formal` about 270 s on two idle cores, so about 67 minutes in all, which has not been measured |
+| Gate-level checks (`make gate`) | done on the dec7b5b netlist | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 450 s at 12.0 GB, run 149 s, 49 output bits known). The head has changed since that netlist (b672a3b and the two decompressor path changes), and its netlist has not been simulated. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
+| CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
