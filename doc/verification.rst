@@ -1347,8 +1347,8 @@ reason), or if a row did not run.
        single-bit error in the unused word after a copy that ends at a word boundary, which
        no test injects
 
-The last full ``make mutants`` (commit 8b21de1, in ``.ci/run`` on two cores of a shared
-machine) killed 34 rows, proved 4 equivalent and waived 2, in 4,462 s. No row survived or failed
+The last full ``make mutants`` (commit 35d5f4a, in ``.ci/run`` on two cores of a shared
+machine) killed 34 rows, proved 4 equivalent and waived 2, in 1,971 s. No row survived or failed
 to run.
 
 Synthesis and layout
