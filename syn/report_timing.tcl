@@ -8,11 +8,14 @@ proc elapsed {step} {
 }
 
 # Time one module of the netlist alone when ABZ_UNIT_MODULE names it, with the default port
-# budgets at its ports, so a unit can be timed from the engine netlist without the engine
-if {[info exists ::env(ABZ_UNIT_MODULE)]} {
+# budgets at its ports, so a unit can be timed from the engine netlist without the engine. Only
+# the whole netlist is kept buffered, so a module is always buffered again.
+set unit_module [info exists ::env(ABZ_UNIT_MODULE)]
+set reuse_buffered [expr {[info exists ::env(ABZ_REUSE_BUFFERED)] && !$unit_module}]
+if {$unit_module} {
   set ::env(DESIGN_NAME) $::env(ABZ_UNIT_MODULE)
   load_design 1_2_yosys.v 1_synth.sdc
-} elseif {[info exists ::env(ABZ_REUSE_BUFFERED)]} {
+} elseif {$reuse_buffered} {
   load_design 1_synth_buffered.odb 1_synth.sdc
 } else {
   load_design 1_synth.odb 1_synth.sdc
@@ -26,7 +29,7 @@ elapsed "timed before buffering"
 # Buffer high-fanout nets before timing, as the floorplan and placement steps will. A RAM
 # write bus or a job-start clear driven by one gate otherwise shows several ns of false
 # violation from its unbuffered slew.
-if {[info exists ::env(ABZ_REUSE_BUFFERED)]} {
+if {$reuse_buffered} {
   puts "report: netlist buffered by an earlier run of this report"
 } else {
   set_max_fanout 24 [current_design]
@@ -34,7 +37,7 @@ if {[info exists ::env(ABZ_REUSE_BUFFERED)]} {
   elapsed "buffered"
 
   # Keep the buffered netlist, so the report can run again without buffering
-  if {![info exists ::env(ABZ_UNIT_MODULE)]} {
+  if {!$unit_module} {
     write_db $::env(RESULTS_DIR)/1_synth_buffered.odb
   }
 }
@@ -119,7 +122,7 @@ proc worst_path {prefix corner delay} {
 }
 
 set run "make synth SYN_TOP=$::env(DESIGN_NAME)"
-if {[info exists ::env(ABZ_UNIT_MODULE)]} {
+if {$unit_module} {
   set run "make synth-report SYN_MODULE=$::env(ABZ_UNIT_MODULE)"
 }
 if {[info exists ::env(ABZ_COMMIT)]} {
