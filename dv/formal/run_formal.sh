@@ -67,7 +67,9 @@ run_task() {
     args=("$task")
   fi
   echo "== formal ${dir##*/}: running"
-  timeout "$limit" sby -f -j 1 --prefix "$build/$name" "$name.sby" "${args[@]}" > "$dir.log" 2>&1
+  # Each task gets a work folder of its own through -d, so that tasks of one file running at
+  # once do not share the status database that --prefix would give them
+  timeout "$limit" sby -f -j 1 -d "$dir" "$name.sby" "${args[@]}" > "$dir.log" 2>&1
   if [ $? -eq 124 ]; then
     echo "== formal ${dir##*/}: FAIL (time-out after $limit s, log $dir.log)"
     echo FAIL > "$dir.verdict"
