@@ -18,6 +18,29 @@ module tb_huff_tree;
     "aaaaaaaaaaaaaaaaaaaaaabcde"
   };
 
+  // Counts of a text block whose distance tree once came out one bit short on symbol 14
+  localparam int unsigned SoakLl[NumLitLen] = '{
+      46, 22, 17, 11, 8, 5, 2, 4, 4, 2, 5, 10, 4, 4, 3, 5, 4, 5, 6, 7,
+      6, 5, 11, 4, 4, 6, 6, 6, 5, 4, 4, 4, 6, 8, 7, 5, 6, 4, 5, 6,
+      4, 6, 5, 8, 9, 6, 5, 5, 4, 3, 3, 5, 4, 3, 5, 11, 5, 5, 5, 5,
+      6, 5, 4, 5, 6, 8, 14, 8, 8, 7, 8, 6, 7, 6, 7, 5, 4, 9, 5, 3,
+      3, 4, 5, 4, 4, 3, 4, 3, 7, 5, 3, 4, 3, 3, 4, 3, 5, 4, 5, 12,
+      4, 5, 6, 6, 7, 6, 7, 6, 5, 5, 12, 9, 7, 7, 6, 8, 6, 5, 6, 6,
+      6, 13, 7, 7, 7, 6, 5, 8, 6, 6, 7, 4, 6, 3, 4, 5, 3, 5, 5, 6,
+      6, 7, 7, 9, 8, 7, 6, 6, 5, 4, 5, 6, 7, 9, 6, 7, 7, 8, 7, 8,
+      6, 8, 7, 7, 6, 7, 5, 5, 6, 5, 7, 7, 6, 3, 2, 2, 3, 3, 5, 4,
+      4, 5, 7, 5, 6, 7, 5, 8, 8, 5, 6, 6, 5, 5, 6, 4, 5, 3, 4, 3,
+      4, 3, 3, 2, 2, 1, 2, 2, 2, 3, 1, 2, 2, 1, 1, 2, 1, 2, 1, 1,
+      3, 1, 1, 4, 1, 1, 1, 2, 2, 1, 3, 2, 1, 2, 1, 3, 3, 1, 2, 2,
+      1, 2, 4, 1, 2, 1, 1, 2, 2, 1, 1, 2, 1, 3, 2, 2, 1, 0, 8, 2,
+      4, 0, 1, 2, 1, 6, 3, 3, 2, 6, 6, 7, 6, 13, 10, 11, 11, 18, 23, 18,
+      16, 31, 24, 2, 0, 0
+  };
+  localparam int unsigned SoakDist[NumDist] = '{
+      0, 0, 0, 0, 1, 1, 3, 4, 7, 6, 16, 13, 25, 19, 39, 16, 16, 5, 7, 5,
+      11, 6, 13, 2, 3, 4, 7, 5, 0, 0
+  };
+
   typedef struct {
     string       name;
     int unsigned ll[NumLitLen];
@@ -738,6 +761,14 @@ module tb_huff_tree;
     return c;
   endfunction
 
+  function automatic tree_case_t soak_case();
+    tree_case_t c;
+    c = blank("text block of the top-level soak, distance 14 used 39 times");
+    foreach (c.ll[s]) c.ll[s] = SoakLl[s];
+    foreach (c.dists[d]) c.dists[d] = SoakDist[d];
+    return c;
+  endfunction
+
   // Every symbol once, so the first half of the merge takes two leaves a step and the most ranks
   // wait for their copy
   function automatic tree_case_t flat_case();
@@ -839,8 +870,9 @@ module tb_huff_tree;
           drive(c, 1'b0);
         end
 
-        // Run the flat case last, so every earlier case keeps its random draws
+        // Run the flat and soak cases last, so every earlier case keeps its random draws
         drive(flat_case(), 1'b0);
+        drive(soak_case(), 1'b0);
         repeat (20) @(posedge clk_i);
       end
       begin
