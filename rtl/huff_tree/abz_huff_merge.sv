@@ -89,9 +89,9 @@ module abz_huff_merge
   logic                                replay_first_q;
   logic  [          1:0][         1:0] kind_pair;
 
-  // Advance a node slot with wrap
+  // Advance a node slot, wrapping at the end of the banks where the reads ahead also wrap
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
-    return (slot == SlotW'(NodeSlots - 1)) ? '0 : slot + 1'b1;
+    return (slot == SlotW'(NodeRing - 1)) ? '0 : slot + 1'b1;
   endfunction
 
   // Keep the sort cells in flops, because every insert compares the new leaf with all of them
@@ -368,5 +368,23 @@ module abz_huff_merge
       merge_step |-> 3'(head_valid[0]) + 3'(head_valid[1]) + ((node_count_q > 1) ? 3'd2 : 3'(node_count_q)) >= 3'd2)
   `ABZ_ASSERT(AllLeavesRanked_A, state_i == BuildReplay |-> !head_valid[0])
   `ABZ_STATIC_ASSERT(NodeBanksPower_A, NodeBanks == 2 ** $clog2(NodeBanks))
+
+`ifndef SYNTHESIS
+  // Check the head weights against a plain copy of the node queue
+  logic [WeightW-1:0] shadow_node_q[NodeRing];
+
+  always_ff @(posedge clk_i) begin
+    if (merge_step) begin
+      shadow_node_q[node_tail_q] <= merged_weight;
+    end
+  end
+
+  `ABZ_ASSERT(NodeHeadWeight_A,
+              state_i == BuildMerge && node_count_q != '0
+              |-> node0_weight_q == shadow_node_q[node_head_q])
+  `ABZ_ASSERT(NodeSecondWeight_A,
+              state_i == BuildMerge && node_count_q > (SlotW + 1)'(1)
+              |-> node1_weight_q == shadow_node_q[node_second_q])
+`endif
 
 endmodule
