@@ -459,6 +459,8 @@ The other holds the literal/length and distance counts, a symbol pair per row,
 while the block is read and walked, and then the run-length symbols, four per
 row, while the header is assembled. Each build keeps its node queue, its merge
 record, its leaves in sorted order and its rank table behind the same wrapper.
+The node queue is spread over four banks and read ahead of its head, so it
+wraps at the end of a whole bank row, where the reads ahead wrap too.
 A node or step written in the previous cycle is taken from a register, because
 the RAM returns the old word. The sorter cells stay in flops, because every
 insert compares the new leaf with all of them.
