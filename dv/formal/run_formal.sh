@@ -43,8 +43,10 @@ done
 
 # Start the longest proofs first, so that no long one is left alone at the end. The list
 # holds the tasks of over a minute, longest first, and the others follow in file order.
-first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd shape"
-  "dma_rd flight" "dma_wr shape" "dma_rd_stream ends" "dma_wr cover" "dma_wr strobe")
+first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd_sg data"
+  "dma_rd_sg ends" "dma_rd shape" "dma_rd flight" "dma_rd_sg walk" "dma_wr shape"
+  "dma_rd_stream ends" "dma_rd_sg progress" "dma_rd_sg lists" "dma_rd_sg walk_order"
+  "dma_rd_sg cover" "dma_wr cover" "dma_wr strobe")
 declare -A known placed
 for entry in "${entries[@]}"; do
   known[$entry]=1
