@@ -277,7 +277,6 @@ module abz_dma_rd_sg_formal
   logic       lanes_ok;
   logic       count_ok;
   logic       out_multi;
-  logic       out_past;
 
   assign out_valid = Walks ? cdst_ext_valid : csrc_valid;
   assign out_take  = out_valid && out_ready_i;
@@ -320,8 +319,7 @@ module abz_dma_rd_sg_formal
       .ext_ok_o         (ext_ok),
       .lanes_ok_o       (lanes_ok),
       .count_ok_o       (count_ok),
-      .out_multi_o      (out_multi),
-      .out_past_o       (out_past)
+      .out_multi_o      (out_multi)
   );
 
   // Count the cycles in which a walk with an open job neither moved nor waited on its
@@ -377,9 +375,6 @@ module abz_dma_rd_sg_formal
     assume (list_base_i <= 8'd208);
 `ifdef FORMAL_SG_BASES
     assume (list_base_i inside {8'h00, 8'h09, 8'h37, 8'h6c});
-`endif
-`ifdef FORMAL_SG_BASE1
-    assume (list_base_i == 8'h37);
 `endif
     assume (!req_valid_i || (open_jobs < 2'd2));
     assume (req_i.sg && (req_i.sg_count != '0) && (req_i.sg_count <= 16'd3));
@@ -457,20 +452,25 @@ module abz_dma_rd_sg_formal
 `endif
 
 `ifdef FORMAL_SG_COVER
-  // Reach job ends that take bytes from two entries, a short list with bytes, a failed list beat,
-  // a list read of a second job and a beat or extent past the first entry
-  logic  end_take;
-  err_e  end_err;
+  // Reach a job end without error, an end on a failed list beat and a list read of a second job,
+  // and for a walk an end on a short list. A walk's ends must take bytes from two entries, and a
+  // stream's end must carry bytes. A stream that carries bytes and ends on a short list comes
+  // after the bound.
+  logic end_take;
+  err_e end_err;
+  logic end_full;
 
   assign end_take = out_take && (Walks ? cdst_ext.last : csrc_beat.last);
   assign end_err  = Walks ? cdst_ext.err : csrc_beat.err;
+  assign end_full = Walks ? out_multi : (u_track.out_end != '0);
 
   always_comb begin
     if (rst_ni) begin
-      cover (end_take && (end_err == ErrNone) && out_multi);
-      cover (end_take && (end_err == ErrSgShort) && out_multi);
+      cover (end_take && (end_err == ErrNone) && end_full);
+`ifdef FORMAL_WALK
+      cover (end_take && (end_err == ErrSgShort) && end_full);
+`endif
       cover (end_take && (end_err == ErrSgRead));
-      cover (out_take && out_past);
       cover (list_ar && (open_jobs != '0) && (u_track.job_out_q != '0));
     end
   end

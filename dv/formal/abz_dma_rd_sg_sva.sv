@@ -98,8 +98,7 @@ module abz_dma_rd_sg_sva
       .ext_ok_o         (ext_ok),
       .lanes_ok_o       (lanes_ok),
       .count_ok_o       (count_ok),
-      .out_multi_o      (),
-      .out_past_o       ()
+      .out_multi_o      ()
   );
 
   // Count idle cycles of an open job that its environment did not cause

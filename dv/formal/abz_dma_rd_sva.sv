@@ -98,7 +98,8 @@ module abz_dma_rd_sva
     end
   end
 
-  // Follow the jobs of each client until its first failed beat
+  // Follow the jobs of each client until its first failed beat or its first SG job, which the
+  // SG checker follows instead
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     assign ar_hit[c] = ar_take && (m_axi_arid_o == ClientId[c]);
     assign r_failed[c] = r_take && (m_axi_rid_i == ClientId[c]) && m_axi_rresp_i[1];
@@ -134,7 +135,7 @@ module abz_dma_rd_sva
         armed_q[c] <= 1'b1;
         idle_q[c]  <= '0;
       end else begin
-        if (r_failed[c]) begin
+        if (r_failed[c] || (req_take[c] && req[c].sg)) begin
           armed_q[c] <= 1'b0;
         end
         if ((open_jobs[c] == '0) || out_take[c] || req_take[c]) begin

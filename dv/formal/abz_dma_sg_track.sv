@@ -45,10 +45,8 @@ module abz_dma_sg_track
     output logic                ext_ok_o,
     output logic                lanes_ok_o,
     output logic                count_ok_o,
-    // the current job takes bytes from two entries or more, and the current beat or extent
-    // reaches past its first entry
-    output logic                out_multi_o,
-    output logic                out_past_o
+    // the current job takes bytes from two entries or more
+    output logic                out_multi_o
 );
 
   localparam int unsigned Entries = 3;
@@ -216,6 +214,8 @@ module abz_dma_sg_track
   pos_t       out_len;
   pos_t       out_total;
   logic       out_failed;
+  pos_t       ext_end;
+  pos_t       out_end;
 
   assign out_slot   = job_out_q[0];
   assign out_len    = pos_t'(len_q[out_slot]);
@@ -234,7 +234,6 @@ module abz_dma_sg_track
       end
     end
     out_multi_o = found && (out_len > first_len) && (out_total > first_len);
-    out_past_o  = found && ((ext_take_i ? ext_end : out_end) > first_len);
   end
 
   function automatic logic end_ok(input pos_t end_pos, input err_e err);
@@ -249,7 +248,6 @@ module abz_dma_sg_track
 
   // Check each extent against the next piece of the list
   spot_t ext_at;
-  pos_t  ext_end;
 
   assign ext_at  = locate(out_slot, out_off_q);
   assign ext_end = out_off_q + pos_t'(ext_i.len);
@@ -271,8 +269,6 @@ module abz_dma_sg_track
   end
 
   // Compare every delivered byte with the memory byte it stands for
-  pos_t out_end;
-
   assign out_end = out_off_q + pos_t'(out_i.nbytes);
 
   always_comb begin

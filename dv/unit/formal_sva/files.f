@@ -23,5 +23,7 @@ dv/formal/abz_dma_wr_track.sv
 dv/formal/abz_dma_wr_sva.sv
 dv/formal/abz_dma_rd_job_track.sv
 dv/formal/abz_dma_rd_sva.sv
+dv/formal/abz_dma_sg_track.sv
+dv/formal/abz_dma_rd_sg_sva.sv
 dv/formal/abz_formal_bind.sv
 dv/unit/formal_sva/tb_formal_sva.sv

@@ -533,6 +533,323 @@ module tb_formal_sva;
     end
   end
 
+  // Read engine with scatter-gather jobs on the compressor source and destination walk
+  localparam int unsigned SgRegionBit = 20;
+
+  logic     [         1:0] sg_req_valid;
+  logic     [         1:0] sg_req_ready;
+  buf_req_t [         1:0] sg_req;
+  addr_t    [1:0][2:0]     sg_ent_addr;
+  len_t     [1:0][2:0]     sg_ent_len;
+  logic                    sg_out_valid;
+  logic                    sg_out_ready;
+  beat_t                   sg_out;
+  logic                    sg_ext_valid;
+  logic                    sg_ext_ready;
+  extent_t                 sg_ext;
+  logic                    sg_sqe_req_ready;
+  logic                    sg_sqe_valid;
+  beat_t                   sg_sqe;
+  logic                    sg_dsrc_req_ready;
+  logic                    sg_dsrc_valid;
+  beat_t                   sg_dsrc;
+  logic                    sg_ddst_walk_ready;
+  logic                    sg_ddst_ext_valid;
+  extent_t                 sg_ddst_ext;
+  logic                    sg_arvalid;
+  logic                    sg_arready;
+  logic     [  AxiIdW-1:0] sg_arid;
+  addr_t                   sg_araddr;
+  logic     [ AxiLenW-1:0] sg_arlen;
+  logic     [         2:0] sg_arsize;
+  logic     [         1:0] sg_arburst;
+  logic                    sg_rvalid;
+  logic                    sg_rready;
+  logic     [  AxiIdW-1:0] sg_rid;
+  logic     [AxiDataW-1:0] sg_rdata;
+  logic     [         1:0] sg_rresp;
+  logic                    sg_rlast;
+  logic                    sg_idle;
+
+  abz_dma_rd #(
+      .SqeRead   (1'b0),
+      .DecompRead(1'b0)
+  ) u_dma_rd_sg (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .sqe_req_valid_i  (1'b0),
+      .sqe_req_ready_o  (sg_sqe_req_ready),
+      .sqe_req_i        ('0),
+      .sqe_valid_o      (sg_sqe_valid),
+      .sqe_ready_i      (1'b1),
+      .sqe_o            (sg_sqe),
+      .csrc_req_valid_i (sg_req_valid[0]),
+      .csrc_req_ready_o (sg_req_ready[0]),
+      .csrc_req_i       (sg_req[0]),
+      .csrc_valid_o     (sg_out_valid),
+      .csrc_ready_i     (sg_out_ready),
+      .csrc_o           (sg_out),
+      .dsrc_req_valid_i (1'b0),
+      .dsrc_req_ready_o (sg_dsrc_req_ready),
+      .dsrc_req_i       ('0),
+      .dsrc_valid_o     (sg_dsrc_valid),
+      .dsrc_ready_i     (1'b1),
+      .dsrc_o           (sg_dsrc),
+      .cdst_walk_valid_i(sg_req_valid[1]),
+      .cdst_walk_ready_o(sg_req_ready[1]),
+      .cdst_walk_i      (sg_req[1]),
+      .cdst_ext_valid_o (sg_ext_valid),
+      .cdst_ext_ready_i (sg_ext_ready),
+      .cdst_ext_o       (sg_ext),
+      .ddst_walk_valid_i(1'b0),
+      .ddst_walk_ready_o(sg_ddst_walk_ready),
+      .ddst_walk_i      ('0),
+      .ddst_ext_valid_o (sg_ddst_ext_valid),
+      .ddst_ext_ready_i (1'b1),
+      .ddst_ext_o       (sg_ddst_ext),
+      .m_axi_arvalid_o  (sg_arvalid),
+      .m_axi_arready_i  (sg_arready),
+      .m_axi_arid_o     (sg_arid),
+      .m_axi_araddr_o   (sg_araddr),
+      .m_axi_arlen_o    (sg_arlen),
+      .m_axi_arsize_o   (sg_arsize),
+      .m_axi_arburst_o  (sg_arburst),
+      .m_axi_rvalid_i   (sg_rvalid),
+      .m_axi_rready_o   (sg_rready),
+      .m_axi_rid_i      (sg_rid),
+      .m_axi_rdata_i    (sg_rdata),
+      .m_axi_rresp_i    (sg_rresp),
+      .m_axi_rlast_i    (sg_rlast),
+      .rd_idle_o        (sg_idle)
+  );
+
+  abz_dma_rd_sg_sva #(
+      .Dest     (1'b0),
+      .DataId   (AxiIdW'(RdIdCompSrc)),
+      .ListId   (AxiIdW'(RdIdCompSrcSg)),
+      .RegionBit(SgRegionBit)
+  ) u_sg_src_sva (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (sg_req_valid[0]),
+      .req_ready_i    (sg_req_ready[0]),
+      .req_i          (sg_req[0]),
+      .req_ent_addr_i (sg_ent_addr[0]),
+      .req_ent_len_i  (sg_ent_len[0]),
+      .out_valid_i    (sg_out_valid),
+      .out_ready_i    (sg_out_ready),
+      .out_i          (sg_out),
+      .ext_i          ('0),
+      .m_axi_arvalid_i(sg_arvalid),
+      .m_axi_arready_i(sg_arready),
+      .m_axi_arid_i   (sg_arid),
+      .m_axi_araddr_i (sg_araddr),
+      .m_axi_arlen_i  (sg_arlen),
+      .m_axi_rvalid_i (sg_rvalid),
+      .m_axi_rready_i (sg_rready),
+      .m_axi_rid_i    (sg_rid),
+      .m_axi_rresp_i  (sg_rresp),
+      .m_axi_rlast_i  (sg_rlast)
+  );
+
+  abz_dma_rd_sg_sva #(
+      .Dest     (1'b1),
+      .DataId   (AxiIdW'(RdIdCompSrc)),
+      .ListId   (AxiIdW'(RdIdCompDstSg)),
+      .RegionBit(SgRegionBit)
+  ) u_sg_dst_sva (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (sg_req_valid[1]),
+      .req_ready_i    (sg_req_ready[1]),
+      .req_i          (sg_req[1]),
+      .req_ent_addr_i (sg_ent_addr[1]),
+      .req_ent_len_i  (sg_ent_len[1]),
+      .out_valid_i    (sg_ext_valid),
+      .out_ready_i    (sg_ext_ready),
+      .out_i          ('0),
+      .ext_i          (sg_ext),
+      .m_axi_arvalid_i(sg_arvalid),
+      .m_axi_arready_i(sg_arready),
+      .m_axi_arid_i   (sg_arid),
+      .m_axi_araddr_i (sg_araddr),
+      .m_axi_arlen_i  (sg_arlen),
+      .m_axi_rvalid_i (sg_rvalid),
+      .m_axi_rready_i (sg_rready),
+      .m_axi_rid_i    (sg_rid),
+      .m_axi_rresp_i  (sg_rresp),
+      .m_axi_rlast_i  (sg_rlast)
+  );
+
+  // Lists of each client and job parity, rewritten when a job is requested. Each job's list lies
+  // in the region of its job number modulo 8, which the checker needs to tell the jobs apart.
+  addr_t       sg_base   [2][2];
+  logic [127:0] sg_list  [2][2][3];
+  logic [  1:0] sg_open  [2];
+  logic [  2:0] sg_jobs  [2];
+  int unsigned  sg_streams;
+  int unsigned  sg_walks;
+  int unsigned  sg_short;
+  int unsigned  sg_failed;
+
+  // Build a list of one to three entries, some of them empty, and a length that the entries
+  // sometimes fall short of
+  task automatic sg_new_job(input int c);
+    int unsigned count;
+    int unsigned start;
+    int unsigned total;
+    logic        slot;
+    slot  = sg_jobs[c][0];
+    count = $urandom_range(1, 3);
+    start = $urandom_range(0, 3 - count);
+    total = 0;
+    sg_base[c][slot] = addr_t'({sg_jobs[c], 20'($urandom_range(0, 'hfff00))});
+    for (int i = 0; i < 3; i++) begin
+      sg_entry_t entry;
+      entry.addr     = addr_t'($urandom_range(0, 'hffc00));
+      entry.len      = ($urandom_range(0, 3) == 0) ? '0 : len_t'($urandom_range(1, 200));
+      entry.reserved = $urandom;
+      sg_list[c][slot][i] = entry;
+      sg_ent_addr[c][i] <= '0;
+      sg_ent_len[c][i]  <= '0;
+      if ((i >= start) && (i < start + count)) begin
+        sg_ent_addr[c][i-start] <= entry.addr;
+        sg_ent_len[c][i-start]  <= entry.len;
+        total += entry.len;
+      end
+    end
+    sg_req[c].tag      <= tag_t'($urandom);
+    sg_req[c].addr     <= sg_base[c][slot] + addr_t'(16 * start);
+    sg_req[c].len      <= ($urandom_range(0, 3) == 0) ? len_t'($urandom_range(0, total + 40))
+                                                       : len_t'($urandom_range(0, total));
+    sg_req[c].sg       <= 1'b1;
+    sg_req[c].sg_count <= 16'(count);
+    sg_req_valid[c]    <= 1'b1;
+    sg_jobs[c]         <= sg_jobs[c] + 3'd1;
+  endtask
+
+  // Give each byte of a list beat from the list of its client and region, or filler outside
+  function automatic logic [7:0] sg_byte(input int c, input addr_t addr);
+    logic  slot;
+    addr_t offset;
+    logic [127:0] entry;
+    slot   = addr[SgRegionBit];
+    offset = addr - sg_base[c][slot];
+    if ((addr < sg_base[c][slot]) || (offset >= 48)) begin
+      return addr[7:0] ^ 8'h5a;
+    end
+    entry = sg_list[c][slot][offset[5:4]];
+    return entry[8*offset[3:0]+:8];
+  endfunction
+
+  // Request jobs, up to two open per client, and drain the streams and extents
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_req_valid <= '0;
+      sg_req       <= '0;
+      sg_ent_addr  <= '0;
+      sg_ent_len   <= '0;
+      sg_out_ready <= 1'b0;
+      sg_ext_ready <= 1'b0;
+      sg_streams   <= 0;
+      sg_walks     <= 0;
+      sg_short     <= 0;
+      sg_failed    <= 0;
+      for (int c = 0; c < 2; c++) begin
+        sg_open[c] <= '0;
+        sg_jobs[c] <= '0;
+      end
+    end else begin
+      logic [1:0] done;
+      done = '0;
+      sg_out_ready <= ($urandom_range(0, 3) != 0);
+      sg_ext_ready <= ($urandom_range(0, 2) != 0);
+      if (sg_out_valid && sg_out_ready && sg_out.last) begin
+        done[0]    = 1'b1;
+        sg_streams <= sg_streams + 1;
+        sg_short   <= sg_short + (sg_out.err == ErrSgShort);
+        sg_failed  <= sg_failed + (sg_out.err == ErrSgRead);
+      end
+      if (sg_ext_valid && sg_ext_ready && sg_ext.last) begin
+        done[1]  = 1'b1;
+        sg_walks <= sg_walks + 1;
+        sg_short <= sg_short + (sg_ext.err == ErrSgShort);
+        sg_failed <= sg_failed + (sg_ext.err == ErrSgRead);
+      end
+      for (int c = 0; c < 2; c++) begin
+        logic opened;
+        opened = 1'b0;
+        if (sg_req_valid[c] && sg_req_ready[c]) begin
+          sg_req_valid[c] <= 1'b0;
+        end else if (!sg_req_valid[c] && (sg_open[c] < 2'd2) && ($urandom_range(0, 7) == 0)) begin
+          sg_new_job(c);
+          opened = 1'b1;
+        end
+        sg_open[c] <= sg_open[c] + 2'(opened) - 2'(done[c]);
+      end
+    end
+  end
+
+  logic [  AxiIdW-1:0] sg_ar_id_q  [$];
+  logic [ AxiLenW-1:0] sg_ar_len_q [$];
+  addr_t               sg_ar_addr_q[$];
+  logic [ AxiLenW-1:0] sg_beat;
+  int unsigned         sg_bursts;
+
+  // Answer bursts in AR order with data made from the address, or with the lists, and fail a
+  // few list beats once failures are switched on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_arready <= 1'b0;
+      sg_rvalid  <= 1'b0;
+      sg_rid     <= '0;
+      sg_rdata   <= '0;
+      sg_rresp   <= '0;
+      sg_rlast   <= 1'b0;
+      sg_beat    <= '0;
+      sg_bursts  <= 0;
+      sg_ar_id_q.delete();
+      sg_ar_len_q.delete();
+      sg_ar_addr_q.delete();
+    end else begin
+      sg_arready <= ($urandom_range(0, 3) != 0);
+      if (sg_arvalid && sg_arready) begin
+        sg_ar_id_q.push_back(sg_arid);
+        sg_ar_len_q.push_back(sg_arlen);
+        sg_ar_addr_q.push_back(sg_araddr);
+        sg_bursts <= sg_bursts + 1;
+      end
+      if (sg_rvalid && sg_rready) begin
+        sg_rvalid <= 1'b0;
+        if (sg_rlast) begin
+          void'(sg_ar_id_q.pop_front());
+          void'(sg_ar_len_q.pop_front());
+          void'(sg_ar_addr_q.pop_front());
+          sg_beat <= '0;
+        end else begin
+          sg_beat <= sg_beat + 1'b1;
+        end
+      end
+      if (!sg_rvalid && (sg_ar_id_q.size() != 0) && ($urandom_range(0, 2) != 0)) begin
+        addr_t beat_addr;
+        beat_addr = sg_ar_addr_q[0] + addr_t'({sg_beat, 5'd0});
+        sg_rvalid <= 1'b1;
+        sg_rid    <= sg_ar_id_q[0];
+        sg_rlast  <= (sg_beat == sg_ar_len_q[0]);
+        sg_rresp  <= 2'b00;
+        if (sg_ar_id_q[0] == AxiIdW'(RdIdCompSrc)) begin
+          sg_rdata <= abz_formal_pkg::rd_beat(beat_addr, sg_ar_id_q[0], 1'b0);
+        end else begin
+          for (int b = 0; b < BeatBytes; b++) begin
+            sg_rdata[8*b+:8] <= sg_byte((sg_ar_id_q[0] == AxiIdW'(RdIdCompSrcSg)) ? 0 : 1,
+                                        beat_addr + addr_t'(b));
+          end
+          sg_rresp <= (rd_fail_on && ($urandom_range(0, 15) == 0)) ? 2'b10 : 2'b00;
+        end
+      end
+    end
+  end
+
   // Run, then reset in mid-traffic and run again
   initial begin
     rst_n      = 1'b0;
@@ -551,8 +868,11 @@ module tb_formal_sva;
              arb_grants);
     $display("formal_sva: write jobs %0d, output beats %0d", wr_jobs, wr_beats);
     $display("formal_sva: read streams %0d, read bursts %0d", rd_streams, rd_bursts);
+    $display("formal_sva: SG streams %0d, SG walks %0d, short lists %0d, failed lists %0d",
+             sg_streams, sg_walks, sg_short, sg_failed);
     if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
-        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100)) begin
+        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (sg_streams < Cycles / 400)
+        || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
