@@ -874,7 +874,17 @@ The concurrent versions run in two places:
   each delivered byte with the byte it stands for. R beats fail only after the
   mid-traffic reset, one in 64. A client's checks stop at its first failed beat
   and start again at the next reset, because a failed job may read ahead of its
-  stream.
+  stream. A second read engine runs SG jobs on the compressor source and the
+  compressor destination walk, up to two open at a time on each, with lists of
+  one to three entries. A quarter of the entries have length 0 and the others
+  up to 200 bytes at any alignment, and a quarter of the jobs ask for up to 40
+  bytes more than their entries hold. The SG checker (``abz_dma_rd_sg_sva``)
+  follows both clients through every job, and the plain-buffer checks bound
+  onto that engine stop at a client's first SG job. After the mid-traffic
+  reset one list beat in 16 fails, and data beats never fail. A run of
+  ``make test-formal_sva`` completed 432 SG streams and 519 SG walks, 78 of
+  them on short lists and 88 on failed list beats. The test fails with fewer
+  than 50 of each kind of job or with no short or failed list.
 * The top-level testbench compiles ``abz_cmd_sva`` and its bind file, so the
   completion record checks run in every top-level test. The checker learns the
   rings from the register writes, takes each job's ``job_id`` from its
@@ -926,6 +936,44 @@ is in flight. The count must stay below 16 in the formal proof, where the
 compressor source runs alone, and below 100 in simulation, where the reads of
 the other clients can be served first (up to 16 bursts of 4 beats).
 
+The scatter-gather harness drives SG jobs into one client of the read engine
+at a time, either the compressor source, whose stream it checks, or the
+compressor destination walk, whose extents leave the engine at its ports.
+Memory holds two sets of three entries, one for even and one for odd jobs,
+placed one after another from a free base address of any byte alignment. Every
+other byte of a list beat, the reserved bytes of each entry included, is a free
+value in every cycle. A job names one to three consecutive entries of its set,
+so its list can start at any entry, and its list lies in an address region
+given by its job number modulo 8. Entry addresses, entry lengths and job
+lengths are free, which covers entries of length 0, entries that start and end
+anywhere in a beat, lists that end before the job's length and a length that
+ends inside an entry.
+
+The SG tracker keeps the entries of each open job and maps every stream offset
+to the entry and the address it falls in, skipping entries of length 0. Each
+stream byte must equal the mark of that address, and each extent must start at
+the next such address and stay inside its entry. A job must end at its length
+without error, at the sum of its entries with ``ErrSgShort`` when they fall
+short, or with ``ErrSgRead`` when a failed list beat held part of an entry
+that the walk needs (every entry up to the one that reaches the length). A
+failed beat that holds only later entries must leave the result unchanged.
+Every beat but the last must be full.
+
+Each list read is checked in the cycle it is first presented. It must carry
+only beats that hold bytes of its own job's list, and it must not belong to a
+job that has not been requested yet. For the destination walk it must also not
+belong to a later job while an earlier one still has extents to hand over. A
+read of an older job may be presented after that job has ended, because an AR
+request that waits for the channel cannot be withdrawn. Such a read is accepted
+without a check once the job has left the tracker.
+
+SG progress counts the cycles in which a walk with an open job neither took a
+request, presented or received a read, nor delivered a beat or an extent,
+leaving out the same environment stalls as above. It counts reads as moves,
+because the first stream beat of a job comes more than 16 cycles after the
+request (list read, entry parse, data read and packing). The count must stay
+below 16.
+
 The command processor harness programs the registers through the AXI4-Lite
 port, answers descriptor reads with descriptors whose ``job_id`` names the
 queue and the job's position in that queue since it was enabled, and models
@@ -951,6 +999,22 @@ most of the weight for long traffic:
   and data proofs at depth 12 see only the first beats of a job, and the burst
   order proof at depth 10 sees the first few bursts. No cover run shows that
   16 bursts in flight are reached within depth 22.
+* Read engine with SG lists: a list read can be presented 5 cycles after
+  reset. The cover run of a destination walk (depth 14) reaches the end of a
+  job with bytes from two entries at cycle 12, the same on a short list at
+  cycle 13, a failed-list end at cycle 11 and a list read of a second job at
+  cycle 5 (after a first job of length 0). The extent proof at depth 14
+  therefore sees the extents of the first job or two only. A source stream
+  needs longer, because its data is read only after its list. Its cover run
+  (depth 20) reaches a list read of a second job at cycle 6, a failed-list end
+  at cycle 14 and an end without error that carries bytes at cycle 19. No
+  stream that carries bytes and then ends on a short list is reached within
+  depth 20, and no stream beat that carries bytes of a second entry either. A
+  cover of such a beat, run during development to depth 22 with the list base
+  fixed at 0x37 and no failed beats, was not reached by cycle 20 (cycle 21 did
+  not finish). The data proof therefore checks the bytes of the first entry
+  that is not empty, after any empty entries before it, and the order of the
+  later entries is checked by the extent proof and in simulation.
 * Command processor: the first record write ends 25 cycles after reset at the
   earliest, because the registers must be written first. Depth 27 reaches the
   first record of a queue and a disable in the same cycle as a record is
@@ -979,6 +1043,16 @@ The harnesses constrain their inputs to legal traffic only:
   proof runs the compressor source alone. R beats come only for bursts in
   flight on their own ID, in AR order per ID, with any interleaving of the
   two IDs.
+* Read engine with SG lists: the engine is built without the descriptor fetch
+  and the decompressor clients (``SqeRead 0``, ``DecompRead 0``, and
+  ``DstWalks 0`` in the source proofs). Only the compressor source or only the
+  compressor destination walk is used, with at most two jobs open. Entry
+  addresses are below 256, entry lengths below 32 and job lengths below 128.
+  List beats may fail in every proof but the data and progress proofs, and
+  data beats never fail. The data and end proofs fix the list base to one of
+  four values (0x00, 0x09, 0x37 and 0x6c), so that lists start aligned, inside
+  a beat and across a 128-byte block, because with a free base the solver time
+  grows too fast for their depth.
 * Command processor: the full-size block (8 queues, 16 tags) runs with queues
   0 and 1 only, both with four-entry rings. The harness writes only these
   registers: ``CTRL``, and per queue ``Q_CTRL``, ``Q_SQ_SIZE`` and
@@ -1002,12 +1076,13 @@ unnoticed in these proofs.
 Results
 ~~~~~~~
 
-The times below are wall-clock times of one ``make formal`` run with four
-parallel jobs, on a machine shared with other work whose load average fell
-from about 45 to about 24 (8 cores) during the run. The whole run took 600 s
-and about 1,400 s of CPU time, most of it in the six read engine tasks. On an
+The times below are wall-clock times of one ``make formal`` run with two
+parallel jobs (``FORMAL_JOBS=2``), on a machine shared with other work whose
+load average stayed between about 10 and 16 (6 cores) during the run. The
+whole run of 23 tasks took 746 s, most of it in the read engine tasks. On an
 idle machine it takes less. The depths were chosen from this and earlier runs,
-and each extra cycle of depth roughly doubles the solver time.
+and each extra cycle of depth roughly doubles the solver time. The SG data
+proof is the longest task and runs past 3 minutes on this machine.
 
 .. list-table::
    :header-rows: 1
@@ -1024,7 +1099,7 @@ and each extra cycle of depth roughly doubles the solver time.
        ``out_valid_o``
      - Unbounded, abc pdr
      - Proved
-     - 1 s, 2 s
+     - 1 s, 3 s
    * - ``abz_skid`` (8-bit words)
      - Tracked word leaves intact and in order. At most two words held, a
        slice holding fewer than two accepts, output holds while stalled
@@ -1037,61 +1112,120 @@ and each extra cycle of depth roughly doubles the solver time.
        advances to others
      - Unbounded, abc pdr
      - Proved
-     - 0 s, 1 s
+     - 0 s, 2 s
    * - ``abz_dma_wr``
      - AW is aligned, INCR, 32-byte beats, at most 4 beats, inside one 128-byte
        block and so never across 4 KiB. W follows its AW, ``WLAST`` is set
        exactly on the last beat. AW and W hold while stalled
      - Bounded, abc bmc3, depth 14
      - Proved to depth 14
-     - 98 s
+     - 37 s
    * - ``abz_dma_wr``
      - Every strobed byte lies inside the destination, and each beat address
        is above the previous one (no byte written twice)
      - Bounded, abc bmc3, depth 11
      - Proved to depth 11
-     - 103 s
+     - 34 s
    * - ``abz_dma_wr``
      - Cover: a partly strobed W beat and a four-beat burst
      - Cover, smtbmc yices, depth 10
      - Reached
-     - 106 s
+     - 35 s
    * - ``abz_dma_rd`` (two source clients, lengths below 4 KiB, failed beats)
      - AR is aligned, INCR, 32-byte beats, at most 4 beats, inside one
        128-byte block and so never across 4 KiB, and carries the ID of a
        client in use. AR holds while stalled
      - Bounded, abc bmc3, depth 14
      - Proved to depth 14
-     - 162 s
+     - 35 s
    * - ``abz_dma_rd`` (as above, R withheld)
      - At most 16 bursts in flight from AR handshake to ``RLAST``
      - Bounded, abc bmc3, depth 22
      - Proved to depth 22
-     - 150 s
+     - 44 s
    * - ``abz_dma_rd`` (compressor source alone, lengths below 256 bytes)
      - A client with an open job takes a request or delivers a beat within
        16 cycles in which its environment does not stall it
      - Bounded, abc bmc3, depth 24
      - Proved to depth 24
-     - 173 s
+     - 62 s
    * - ``abz_dma_rd`` (two source clients, lengths below 256 bytes)
      - Each AR of a client starts at the next beat of its oldest unread job
        and ends at the end of the block or of the buffer
      - Bounded, abc bmc3, depth 10
      - Proved to depth 10
-     - 216 s
+     - 88 s
    * - ``abz_dma_rd`` (as above)
      - Each delivered beat belongs to an open job, carries no error, is full
        unless last, and the last beat ends the job at exactly its length
      - Bounded, abc bmc3, depth 12
      - Proved to depth 12
-     - 182 s
+     - 45 s
    * - ``abz_dma_rd`` (as above)
      - Every delivered byte equals the mark of the buffer byte at its stream
        offset, read with the client's own ID
      - Bounded, abc bmc3, depth 12
      - Proved to depth 12
-     - 232 s
+     - 96 s
+   * - ``abz_dma_rd`` (SG, compressor destination walk alone, failed list
+       beats)
+     - Every list read is aligned, INCR, 32-byte beats, at most 4 beats and
+       inside one 128-byte block, carries only beats of its own job's list and
+       never belongs to a later job while an earlier one still has extents to
+       hand over
+     - Bounded, abc bmc3, depth 24
+     - Proved to depth 24
+     - 103 s
+   * - ``abz_dma_rd`` (as above)
+     - Each extent starts at the next list byte, skipping entries of length 0,
+       and stays inside its entry and the job's length. The last extent ends
+       the job at its length without error, at the sum of its entries with
+       ``ErrSgShort``, or with ``ErrSgRead`` after a failed beat that held an
+       entry the walk needs
+     - Bounded, abc bmc3, depth 14
+     - Proved to depth 14
+     - 165 s
+   * - ``abz_dma_rd`` (as above)
+     - Cover: ends with bytes from two entries, without error and on a short
+       list, an end on a failed list beat and a list read of a second job
+     - Cover, smtbmc yices, depth 14
+     - Reached
+     - 46 s
+   * - ``abz_dma_rd`` (SG, compressor source alone, failed list beats)
+     - Every list read is aligned, INCR, 32-byte beats, at most 4 beats and
+       inside one 128-byte block, and carries only beats of its own job's list
+     - Bounded, abc bmc3, depth 24
+     - Proved to depth 24
+     - 110 s
+   * - ``abz_dma_rd`` (SG, compressor source alone, four list bases, no
+       failed beats)
+     - Every delivered byte equals the mark of the memory byte that its stream
+       offset names in the list, with entries of length 0 skipped
+     - Bounded, abc bmc3, depth 20
+     - Proved to depth 20
+     - 220 s
+   * - ``abz_dma_rd`` (SG, compressor source alone, four list bases, failed
+       list beats)
+     - Each delivered beat belongs to an open job and is full unless last. The
+       last beat ends the job at its length without error, at the sum of its
+       entries with ``ErrSgShort``, or with ``ErrSgRead`` after a failed beat
+       that held an entry the walk needs
+     - Bounded, abc bmc3, depth 19
+     - Proved to depth 19
+     - 102 s
+   * - ``abz_dma_rd`` (SG, compressor source alone, no failed beats)
+     - A walk with an open job takes a request, presents or receives a read or
+       delivers a beat within 16 cycles in which its environment does not
+       stall it
+     - Bounded, abc bmc3, depth 24
+     - Proved to depth 24
+     - 102 s
+   * - ``abz_dma_rd`` (SG, compressor source alone, failed list beats)
+     - Cover: an end that carries bytes without error, an end on a failed list
+       beat and a list read of a second job
+     - Cover, smtbmc yices, depth 20
+     - Reached
+     - 49 s
    * - ``abz_cmd`` (full size, queues 0 and 1 with four-entry rings)
      - A record request addresses the CQ slot of the next record its queue
        owes, only while the queue is enabled, not in its error state and
@@ -1100,7 +1234,7 @@ and each extra cycle of depth roughly doubles the solver time.
        successful write
      - Bounded, abc bmc3, depth 27
      - Proved to depth 27
-     - 77 s
+     - 92 s
 
 Same-cycle disable
 ~~~~~~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 # Read engine scatter-gather lists, all bounded: list reads and their order (depth 24) and
 # extents (depth 14) of a destination walk, and list reads (depth 24), delivered bytes
-# (depth 20), stream ends (depth 19) and progress (depth 24) of a source walk
+# (depth 20), stream ends (depth 19) and progress (depth 24) of a source walk, with a cover run
+# of each walk at the depth of its extent or byte proof
 [tasks]
 walk_order proofs
 walk proofs
