@@ -971,8 +971,10 @@ SG progress counts the cycles in which a walk with an open job neither took a
 request, presented or received a read, nor delivered a beat or an extent,
 leaving out the same environment stalls as above. It counts reads as moves,
 because the first stream beat of a job comes more than 16 cycles after the
-request (list read, entry parse, data read and packing). The count must stay
-below 16.
+request (list read, entry parse, data read and packing). Only reads of the
+walk's own IDs count. The count must stay below 16 in the formal proof and
+below 100 in simulation, where the reads of the other SG client can be served
+first.
 
 The command processor harness programs the registers through the AXI4-Lite
 port, answers descriptor reads with descriptors whose ``job_id`` names the

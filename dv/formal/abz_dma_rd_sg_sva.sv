@@ -45,6 +45,8 @@ module abz_dma_rd_sg_sva
   logic             out_take;
   logic             ar_take;
   logic             r_take;
+  logic             own_ar;
+  logic             own_r;
   logic [      1:0] open_jobs;
   logic             list_ar;
   logic             list_ar_ok;
@@ -101,7 +103,10 @@ module abz_dma_rd_sg_sva
       .out_multi_o      ()
   );
 
-  // Count idle cycles of an open job that its environment did not cause
+  // Count idle cycles of an open job that its environment did not cause, with a list or data
+  // read or R beat of the client's own IDs as a move
+  assign own_ar = ar_take && ((m_axi_arid_i == ListId) || (!Dest && (m_axi_arid_i == DataId)));
+  assign own_r  = r_take && ((m_axi_rid_i == ListId) || (!Dest && (m_axi_rid_i == DataId)));
   assign stall = (out_valid_i && !out_ready_i) || (m_axi_arvalid_i && !m_axi_arready_i)
               || ((in_flight_q != '0) && !m_axi_rvalid_i);
 
@@ -111,7 +116,7 @@ module abz_dma_rd_sg_sva
       idle_q      <= '0;
     end else begin
       in_flight_q <= in_flight_q + FlightW'(ar_take) - FlightW'(r_take && m_axi_rlast_i);
-      if ((open_jobs == '0) || req_take || out_take) begin
+      if ((open_jobs == '0) || req_take || out_take || own_ar || own_r) begin
         idle_q <= '0;
       end else if (!stall && (idle_q != '1)) begin
         idle_q <= idle_q + 1'b1;
