@@ -1084,7 +1084,8 @@ load average stayed between about 10 and 16 (6 cores) during the run. The
 whole run of 23 tasks took 746 s, most of it in the read engine tasks. On an
 idle machine it takes less. The depths were chosen from this and earlier runs,
 and each extra cycle of depth roughly doubles the solver time. The SG data
-proof is the longest task and runs past 3 minutes on this machine.
+proof is the longest task. A second run of the same files took 632 s in all
+and 175 s for that task.
 
 .. list-table::
    :header-rows: 1
