@@ -694,15 +694,18 @@ module tb_formal_sva;
 
   // Build a list of one to three entries, some of them empty, and a length that the entries
   // sometimes fall short of
-  task automatic sg_new_job(input int c);
+  task automatic sg_new_job(input int c, output buf_req_t req, output addr_t [2:0] ent_addr,
+                            output len_t [2:0] ent_len);
     int unsigned count;
     int unsigned start;
     int unsigned total;
     logic        slot;
-    slot  = sg_jobs[c][0];
-    count = $urandom_range(1, 3);
-    start = $urandom_range(0, 3 - count);
-    total = 0;
+    slot     = sg_jobs[c][0];
+    count    = $urandom_range(1, 3);
+    start    = $urandom_range(0, 3 - count);
+    total    = 0;
+    ent_addr = '0;
+    ent_len  = '0;
     sg_base[c][slot] = addr_t'({sg_jobs[c], 20'($urandom_range(0, 'hfff00))});
     for (int i = 0; i < 3; i++) begin
       sg_entry_t entry;
@@ -710,22 +713,18 @@ module tb_formal_sva;
       entry.len      = ($urandom_range(0, 3) == 0) ? '0 : len_t'($urandom_range(1, 200));
       entry.reserved = $urandom;
       sg_list[c][slot][i] = entry;
-      sg_ent_addr[c][i] <= '0;
-      sg_ent_len[c][i]  <= '0;
       if ((i >= start) && (i < start + count)) begin
-        sg_ent_addr[c][i-start] <= entry.addr;
-        sg_ent_len[c][i-start]  <= entry.len;
+        ent_addr[i-start] = entry.addr;
+        ent_len[i-start]  = entry.len;
         total += entry.len;
       end
     end
-    sg_req[c].tag      <= tag_t'($urandom);
-    sg_req[c].addr     <= sg_base[c][slot] + addr_t'(16 * start);
-    sg_req[c].len      <= ($urandom_range(0, 3) == 0) ? len_t'($urandom_range(0, total + 40))
-                                                       : len_t'($urandom_range(0, total));
-    sg_req[c].sg       <= 1'b1;
-    sg_req[c].sg_count <= 16'(count);
-    sg_req_valid[c]    <= 1'b1;
-    sg_jobs[c]         <= sg_jobs[c] + 3'd1;
+    req.tag      = tag_t'($urandom);
+    req.addr     = sg_base[c][slot] + addr_t'(16 * start);
+    req.len      = ($urandom_range(0, 3) == 0) ? len_t'($urandom_range(0, total + 40))
+                                                : len_t'($urandom_range(0, total));
+    req.sg       = 1'b1;
+    req.sg_count = 16'(count);
   endtask
 
   // Give each byte of a list beat from the list of its client and region, or filler outside
@@ -782,7 +781,15 @@ module tb_formal_sva;
         if (sg_req_valid[c] && sg_req_ready[c]) begin
           sg_req_valid[c] <= 1'b0;
         end else if (!sg_req_valid[c] && (sg_open[c] < 2'd2) && ($urandom_range(0, 7) == 0)) begin
-          sg_new_job(c);
+          buf_req_t    req;
+          addr_t [2:0] ent_addr;
+          len_t  [2:0] ent_len;
+          sg_new_job(c, req, ent_addr, ent_len);
+          sg_req[c]       <= req;
+          sg_ent_addr[c]  <= ent_addr;
+          sg_ent_len[c]   <= ent_len;
+          sg_req_valid[c] <= 1'b1;
+          sg_jobs[c]      <= sg_jobs[c] + 3'd1;
           opened = 1'b1;
         end
         sg_open[c] <= sg_open[c] + 2'(opened) - 2'(done[c]);
