@@ -66,10 +66,11 @@ module abz_inf_tab
 
   // Symbols in canonical order, banked by the low rank bits. Flops, as the sort writes SortLanes
   // ranks anywhere in the array and the fill reads two FillLanes windows in every cycle.
-  logic       [            8:0]             sorted_q    [SortRows][FillLanes];
+  logic       [            8:0]             sorted_q        [SortRows][FillLanes];
   logic       [      RankW-1:0]             sort_idx_q;
   logic       [            8:0]             nsyms_q;
   logic       [    SortLanes:0]             sort_in_range_q;
+  logic       [  SortLanes-1:0][       3:0] sort_len_q;
 
   // Sweep position
   logic       [      WordW-1:0]             word_q;
@@ -162,16 +163,21 @@ module abz_inf_tab
                   !((kraft == SpaceW'(1 << (MaxCodeBits - 1))) && (counts_i[1] == LlCntW'(1)));
   end
 
-  // Lanes of the next sort step that are below the symbol count, and in bit SortLanes whether
-  // another step follows. The compare is made a cycle ahead, on the count taken at start, to keep
-  // it off the rank path. The first step is formed in the limits cycles.
-  logic  [SortLanes:0] sort_in_range_d;
-  rank_t               sort_next_idx;
+  // Lanes of the next sort step that are below the symbol count, in bit SortLanes whether another
+  // step follows, and the lengths of the lanes. Both are formed a cycle ahead, on the count taken
+  // at start, to keep the compare and the 288-way length select off the rank path. The first
+  // step is formed in the limits cycles, when the lengths are already final.
+  logic  [  SortLanes:0]      sort_in_range_d;
+  logic  [SortLanes-1:0][3:0] sort_len_d;
+  rank_t                      sort_next_idx;
 
   always_comb begin
     sort_next_idx = (state_q == TabSort) ? sort_idx_q + rank_t'(SortLanes) : '0;
     for (int unsigned i = 0; i <= SortLanes; i++) begin
       sort_in_range_d[i] = (10'(sort_next_idx) + 10'(i)) < 10'(nsyms_q);
+    end
+    for (int unsigned i = 0; i < SortLanes; i++) begin
+      sort_len_d[i] = sort_in_range_d[i] ? lens_i[sort_next_idx+rank_t'(i)] : 4'd0;
     end
   end
 
@@ -184,7 +190,7 @@ module abz_inf_tab
   always_comb begin
     next_rank_d = next_rank_q;
     for (int unsigned i = 0; i < SortLanes; i++) begin
-      sort_len[i]   = sort_in_range_q[i] ? lens_i[sort_idx_q+rank_t'(i)] : 4'd0;
+      sort_len[i]   = sort_len_q[i];
       sort_valid[i] = (state_q == TabSort) && (sort_len[i] != 4'd0);
       sort_rank[i]  = '0;
       if (sort_valid[i]) begin
@@ -531,29 +537,31 @@ module abz_inf_tab
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= TabIdle;
-      err_q       <= ErrNone;
-      inj_armed_q <= 1'b0;
-      inj_build_q <= 1'b0;
-      len_q       <= 4'd1;
-      first_q     <= '0;
-      offs_run_q  <= '0;
-      start15_q   <= '0;
-      end15_q     <= '0;
-      offs_q      <= '0;
-      next_rank_q <= '0;
-      sort_idx_q  <= '0;
-      nsyms_q     <= '0;
+      state_q         <= TabIdle;
+      err_q           <= ErrNone;
+      inj_armed_q     <= 1'b0;
+      inj_build_q     <= 1'b0;
+      len_q           <= 4'd1;
+      first_q         <= '0;
+      offs_run_q      <= '0;
+      start15_q       <= '0;
+      end15_q         <= '0;
+      offs_q          <= '0;
+      next_rank_q     <= '0;
+      sort_idx_q      <= '0;
+      nsyms_q         <= '0;
       sort_in_range_q <= '0;
-      word_q      <= '0;
-      prefix_q    <= '0;
-      sub_x_q     <= '0;
-      sub_base_q  <= '0;
-      sub_alloc_q <= '0;
-      drain_q     <= '0;
+      sort_len_q      <= '0;
+      word_q          <= '0;
+      prefix_q        <= '0;
+      sub_x_q         <= '0;
+      sub_base_q      <= '0;
+      sub_alloc_q     <= '0;
+      drain_q         <= '0;
     end else begin
-      state_q <= state_d;
+      state_q         <= state_d;
       sort_in_range_q <= sort_in_range_d;
+      sort_len_q      <= sort_len_d;
       if (par_inj_i) inj_armed_q <= 1'b1;
       // A restart drops the fill in flight, so allocation starts over with the primary sweep
       if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
@@ -636,9 +644,16 @@ module abz_inf_tab
   `ABZ_STATIC_ASSERT(TabLimitSteps_A, MaxCodeBits > LimitLanes)
 
   for (genvar i = 0; i <= SortLanes; i++) begin : gen_sort_check
-    `ABZ_ASSERT(TabSortRange_A,
-                state_q == TabSort |-> sort_in_range_q[i] ==
-                                       ((10'(sort_idx_q) + 10'(i)) < 10'(nsyms_q)))
+    `ABZ_ASSERT(
+        TabSortRange_A,
+        state_q == TabSort |-> sort_in_range_q[i] == ((10'(sort_idx_q) + 10'(i)) < 10'(nsyms_q)))
+  end
+
+  for (genvar i = 0; i < SortLanes; i++) begin : gen_sort_len_check
+    `ABZ_ASSERT(
+        TabSortLen_A,
+        state_q == TabSort && sort_in_range_q[i] |-> sort_len_q[i] == lens_i[sort_idx_q+rank_t'(i)])
+    `ABZ_ASSERT(TabSortLenIdle_A, state_q == TabSort && !sort_in_range_q[i] |-> sort_len_q[i] == '0)
   end
 
   for (genvar j = 0; j < FillLanes; j++) begin : gen_pair_check
