@@ -519,8 +519,13 @@ member. zlib streams of levels 0 to 9 in all three framings run with random
 backpressure on every port, and bit-flipped streams are compared with zlib's
 verdict. Injected history ECC errors (single and double), a table parity
 fault, source read errors and a reset in the middle of a job with a new job
-in the first cycle after reset are checked too. The testbench fails if no
-two-literal entry, no secondary table read, no copy from the history RAM or
+in the first cycle after reset are checked too. One more job, run after a
+reset so that its byte 0 starts a history word, holds its source after 256
+bytes of output and arms a single-bit history error there, so the error lands
+in bytes 256 to 263. Matches that end exactly at byte 256 then read that word
+without using it, and ``hist_ecc_evt_o`` must stay quiet until a last match
+uses the word and reports it as corrected. The testbench fails if no two-literal
+entry, no secondary table read, no copy from the history RAM or
 no copy from the recent-byte register was seen.
 
 The last batch starves the header parser. Each of its 12 raw streams holds

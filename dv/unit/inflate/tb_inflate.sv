@@ -1388,16 +1388,20 @@ module tb_inflate #(
     end
   end
 
-  // Idle cycles after each source beat, drawn up to src_gap, for a bursty source
+  // Idle cycles after each source beat, drawn up to src_gap, for a bursty source. The source
+  // also stops before byte hold_pos of job hold_job until the hold is moved.
   int src_gap;
   int src_hold;
+  int hold_job;
+  int hold_pos;
 
   always @(posedge clk_i) begin
     if (rst_ni && (!src_valid || src_ready)) begin
       if (src_hold > 0) begin
         src_hold  <= src_hold - 1;
         src_valid <= 1'b0;
-      end else if (src_idx < batch_end && !stall()) begin
+      end else if (src_idx < batch_end && !stall() && !(src_idx == hold_job && src_pos == hold_pos))
+      begin
         beat_t b;
         int    n;
         int    size;
@@ -1447,10 +1451,16 @@ module tb_inflate #(
     if (rst_ni && job_valid && job_ready) job_start[int'(job.tag)] = cycle;
   end
 
-  // Fault injection at the start of a marked job
+  // Fault injection at the start of a marked job, or in mid-job when arm_single is set
+  bit arm_single;
+
   always @(posedge clk_i) begin
     hist_ecc_inj <= '0;
     tab_par_inj  <= 1'b0;
+    if (rst_ni && arm_single) begin
+      hist_ecc_inj <= '{single: 1'b1, dual: 1'b0};
+      arm_single = 1'b0;
+    end
     if (rst_ni && job_valid && job_ready) begin
       if (cases[job_idx-1].inject == 1) hist_ecc_inj <= '{single: 1'b1, dual: 1'b0};
       if (cases[job_idx-1].inject == 2) hist_ecc_inj <= '{single: 1'b0, dual: 1'b1};
@@ -1916,6 +1926,115 @@ module tb_inflate #(
     while (done_job < next + 1) @(posedge clk_i);
   endtask
 
+  // Empty stored blocks up to at least byte n of the stream, which produce no output
+  function automatic void pad_stored(bit_writer w, int n);
+    while (w.bytes.size() < n) begin
+      w.put(0, 3);
+      w.align();
+      w.put(0, 16);
+      w.put(16'hffff, 16);
+    end
+  endfunction
+
+  // Next beat boundary at least 24 bytes past the stream written so far, and padding past it.
+  // The margin keeps the last token before the hold inside the bytes sent, whatever the decoder
+  // looks ahead.
+  function automatic int hold_point(bit_writer w);
+    int n;
+    n = ((w.bytes.size() + 24 + 31) / 32) * 32;
+    pad_stored(w, n + 8);
+    return n;
+  endfunction
+
+  // Wait at a source hold until the copier has long written the bytes before it
+  task automatic settle_at(int k, int pos);
+    hold_job = k;
+    hold_pos = pos;
+    while (!(src_idx == k && src_pos == pos && !src_valid)) @(posedge clk_i);
+    repeat (400) @(posedge clk_i);
+  endtask
+
+  // Single-bit error in the history word after the bytes that matches read. The reset makes
+  // byte 0 of the job start a history word, and the injection is armed while the source is held
+  // after 256 bytes of output, so it lands in bytes 256 to 263. Matches that end exactly at
+  // byte 256 read that word without using it, so they must not count it.
+  task automatic run_unused_word();
+    bit_writer  w;
+    block_coder fc;
+    byte unsigned s[];
+    int holds[3];
+    int k;
+    int base_count;
+    int uncorr;
+    int unused_count;
+    fc = fixed_coder();
+    w  = new();
+
+    // Literals 0 to 255, then hold
+    w.put(0, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 256; i++) fc.lit(w, $urandom_range(0, 255));
+    fc.eob(w);
+    holds[0] = hold_point(w);
+
+    // Literals 256 to 383, the first word of them injected, then hold
+    w.put(0, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 128; i++) fc.lit(w, $urandom_range(0, 255));
+    fc.eob(w);
+    holds[1] = hold_point(w);
+
+    // Matches from the words before byte 256, ending at it or inside it
+    w.put(0, 1);
+    w.put(1, 2);
+    fc.match(w, 8, 136);
+    fc.match(w, 5, 141);
+    fc.match(w, 20, 297);
+    fc.match(w, 40, 201);
+    fc.eob(w);
+    holds[2] = hold_point(w);
+
+    // Match that uses the injected word
+    w.put(1, 1);
+    w.put(1, 2);
+    fc.match(w, 16, 201);
+    fc.eob(w);
+    w.get(s);
+    add("ecc_unused_word", 0, s, 473, ErrNone);
+    k = cases.size() - 1;
+
+    // Reset with nothing in flight
+    rst_ni <= 1'b0;
+    repeat (4) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+
+    // Arm at the first hold, count the events of the third block alone
+    stall_pct = 0;
+    batch_end = k + 1;
+    settle_at(k, holds[0]);
+    arm_single = 1'b1;
+    repeat (4) @(posedge clk_i);
+    settle_at(k, holds[1]);
+    base_count = ecc_corrected + ecc_uncorrectable;
+    settle_at(k, holds[2]);
+    unused_count = ecc_corrected + ecc_uncorrectable - base_count;
+    base_count   = ecc_corrected;
+    uncorr       = ecc_uncorrectable;
+    hold_job     = -1;
+    while (done_job < k + 1) @(posedge clk_i);
+    $display("history events: %0d from matches ending at the injected word, %0d corrected after",
+             unused_count, ecc_corrected - base_count);
+    if (unused_count != 0) begin
+      fails++;
+      $display("FAIL %0d history events for a word that was read but not used", unused_count);
+    end
+    if (ecc_corrected == base_count || ecc_uncorrectable != uncorr) begin
+      fails++;
+      $display("FAIL the match that used the injected word did not count a corrected error");
+    end
+  endtask
+
   // Output bytes per cycle on level-6 streams
   task automatic run_perf();
     byte unsigned d      [];
@@ -1984,6 +2103,9 @@ module tb_inflate #(
     slow_source       = 1'b0;
     src_gap           = 0;
     src_hold          = 0;
+    hold_job          = -1;
+    hold_pos          = 0;
+    arm_single        = 1'b0;
     early_starts      = 0;
     hdr_redecodes     = 0;
     hdr_refilled      = 0;
@@ -2015,6 +2137,8 @@ module tb_inflate #(
           $display("FAIL fault events: corrected %0d uncorrectable %0d parity %0d", ecc_corrected,
                    ecc_uncorrectable, par_events);
         end
+        $display("single-bit error in an unused history word");
+        run_unused_word();
         first = cases.size();
         $display("zlib streams, random backpressure");
         if (!$value$plusargs("random=%d", n_random)) n_random = 60;
