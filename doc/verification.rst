@@ -519,7 +519,14 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        default)
    * - ``+DUMP_DIR=<dir>``
      - Write the source and the uncompressed data of every failing job into
-       the folder, for a repeat in a unit testbench
+       the folder, for a repeat in a unit testbench. A compress job whose
+       stream differs from the reference model also has the engine's and the
+       model's streams written (``job<n>_out.bin``, ``job<n>_model.bin``)
+   * - ``+REPLAY=<file>``, ``+REPLAY_FRAMING=<n>``
+     - Input file and framing (0 raw, 1 zlib by default, 2 gzip) of the
+       ``replay`` test, which compresses that file as one job on an idle
+       engine, so that a job dumped from a longer test can be run alone. The
+       test is not in the regression
    * - ``+FUZZ_ONLY=<i>``, ``+FUZZ_FROM=<i>``, ``+FUZZ_SERIAL``
      - Run only damaged stream *i* and print it in hex, start at stream *i*, or
        run the streams one at a time, to pin a failure to its stream

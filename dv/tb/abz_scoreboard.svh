@@ -247,6 +247,12 @@ class abz_scoreboard;
     model_compared++;
     diff = abz_first_diff(job.out, stream);
     if (diff >= 0) begin
+      string dir;
+      if ($value$plusargs("DUMP_DIR=%s", dir)) begin
+        write_file($sformatf("%s/job%0d_out.bin", dir, job.uid), job.out);
+        write_file($sformatf("%s/job%0d_model.bin", dir, job.uid), stream);
+        $display("  engine and model streams dumped to %s/job%0d_out.bin and job%0d_model.bin", dir, job.uid, job.uid);
+      end
       fail(job, $sformatf("stream differs from the reference model at byte %0d (engine %0d, model %0d bytes)", diff, job.out.size(), stream.size()));
     end
   endfunction

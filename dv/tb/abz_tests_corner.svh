@@ -512,3 +512,26 @@ class abz_test_fibonacci extends abz_test;
 `endif
   endfunction
 endclass
+
+// One compress job alone, its input read from +REPLAY=<file> and its framing from
+// +REPLAY_FRAMING=<0 to 2>, to rerun a job that failed in a longer test
+class abz_test_replay extends abz_test;
+  function new();
+    super.new("replay");
+  endfunction
+
+  virtual task run();
+    abz_job jobs[$];
+    bytes_t plain;
+    string file_name;
+    int framing;
+    framing = 1;
+    if (!$value$plusargs("REPLAY=%s", file_name)) abz_fatal("replay: no +REPLAY=<file> given");
+    void'($value$plusargs("REPLAY_FRAMING=%d", framing));
+    if (!abz_data::load_file(file_name, plain)) abz_fatal($sformatf("replay: cannot read %s", file_name));
+    abz_info($sformatf("replay: %0d bytes from %s, framing %0d", plain.size(), file_name, framing));
+    bring_up(8'h01);
+    jobs.push_back(compress_job(0, plain, framing_e'(framing)));
+    run_jobs(jobs, "replayed job");
+  endtask
+endclass

@@ -228,6 +228,7 @@ function automatic abz_test abz_make_test(string name);
   abz_test_fuzz_wide fuzz_wide;
   abz_test_random_long random_long;
   abz_test_sg_walk sg_walk;
+  abz_test_replay replay;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -262,6 +263,7 @@ function automatic abz_test abz_make_test(string name);
     "fuzz_wide": begin fuzz_wide = new(); return fuzz_wide; end
     "random_long": begin random_long = new(); return random_long; end
     "sg_walk": begin sg_walk = new(); return sg_walk; end
+    "replay": begin replay = new(); return replay; end
     default: return null;
   endcase
 endfunction
