@@ -691,7 +691,11 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        ``DST_WRITE``. A single-bit injection into a random memory other than
        the decode table is armed every 16 jobs. Every other job must pass
        against zlib and the model, and every ``UNCORRECTABLE`` field must read
-       0 at the end
+       0 at the end. Seeds 1003 to 1040 (and ``random`` seeds 1015 and 1040)
+       came from a run of new seeds, in which one compress job each got a code
+       that was not a Huffman code of its counts. The tree builder's node queue
+       wrapped short of its banks there. They pass since that fix and stay in
+       the list
    * - ``fuzz_wide``
      - 250 damaged streams per seed, from a fixed generator for each seed
        (seeds 1 to 8 give 2,000 streams), over raw, zlib and gzip framing and

@@ -258,5 +258,4 @@ here as KNOWN and does not fail on it.
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
-| Compressor code lengths (`test:top.random_long.1003`, `test:top.random_long.1004`, `test:top.random_long.1005`, `test:top.random_long.1007`, `test:top.random_long.1013`, `test:top.random_long.1020`, `test:top.random_long.1037`, `test:top.random_long.1039`, `test:top.random_long.1040`, `test:top.random.1015`, `test:top.random.1040`) | failing test, design | In each of these runs one compress job writes a stream that zlib inflates to its input but that differs from the reference model. The tokens equal the model's, and only the code lengths of one tree (literal/length or distance) differ, so the header and the codes differ, and in `random_long` 1020 and `random` 1040 the block type too. The model's lengths follow the tree rules of the compression specification, and the engine's do not. The same failure appears when the job's input is compressed alone (`+TEST=replay`) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
