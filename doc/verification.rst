@@ -1460,9 +1460,9 @@ simulation-only code (``ifndef SYNTHESIS`` blocks and assertion and cover statem
 drawn before that rule, M26 and M30 among them, stay.
 
 A row names the cheapest test that kills it. M05, M07 and M18 moved from top-level tests to the
-``formal_sva`` unit testbench, and M38 from ``smoke`` to the decompressor unit testbench, each
-after it was shown killed there. Rows whose fault no unit testbench catches keep their
-top-level test.
+``formal_sva`` unit testbench, and M21 and M38 from ``smoke`` to the decompressor unit
+testbench, each after it was shown killed there. Rows whose fault no unit testbench catches
+keep their top-level test.
 
 ``make mutants`` first runs each listed test on the unchanged tree, then applies each row to a
 copy under ``build/mutants`` and runs its test, stopping the test at its first failing check.
@@ -1489,15 +1489,11 @@ reason), or if a row did not run.
      - waived
      - The line is in a simulation-only checker of the write engine, and the extra loop pass
        writes an array element that does not exist
-   * - M21
-     - waived
-     - The line qualifies only the history's ECC event report. The fault also reports a
-       single-bit error in the unused word after a copy that ends at a word boundary, which
-       no test injects
 
 The last full ``make mutants`` (commit 35d5f4a, in ``.ci/run`` on two cores of a shared
 machine) killed 34 rows, proved 4 equivalent and waived 2, in 1,971 s. No row survived or failed
-to run.
+to run. M21, waived in that run, was killed later by the decompressor unit testbench in
+``MUTANT_ONLY=M21 make mutants``, which is not a full run.
 
 Synthesis and layout
 --------------------

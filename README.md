@@ -117,7 +117,7 @@ testbench or a unit synthesis.
 | Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
 | RTL line and branch coverage, all tests | 99.6% and 98.6%, and 22 of 22 cover points | 90% | `make coverage` |
-| Mutants killed, proved equivalent or waived | 34 killed, 4 proved equivalent with eqy, 2 waived of 40 | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed, proved equivalent or waived | 35 killed, 4 proved equivalent with eqy, 1 waived of 40 (M21 killed by `MUTANT_ONLY=M21 make mutants`, the other rows in the last full run at 35d5f4a) | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
@@ -254,7 +254,7 @@ here as KNOWN and does not fail on it.
 | Gate-level checks (`make gate`) | done on the dec7b5b netlist | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 450 s at 12.0 GB, run 149 s, 49 output bits known). The head has changed since that netlist (b672a3b and the two decompressor path changes), and its netlist has not been simulated. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
-| Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M21 changes only whether the history reports a single-bit error in the unused word after a copy that ends at a word boundary, and no test injects an error there |
+| Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
