@@ -237,7 +237,10 @@ of the same client, are not affected.
    * - An R beat of an SG list that holds part of an entry the walk needs
      - ``ErrSgRead``
      - The walk ends. A source stream ends with a last beat carrying the code.
-       A destination accepts no more writes
+       A destination accepts no more writes. A list burst of the job that was
+       already being requested on AR when the beat arrived is still issued,
+       because AXI does not allow a request to be withdrawn, and its data is
+       dropped
    * - Any B response of an output write
      - ``ErrDstWrite``
      - No more bursts are issued for the job, and the rest of its output is
