@@ -1592,7 +1592,7 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - Setup WC, BC
      - Hold WC, BC
      - Run time, peak memory
-   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``)
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``), before the CRC-32 and Adler-32 split
      - 4,727
      - all nets, 0
      - +408.9, +1,275.5
@@ -1628,12 +1628,22 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +165.2, +598.3
      - +40.4, +37.1
      - 37 min, 5.5 GB
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``), commit dcac9f2
+     - 5,346
+     - 5,404 of 5,404 nets, 0
+     - +540.5, +1,335.3
+     - +23.2, +45.5
+     - 23 min, 2.8 GB
 
 Every layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
-the sum of the stages that finished.
+the sum of the stages that finished. For the runs at dcac9f2 it is the wall
+time of ``make pnr`` under ``/usr/bin/time -v``, and the peak memory is the
+largest resident size of one process, which the flow runs one at a time. The
+checksum unit was laid out again at dcac9f2 because it had been split into the
+``abz_crc32`` and ``abz_adler32`` modules since its first layout.
 
 The write engine and the distance build each hold one ``fakeregfile_32x46``
 (the track FIFO of the compressor channel, and the rank table of the third

@@ -221,12 +221,13 @@ the parameters of its top module, as given in the first column.
 
 | Unit, size and parameters | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Commit | Check |
 |---|---:|---:|---|---|---|---|---|
-| `abz_cksum`, full | 4,727 | 0 | all, 0 | +408.9, +1,275.5 | +11.3, +46.9 | not recorded | passes |
+| `abz_cksum`, full, before the CRC-32 and Adler-32 split | 4,727 | 0 | all, 0 | +408.9, +1,275.5 | +11.3, +46.9 | not recorded | passes |
 | `abz_verify`, full | 23,676 | 0 | all, 0 | +203.8, +610.1 | +41.8, +47.6 | 866d1f0 | passes |
 | `abz_integrity`, full | 1,567 | 0 | all, 0 | +1,677.7, +1,849.7 | +1.3, +37.5 | 4bfac17 | passes |
 | `abz_dma_wr`, reduced (`DecompWrite 0 RecordWrite 0`) | 29,047 | 1 | 29,357 of 29,357, 0 | +393.1, +719.6 | +54.4, +24.6 | dec7b5b | passes |
 | `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 25,833 | 1 | 25,743 of 25,743, 0 | +693.5, +1,282.3 | +21.0, +15.2 | 2e768ba | passes |
 | `abz_cmd_cpl`, block of `abz_cmd`, full | 16,228 | 10 | 17,439 of 17,439, 0 | +165.2, +598.3 | +40.4, +37.1 | 9f1755e | passes |
+| `abz_cksum`, full | 5,346 | 0 | 5,404 of 5,404, 0 | +540.5, +1,335.3 | +23.2, +45.5 | dcac9f2 | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
