@@ -1505,8 +1505,8 @@ and ``abz_inf_tab``. The header parse meets timing in both runs.
 Earlier runs synthesized the units one by one, because the first whole-engine
 runs ran out of memory or time before hierarchical synthesis was used.
 
-Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at earlier
-commits, to size the layouts:
+Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at the commits
+given, to size the layouts:
 
 .. list-table::
    :header-rows: 1
@@ -1566,6 +1566,34 @@ commits, to size the layouts:
      - 8
      - +294.2
      - 7713191
+   * - ``abz_dma_sg_walk``, ``ListDepth 4``
+     - 21,603
+     - 0
+     - +691.6
+     - dcac9f2
+   * - ``abz_dma_sg_walk``, full (``ListDepth 8``)
+     - 17,678
+     - 6
+     - +691.6
+     - dcac9f2
+   * - ``abz_dma_rd_chan``, full (``DataDepth 64 InfoDepth 32``)
+     - 15,245
+     - 5
+     - +1,244.4
+     - dcac9f2
+   * - ``abz_huff_build``, ``Symbols 32 NumRd 2``
+     - 33,550
+     - 0
+     - +1,150.7
+     - dcac9f2
+
+The read engine always keeps the compressor source, which is one list walker
+(``abz_dma_sg_walk``) and one read channel (``abz_dma_rd_chan``), so no setting
+of its top parameters brings it under about 33,000 cells. A list walker of
+depth 4 holds its list buffer in flops and is larger than the walker of depth 8,
+whose buffer goes to macros. The packer and the four-beat output FIFO take
+about 4,500 and 5,400 cells in every read channel at any depth. The
+literal/length build at 32 symbols is still over 30,000 cells.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
