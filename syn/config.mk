@@ -50,11 +50,11 @@ export PLACE_DENSITY ?= 0.60
 
 # Macro channels
 # Every fakeram and fakeregfile macro has all its signal pins in one column on M4 along one
-# side edge. A 6 um halo at the sides leaves a 12 um channel, enough M5 tracks for two facing
-# pin columns, where a 2 um halo left 4 um and put two columns of 150 pins in it.
-export MACRO_PLACE_HALO = 6 2
-
-# Rows stop at the halo, so the channels hold no cells and are left to the pin routes
+# side edge. A 10 um halo at the sides leaves a 20 um channel. Rows stop 6 um from each macro,
+# so a pin column keeps 6 um free for its routes (a 2 um halo put two columns of 150 pins in
+# 4 um), and the 8 um of rows in the middle hold the drivers and hold buffers of a pin column
+# that faces the back of the next macro (a 6 um halo left such a channel without rows).
+export MACRO_PLACE_HALO = 10 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
