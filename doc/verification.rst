@@ -1466,13 +1466,21 @@ a via from every M5 stripe above it (eleven vias per net on a
 ``fakeregfile_32x46``, one for each rail). The power grid check of the placed write engine found
 every VDD and VSS shape connected.
 
-The halo keeps 6 um free beside each macro and 2 um above and below it
-(``MACRO_PLACE_HALO = 6 2``), and the rows stop at the halo
-(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 12 um
-channel between them that holds routes only. With the 2 um halo of the earlier
-runs, the macro placer put two macros of the command processor's completion
-block 4 um apart with their pin edges facing, so 300 pins shared a channel
-with about 80 M5 tracks. The tap insertion of the platform uses its tap cell as
+The macro placer keeps 10 um free beside each macro and 2 um above and below
+it (``MACRO_PLACE_HALO = 10 2``), and the rows stop 6 um from a macro's side
+(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 20 um
+channel between them, with 6 um in front of each side left to the pin routes
+and 8 um of rows in the middle. With a 2 um halo, the macro placer put two
+macros of the command processor's completion block 4 um apart with their pin
+edges facing, so 300 pins shared a channel with about 80 M5 tracks. The side
+halo was then 6 um, with rows stopping at the halo, which left the 12 um
+channels without rows. That failed in the first layout of the read channel
+(``abz_dma_rd_chan``), where the macro placer turned all four
+``fakeregfile_64x64`` the same way, so one column faced the back of the next
+across a channel that the core edge closed at its top. The nearest rows for the
+drivers and hold buffers of that column lay below the channel or behind the
+next macro, and detailed placement in the clock tree stage could not legalize
+78 hold buffers that global placement had put at the top of the channel. The tap insertion of the platform uses its tap cell as
 the end cap too, so every row segment gets a tap cell at each end. In the
 floorplans checked so far the shortest segment beside a macro was 10 um long and
 had two, and ``make pnr-check`` fails on any segment without one.
