@@ -1670,8 +1670,21 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +540.5, +1,335.3
      - +23.2, +45.5
      - 23 min, 2.8 GB
+   * - ``abz_cmd``, reduced (``PNR_PARAMS="Queues 1 Tags 2"``), commit dcac9f2
+     - 30,816 with ten macros, after synthesis
+     - detailed routing stopped in its second pass
+     - +635.4 at WC after global routing
+     - no violation after global routing
+     - 60 min until stopped, 11.3 GB
+   * - ``abz_dma_rd_chan``, block of ``abz_dma_rd``, full (``make pnr PNR_TOP=abz_dma_rd_chan``), commit dcac9f2
+     - 14,427 with five macros, at the floorplan
+     - not routed, stopped in the clock tree stage
+     - not reached
+     - not reached
+     - 7 min, 0.7 GB
 
-Every layout in the table passes ``make pnr-check``. The first three were
+Every layout in the table that finished passes ``make pnr-check``, and the
+last two did not finish (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
@@ -1732,23 +1745,46 @@ through the code length lookup to ``rd_len_o``, which the port budgets give
 1,000 ps. The lookup now registers the symbol's rank. Three earlier layouts of
 it (the last at 8b21de1) were stopped in detailed routing for lack of time.
 
+The command processor at ``Queues 1 Tags 2`` had 30,816 cells and ten macros
+after synthesis at dcac9f2. Its layout placed 8,209 hold buffers at the clock
+tree stage for 1,684 endpoints, and global routing left no overflow, no hold
+violation and +635.4 ps of setup slack at WC. The first pass of detailed
+routing left 9,539 violations in 14 min at 10.8 GB. In the second pass the
+operating system stopped the router at 11.3 GB, because other jobs had taken
+the rest of the machine's memory. The run had taken 60 min until then. The
+detailed routing is queued again from the global routes
+(``make pnr PNR_TOP=abz_cmd PNR_PARAMS="Queues 1 Tags 2"``, which starts at
+the routing stage), and the command processor has no layout result yet.
+
+The read engine keeps the compressor source at every parameter setting, and
+that source alone is about 33,000 cells (Synthesis results). Its two blocks
+are therefore laid out alone, each at its full size with the default port
+budget. The read channel (``make pnr PNR_TOP=abz_dma_rd_chan``, 14,427 cells
+with four ``fakeregfile_64x64`` and one ``fakeregfile_32x46`` at the
+floorplan) stopped in the clock tree stage after 7 min at 0.7 GB. Hold repair
+added 3,824 buffers for 500 endpoints at the write pins of the four macros,
+and detailed placement could not legalize 78 of them, because the macros
+were placed with a channel without rows in front of one pin column (Macros in
+the floorplan). Its second run with the 10 um halo and the first run of the
+list walker (``make pnr PNR_TOP=abz_dma_sg_walk``, 17,678 cells and six macros
+after synthesis) are queued behind the command processor and have no result
+yet. A floorplan of the read channel with the 10 um halo, made outside the
+layout flow to check the macro placer, puts 8 um of rows in the middle of each
+channel.
+
 The other units have not been laid out. Their smallest figures are from
 synthesis:
 
-* The command processor has 31,426 cells and ten macros at ``Queues 1 Tags 2``
-  and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
-  that one layout run beside other work can take. Its completion block
-  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
-  with the default port budget (table above). Its run time is the sum of the
-  stages of two runs, because the first stopped at the hold buffer limit.
-* The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
-  SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
-  (commit 2e768ba).
+* The command processor's completion block ``abz_cmd_cpl`` holds all ten
+  macros in 11,024 cells and was laid out alone with the default port budget
+  (table above). Its run time is the sum of the stages of two runs, because
+  the first stopped at the hold buffer limit. The command processor has
+  34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
   ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
-* The literal/length build of the tree builder has 165,605 cells, and it has
-  not been synthesized at a reduced symbol count.
+* The literal/length build of the tree builder has 165,605 cells, and 33,550
+  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells
   at their smallest parameter settings (Synthesis results), and none of their
   blocks has been laid out.

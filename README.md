@@ -228,6 +228,8 @@ the parameters of its top module, as given in the first column.
 | `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 25,833 | 1 | 25,743 of 25,743, 0 | +693.5, +1,282.3 | +21.0, +15.2 | 2e768ba | passes |
 | `abz_cmd_cpl`, block of `abz_cmd`, full | 16,228 | 10 | 17,439 of 17,439, 0 | +165.2, +598.3 | +40.4, +37.1 | 9f1755e | passes |
 | `abz_cksum`, full | 5,346 | 0 | 5,404 of 5,404, 0 | +540.5, +1,335.3 | +23.2, +45.5 | dcac9f2 | passes |
+| `abz_cmd`, reduced (`Queues 1 Tags 2`) | 30,816 after synthesis | 10 | detailed routing stopped | +635.4 at WC after global routing | none negative after global routing | dcac9f2 | not reached |
+| `abz_dma_rd_chan`, block of `abz_dma_rd`, full | 14,427 at floorplan | 5 | not routed | not reached | not reached | dcac9f2 | fails |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -237,8 +239,20 @@ of dec7b5b. The completion block of the command processor holds all ten of its
 macros and was laid out alone at its full size, with the default port budget of
 `syn/constraint.sdc` at its ports, because the command processor stays over
 30,000 cells at its smallest size. It carries 3,516 hold buffers at the macro
-write pins. The other units have not been laid out (see the known
-issues).
+write pins.
+
+The checksum unit was laid out again after its split into CRC-32 and Adler-32
+modules. The command processor at `Queues 1 Tags 2` reached detailed routing
+with 8,209 hold buffers, and the operating system stopped the router for lack
+of memory in its second pass, at 11.3 GB, while other jobs ran on the machine.
+Its first pass left 9,539 violations. The read engine keeps one list walker
+and one read channel at every parameter setting, about 33,000 cells, so its
+two blocks are laid out alone at their full size instead. The read channel
+stopped in the clock tree stage, where 78 hold buffers could not be legalized
+in a macro channel without rows. The macro halo was widened for that reason
+(verification document, Macros in the floorplan) after every layout in the
+table had been floorplanned. The other units have not been laid out (see the
+known issues).
 
 ## Known issues
 
@@ -251,7 +265,7 @@ here as KNOWN and does not fail on it.
 | Whole-engine synthesis (`make synth`) | done, not on the last RTL | `abz_top` was synthesized and timed at dec7b5b and b672a3b (table above). The two decompressor path changes made after b672a3b (35d5f4a, 26d2024) were measured only in unit runs, so the engine at the head has no whole-engine run of its own |
 | Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone. Its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`, full) has not been laid out. The encoder, the literal/length build (33,550 cells at 32 symbols), the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
 | Gate-level checks (`make gate`) | done on the dec7b5b netlist | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 450 s at 12.0 GB, run 149 s, 49 output bits known). The head has changed since that netlist (b672a3b and the two decompressor path changes), and its netlist has not been simulated. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
