@@ -1610,13 +1610,21 @@ a via from every M5 stripe above it (eleven vias per net on a
 ``fakeregfile_32x46``, one for each rail). The power grid check of the placed write engine found
 every VDD and VSS shape connected.
 
-The halo keeps 6 um free beside each macro and 2 um above and below it
-(``MACRO_PLACE_HALO = 6 2``), and the rows stop at the halo
-(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 12 um
-channel between them that holds routes only. With the 2 um halo of the earlier
-runs, the macro placer put two macros of the command processor's completion
-block 4 um apart with their pin edges facing, so 300 pins shared a channel
-with about 80 M5 tracks. The tap insertion of the platform uses its tap cell as
+The macro placer keeps 10 um free beside each macro and 2 um above and below
+it (``MACRO_PLACE_HALO = 10 2``), and the rows stop 6 um from a macro's side
+(``MACRO_ROWS_HALO_X = 6``). Two macros side by side therefore have a 20 um
+channel between them, with 6 um in front of each side left to the pin routes
+and 8 um of rows in the middle. With a 2 um halo, the macro placer put two
+macros of the command processor's completion block 4 um apart with their pin
+edges facing, so 300 pins shared a channel with about 80 M5 tracks. The side
+halo was then 6 um, with rows stopping at the halo, which left the 12 um
+channels without rows. That failed in the first layout of the read channel
+(``abz_dma_rd_chan``), where the macro placer turned all four
+``fakeregfile_64x64`` the same way, so one column faced the back of the next
+across a channel that the core edge closed at its top. The nearest rows for the
+drivers and hold buffers of that column lay below the channel or behind the
+next macro, and detailed placement in the clock tree stage could not legalize
+78 hold buffers that global placement had put at the top of the channel. The tap insertion of the platform uses its tap cell as
 the end cap too, so every row segment gets a tap cell at each end. In the
 floorplans checked so far the shortest segment beside a macro was 10 um long and
 had two, and ``make pnr-check`` fails on any segment without one.
@@ -1649,8 +1657,8 @@ and ``abz_inf_tab``. The header parse meets timing in both runs.
 Earlier runs synthesized the units one by one, because the first whole-engine
 runs ran out of memory or time before hierarchical synthesis was used.
 
-Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at earlier
-commits, to size the layouts:
+Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at the commits
+given, to size the layouts:
 
 .. list-table::
    :header-rows: 1
@@ -1710,6 +1718,34 @@ commits, to size the layouts:
      - 8
      - +294.2
      - 7713191
+   * - ``abz_dma_sg_walk``, ``ListDepth 4``
+     - 21,603
+     - 0
+     - +691.6
+     - dcac9f2
+   * - ``abz_dma_sg_walk``, full (``ListDepth 8``)
+     - 17,678
+     - 6
+     - +691.6
+     - dcac9f2
+   * - ``abz_dma_rd_chan``, full (``DataDepth 64 InfoDepth 32``)
+     - 15,245
+     - 5
+     - +1,244.4
+     - dcac9f2
+   * - ``abz_huff_build``, ``Symbols 32 NumRd 2``
+     - 33,550
+     - 0
+     - +1,150.7
+     - dcac9f2
+
+The read engine always keeps the compressor source, which is one list walker
+(``abz_dma_sg_walk``) and one read channel (``abz_dma_rd_chan``), so no setting
+of its top parameters brings it under about 33,000 cells. A list walker of
+depth 4 holds its list buffer in flops and is larger than the walker of depth 8,
+whose buffer goes to macros. The packer and the four-beat output FIFO take
+about 4,500 and 5,400 cells in every read channel at any depth. The
+literal/length build at 32 symbols is still over 30,000 cells.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
@@ -1736,7 +1772,7 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - Setup WC, BC
      - Hold WC, BC
      - Run time, peak memory
-   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``)
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``), before the CRC-32 and Adler-32 split
      - 4,727
      - all nets, 0
      - +408.9, +1,275.5
@@ -1772,12 +1808,35 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +165.2, +598.3
      - +40.4, +37.1
      - 37 min, 5.5 GB
+   * - ``abz_cksum``, full (``make pnr PNR_TOP=abz_cksum``), commit dcac9f2
+     - 5,346
+     - 5,404 of 5,404 nets, 0
+     - +540.5, +1,335.3
+     - +23.2, +45.5
+     - 23 min, 2.8 GB
+   * - ``abz_cmd``, reduced (``PNR_PARAMS="Queues 1 Tags 2"``), commit dcac9f2
+     - 30,816 with ten macros, after synthesis
+     - detailed routing stopped in its second pass
+     - +635.4 at WC after global routing
+     - no violation after global routing
+     - 60 min until stopped, 11.3 GB
+   * - ``abz_dma_rd_chan``, block of ``abz_dma_rd``, full (``make pnr PNR_TOP=abz_dma_rd_chan``), commit dcac9f2
+     - 14,427 with five macros, at the floorplan
+     - not routed, stopped in the clock tree stage
+     - not reached
+     - not reached
+     - 7 min, 0.7 GB
 
-Every layout in the table passes ``make pnr-check``. The first three were
+Every layout in the table that finished passes ``make pnr-check``, and the
+last two did not finish (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
-the sum of the stages that finished.
+the sum of the stages that finished. For the runs at dcac9f2 it is the wall
+time of ``make pnr`` under ``/usr/bin/time -v``, and the peak memory is the
+largest resident size of one process, which the flow runs one at a time. The
+checksum unit was laid out again at dcac9f2 because it had been split into the
+``abz_crc32`` and ``abz_adler32`` modules since its first layout.
 
 The write engine and the distance build each hold one ``fakeregfile_32x46``
 (the track FIFO of the compressor channel, and the rank table of the third
@@ -1830,23 +1889,46 @@ through the code length lookup to ``rd_len_o``, which the port budgets give
 1,000 ps. The lookup now registers the symbol's rank. Three earlier layouts of
 it (the last at 8b21de1) were stopped in detailed routing for lack of time.
 
+The command processor at ``Queues 1 Tags 2`` had 30,816 cells and ten macros
+after synthesis at dcac9f2. Its layout placed 8,209 hold buffers at the clock
+tree stage for 1,684 endpoints, and global routing left no overflow, no hold
+violation and +635.4 ps of setup slack at WC. The first pass of detailed
+routing left 9,539 violations in 14 min at 10.8 GB. In the second pass the
+operating system stopped the router at 11.3 GB, because other jobs had taken
+the rest of the machine's memory. The run had taken 60 min until then. The
+detailed routing is queued again from the global routes
+(``make pnr PNR_TOP=abz_cmd PNR_PARAMS="Queues 1 Tags 2"``, which starts at
+the routing stage), and the command processor has no layout result yet.
+
+The read engine keeps the compressor source at every parameter setting, and
+that source alone is about 33,000 cells (Synthesis results). Its two blocks
+are therefore laid out alone, each at its full size with the default port
+budget. The read channel (``make pnr PNR_TOP=abz_dma_rd_chan``, 14,427 cells
+with four ``fakeregfile_64x64`` and one ``fakeregfile_32x46`` at the
+floorplan) stopped in the clock tree stage after 7 min at 0.7 GB. Hold repair
+added 3,824 buffers for 500 endpoints at the write pins of the four macros,
+and detailed placement could not legalize 78 of them, because the macros
+were placed with a channel without rows in front of one pin column (Macros in
+the floorplan). Its second run with the 10 um halo and the first run of the
+list walker (``make pnr PNR_TOP=abz_dma_sg_walk``, 17,678 cells and six macros
+after synthesis) are queued behind the command processor and have no result
+yet. A floorplan of the read channel with the 10 um halo, made outside the
+layout flow to check the macro placer, puts 8 um of rows in the middle of each
+channel.
+
 The other units have not been laid out. Their smallest figures are from
 synthesis:
 
-* The command processor has 31,426 cells and ten macros at ``Queues 1 Tags 2``
-  and 34,684 at ``Queues 2 Tags 4`` (commit 2e768ba), over the 30,000 cells
-  that one layout run beside other work can take. Its completion block
-  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
-  with the default port budget (table above). Its run time is the sum of the
-  stages of two runs, because the first stopped at the hold buffer limit.
-* The read engine at ``SqeRead 0 DecompRead 0 DstWalks 0 ListDepth 4
-  SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
-  (commit 2e768ba).
+* The command processor's completion block ``abz_cmd_cpl`` holds all ten
+  macros in 11,024 cells and was laid out alone with the default port budget
+  (table above). Its run time is the sum of the stages of two runs, because
+  the first stopped at the hold buffer limit. The command processor has
+  34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
   ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
-* The literal/length build of the tree builder has 165,605 cells, and it has
-  not been synthesized at a reduced symbol count.
+* The literal/length build of the tree builder has 165,605 cells, and 33,550
+  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells
   at their smallest parameter settings (Synthesis results), and none of their
   blocks has been laid out.
