@@ -1,0 +1,177 @@
+# Port budgets of sub-blocks from the whole-engine timing
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set report_start [clock seconds]
+proc elapsed {step} {
+  puts [format "budget: %s after %d s" $step [expr {[clock seconds] - $::report_start}]]
+}
+
+# Read the engine netlist buffered by an earlier timing report, without writing beside it
+set ::env(RESULTS_DIR) $::env(ABZ_BUDGET_RESULTS)
+load_design 1_synth_buffered.odb 1_synth.sdc
+elapsed "loaded [llength [get_cells *]] cells"
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+elapsed "timed"
+
+set period [get_property [get_clocks clk_i] period]
+
+# Parse "(clk_i ^) r min:max f min:max" of report_arrival or report_required at one corner
+proc pin_times {command pin scene} {
+  with_output_to_variable text [list $command -scene $scene $pin]
+  set times [list]
+  foreach {all edge min max} [regexp -all -inline {([rf]) (-?[0-9.]+):(-?[0-9.]+)} $text] {
+    lappend times [list $min $max]
+  }
+  return $times
+}
+
+proc instance_of {pin} {
+  return [get_full_name [get_cells -of_objects $pin]]
+}
+
+# Buffers added by repair_design carry the name gain<n>
+proc is_repair_buffer {instance} {
+  return [regexp {(^|/)gain[0-9]+$} $instance]
+}
+
+proc inside {instance prefix} {
+  return [string equal -length [string length $prefix] $instance $prefix]
+}
+
+# Follow a port bit out of the block through the buffers inside it
+proc boundary_drivers {pin prefix} {
+  set drivers [list]
+  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+    set instance [instance_of $driver]
+    if {[inside $instance $prefix] && [is_repair_buffer $instance]} {
+      set drivers [concat $drivers [boundary_drivers [get_pins $instance/A] $prefix]]
+    } elseif {![inside $instance $prefix]} {
+      lappend drivers $driver
+    }
+  }
+  return $drivers
+}
+
+proc boundary_loads {pin prefix} {
+  set loads [list]
+  foreach load [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == input"] {
+    set instance [instance_of $load]
+    if {[inside $instance $prefix] && [is_repair_buffer $instance]} {
+      set loads [concat $loads [boundary_loads [get_pins $instance/Y] $prefix]]
+    } elseif {![inside $instance $prefix]} {
+      lappend loads $load
+    }
+  }
+  return $loads
+}
+
+proc find_flat_pin {name} {
+  return [get_pins -quiet [string map {[ \\[ ] \\]} $name]]
+}
+
+proc group_of {bit} {
+  return [lindex [split $bit {[}] 0]
+}
+
+# Report each port group's worst figures at the block boundary
+foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
+  set prefix "$path/"
+  array unset worst
+  array unset count
+  array unset group_direction
+  set missing 0
+  set map [open $::env(ABZ_BUDGET_MAPS)/$block.map]
+  while {[gets $map line] >= 0} {
+    lassign $line direction bit pins
+    set group [group_of $bit]
+    set group_direction($group) $direction
+    foreach key {bits timed} {
+      if {![info exists count($group,$key)]} {
+        set count($group,$key) 0
+      }
+    }
+    incr count($group,bits)
+    set ends [list]
+    foreach relative $pins {
+      set pin [find_flat_pin $prefix$relative]
+      if {$pin eq ""} {
+        incr missing
+        continue
+      }
+      if {$direction eq "input"} {
+        set ends [concat $ends [boundary_drivers $pin $prefix]]
+      } else {
+        set ends [concat $ends [boundary_loads $pin $prefix]]
+      }
+    }
+    if {[llength $ends] > 0} {
+      incr count($group,timed)
+    }
+
+    # Inputs: latest arrival at WC, earliest at BC. Outputs: earliest setup required time at
+    # WC and latest hold required time at either corner.
+    foreach end [lsort -unique $ends] {
+      set name [get_full_name $end]
+      if {$direction eq "input"} {
+        foreach time [pin_times report_arrival $end WC] {
+          set value [lindex $time 1]
+          if {![info exists worst($group,max)] || $value > [lindex $worst($group,max) 0]} {
+            set worst($group,max) [list $value $bit $name]
+          }
+        }
+        foreach time [pin_times report_arrival $end BC] {
+          set value [lindex $time 0]
+          if {![info exists worst($group,min)] || $value < [lindex $worst($group,min) 0]} {
+            set worst($group,min) [list $value $bit $name]
+          }
+        }
+      } else {
+        foreach time [pin_times report_required $end WC] {
+          set value [lindex $time 1]
+          if {![info exists worst($group,max)] || $value < [lindex $worst($group,max) 0]} {
+            set worst($group,max) [list $value $bit $name]
+          }
+        }
+        foreach scene {WC BC} {
+          foreach time [pin_times report_required $end $scene] {
+            set value [lindex $time 0]
+            if {![info exists worst($group,min)] || $value > [lindex $worst($group,min) 0]} {
+              set worst($group,min) [list $value $bit $name]
+            }
+          }
+        }
+      }
+    }
+  }
+  close $map
+
+  puts "\n== port budgets of $block at $path ($::env(ABZ_BUDGET_RUN))"
+  puts "| Port | Bits | Timed | Max | Min | Delay -max | Delay -min | Worst setup bit, pin |"
+  puts "|---|---:|---:|---:|---:|---:|---:|---|"
+  foreach group [lsort [array names group_direction]] {
+    set direction $group_direction($group)
+    if {![info exists worst($group,max)] || ![info exists worst($group,min)]} {
+      puts "| `$group` | $count($group,bits) | $count($group,timed) | - | - | - | - | no path at the boundary |"
+      continue
+    }
+    lassign $worst($group,max) max bit name
+    set min [lindex $worst($group,min) 0]
+
+    # Round each delay to 10 ps on the side that leaves the block less time
+    if {$direction eq "input"} {
+      set delay_max [expr {int(ceil($max / 10.0)) * 10}]
+      set delay_min [expr {int(floor($min / 10.0)) * 10}]
+    } else {
+      set delay_max [expr {int(ceil(($period - $max) / 10.0)) * 10}]
+      set delay_min [expr {int(floor(-$min / 10.0)) * 10}]
+    }
+    puts [format "| `%s` | %d | %d | %.1f | %.1f | %d | %d | %s, %s |" $group $count($group,bits) \
+      $count($group,timed) $max $min $delay_max $delay_min $bit $name]
+  }
+  if {$missing > 0} {
+    puts "budget: FAIL, $missing pins of $block not found under $path"
+  }
+  elapsed "reported $block"
+}
