@@ -1388,8 +1388,9 @@ The flow refuses an array of more than 4,096 bits in flops
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each
 module alone and one run gives the figures of every unit.
 
-Every port other than ``clk_i`` has its own minimum and maximum delay, which
-leaves a third of the cycle to the logic outside the block:
+Every port other than ``clk_i`` has its own minimum and maximum delay. At the
+ports of a unit the default leaves a third of the cycle to the logic outside the
+block:
 
 .. list-table::
    :header-rows: 1
@@ -1407,6 +1408,8 @@ leaves a third of the cycle to the logic outside the block:
 At the top, ``test_mode_i`` is held at 0 and paths from ``rst_ni`` are cut,
 because ``rst_ni`` reaches only the asynchronous clear of the reset
 synchronizer.
+A sub-block laid out apart from its unit has budgets of its own (Sub-block
+budgets below).
 
 Running the flow
 ~~~~~~~~~~~~~~~~
@@ -1484,6 +1487,329 @@ pin. The completion block of the command processor, with ten macros, needed
 3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
 instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
 to 50% for the repair at the clock tree and global routing stages.
+
+Sub-block budgets
+~~~~~~~~~~~~~~~~~
+
+A unit that stays over 40,000 cells at its smallest size is laid out as its
+sub-blocks. The default budget applies at the ports of a unit, but the ports of
+a sub-block are wires inside the engine, so ``syn/constraint.sdc`` gives each
+port group of a laid-out sub-block the budget that the whole-engine timing
+leaves it, under the design name of the sub-block. Ports that no cell of the
+block reads keep the default. The budgets come from the buffered netlist of
+a whole-engine run, which ``make synth-report`` keeps::
+
+   make synth-budgets BUDGET_RUN=<results folder of the engine run>
+
+``BUDGET_BLOCKS`` lists the sub-blocks as pairs of module and instance path
+(``abz_inf_copy u_inflate/u_copy``, for example). For each pair the target cuts
+the module and the modules kept inside it out of the hierarchical netlist, and
+``syn/budget_ports.tcl`` (OpenSTA) lists the cell pins on every port bit. The
+engine netlist is then loaded once, and ``syn/report_budgets.tcl`` follows each
+port bit across the boundary, through any repair buffer inside the block, and
+reports each port group in the log ``budgets.log``:
+
+* An input's maximum delay is the latest arrival at WC, and its minimum delay
+  the earliest arrival at BC, at the pin outside the block that drives the
+  port.
+* An output's maximum delay is 3,000 ps less the earliest setup required time
+  at WC, and its minimum delay is the negated latest hold required time of
+  either corner, at the pins outside the block that the port drives.
+
+Each delay is rounded to 10 ps on the side that leaves the block less time. A
+negative minimum output delay is a hold requirement at the port, which the
+layout's hold repair has to meet. The figures are those of synthesis, with
+ideal clocks and no wire load, and the worst bit sets the figure of its whole
+group. The budgets below came from the engine run at b672a3b. The run took
+4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to time the engine. The later
+changes to the decompressor's checksum input register and table-build sort
+lie outside these boundaries, except that the registered checksum input gives
+the copier's ``chunk_o`` more time than the figure below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Port
+     - Bits timed
+     - Maximum (ps)
+     - Minimum (ps)
+     - Worst pin outside the block (bit)
+   * - ``abz_enc_pack``
+     - ``beat_o``
+     - 271
+     - 1,220
+     - 20
+     - ``u_verify/gain110324/A`` (``beat_o[9]``)
+   * -
+     - ``beat_ready_i``
+     - 1
+     - 1,190
+     - 90
+     - ``u_verify/_14433_/Y``
+   * -
+     - ``beat_valid_o``
+     - 1
+     - 1,090
+     - 40
+     - ``gain70934/A``
+   * -
+     - ``done_count_o``
+     - 3
+     - 1,130
+     - 50
+     - ``u_deflate/u_enc/_19742_/A`` (``done_count_o[2]``)
+   * -
+     - ``done_o``
+     - 140
+     - 730
+     - -10
+     - ``u_verify/gain59744/A`` (``done_o[137]``)
+   * -
+     - ``done_ready_i``
+     - 1
+     - 830
+     - 70
+     - ``u_verify/_14430_/Y``
+   * -
+     - ``done_valid_o``
+     - 1
+     - 540
+     - 20
+     - ``u_verify/_07233_/A``
+   * -
+     - ``flush_i``
+     - 108
+     - 410
+     - 70
+     - ``u_deflate/u_enc/_12829_/Y`` (``flush_i[73]``)
+   * -
+     - ``flush_ready_o``
+     - 1
+     - 240
+     - -10
+     - ``u_deflate/u_enc/gain56111/A``
+   * -
+     - ``flush_valid_i``
+     - 0 of 1
+     - 1,000 (default)
+     - 100 (default)
+     - no cell in the block reads it
+   * -
+     - ``in_i``
+     - 269 of 273
+     - 140
+     - 40
+     - ``u_deflate/u_enc/gain120902/Y`` (``in_i[270]``)
+   * -
+     - ``in_valid_i``
+     - 1
+     - 120
+     - 40
+     - ``u_deflate/u_enc/u_pipe/_66152_/Y``
+   * -
+     - ``out_count_o``
+     - 5
+     - 1,230
+     - 80
+     - ``u_deflate/u_enc/_19758_/B`` (``out_count_o[2]``)
+   * - ``abz_inf_copy``
+     - ``chunk_o``
+     - 179
+     - 1,410
+     - 0
+     - ``u_inflate/gain6727/A`` (``chunk_o[111]``)
+   * -
+     - ``chunk_ready_i``
+     - 1
+     - 1,800
+     - 60
+     - ``u_inflate/_10302_/Y``
+   * -
+     - ``chunk_valid_o``
+     - 1
+     - 480
+     - 50
+     - ``u_inflate/_05193_/C``
+   * -
+     - ``hist_ecc_evt_o``
+     - 2
+     - 260
+     - 0
+     - ``u_integrity/gain2029/A`` (``hist_ecc_evt_o[1]``)
+   * -
+     - ``hist_ecc_inj_i``
+     - 2
+     - 110
+     - 40
+     - ``u_integrity/_1857_/Y`` (``hist_ecc_inj_i[0]``)
+   * -
+     - ``tok_i``
+     - 113
+     - 470
+     - 80
+     - ``u_inflate/u_dec/_11778_/Y`` (``tok_i[90]``)
+   * -
+     - ``tok_ready_o``
+     - 1
+     - 200
+     - 10
+     - ``u_inflate/u_dec/_11717_/A``
+   * -
+     - ``tok_valid_i``
+     - 1
+     - 220
+     - 60
+     - ``u_inflate/u_dec/_11714_/Y``
+   * - ``abz_lz_hash``
+     - ``adv_i``
+     - 1
+     - 550
+     - 120
+     - ``u_deflate/u_lz_match/gain46666/Y``
+   * -
+     - ``bank_req_o``
+     - 352
+     - 300
+     - -20
+     - ``u_deflate/u_lz_match/u_table/_127391_/B`` (``bank_req_o[261]``)
+   * -
+     - ``hash_ctl_i``
+     - 78 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_06509_/Y`` (``hash_ctl_i[56]``)
+   * -
+     - ``lane_req_o``
+     - 104
+     - 810
+     - 0
+     - ``u_deflate/u_lz_match/gain37933/A`` (``lane_req_o[90]``)
+   * -
+     - ``next_ctl_i``
+     - 28 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_06647_/Y`` (``next_ctl_i[69]``)
+   * - ``abz_lz_select``
+     - ``adv_i``
+     - 1
+     - 550
+     - 120
+     - ``u_deflate/u_lz_match/gain46666/Y``
+   * -
+     - ``cmp_ctl_i``
+     - 3 of 136
+     - 120
+     - 40
+     - ``u_deflate/u_lz_match/_05514_/Y`` (``cmp_ctl_i[134]``)
+   * -
+     - ``cmp_cut_o``
+     - 1
+     - 910
+     - 130
+     - ``u_deflate/u_lz_match/u_window/_28219_/A``
+   * -
+     - ``cont_i``
+     - 1
+     - 110
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27073_/Y``
+   * -
+     - ``cont_o``
+     - 48
+     - 680
+     - 0
+     - ``u_deflate/u_lz_match/u_window/_27452_/A`` (``cont_o[47]``)
+   * -
+     - ``ecc_err_i``
+     - 1
+     - 110
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27074_/Y``
+   * -
+     - ``grp_o``
+     - 174
+     - 440
+     - -50
+     - ``u_deflate/u_lz_match/gain37866/A`` (``grp_o[91]``)
+   * -
+     - ``grp_push_o``
+     - 1
+     - 390
+     - 20
+     - ``u_deflate/u_lz_match/u_outq.u_grp_fifo/_2457_/A``
+   * -
+     - ``len_i``
+     - 344
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27257_/Y`` (``len_i[82]``)
+   * -
+     - ``len_o``
+     - 9
+     - 180
+     - 20
+     - ``u_deflate/u_lz_match/gain28837/A`` (``len_o[1]``)
+   * -
+     - ``len_push_o``
+     - 1
+     - 320
+     - 30
+     - ``u_deflate/u_lz_match/_06721_/A``
+   * -
+     - ``out_ctl_i``
+     - 74 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_05493_/Y`` (``out_ctl_i[135]``)
+   * -
+     - ``sel_ctl_i``
+     - 17 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_05504_/Y`` (``sel_ctl_i[135]``)
+
+A path from an input to an output of a sub-block gets what the two budgets leave
+of the cycle. These paths are combinational in the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - From
+     - To
+     - Left of 3,000 ps
+   * - ``abz_enc_pack``
+     - ``in_i``, ``in_valid_i``
+     - ``flush_ready_o``
+     - 2,620
+   * - ``abz_inf_copy``
+     - ``tok_i``, ``tok_valid_i``
+     - ``tok_ready_o``
+     - 2,330
+   * - ``abz_inf_copy``
+     - ``chunk_ready_i``
+     - ``tok_ready_o``, ``hist_ecc_evt_o``
+     - 1,000 and 940
+   * - ``abz_lz_select``
+     - ``cmp_ctl_i``
+     - ``cmp_cut_o``
+     - 1,970
+   * - ``abz_lz_select``
+     - ``sel_ctl_i``, ``len_i``, ``cont_i``, ``ecc_err_i``
+     - ``cont_o``, ``len_o``, ``len_push_o``, ``grp_o``
+     - 2,190 or more
+   * - ``abz_lz_select``
+     - ``adv_i``
+     - ``grp_push_o``
+     - 2,060
+
+``abz_lz_hash`` registers its inputs before any logic that reaches an output,
+so it has no such path. In ``abz_lz_select`` the tag of ``grp_o`` is that of
+``out_ctl_i``, passed through. Its earliest arrival (40 ps) is below the hold
+requirement of 50 ps at ``grp_o``, which is set by the write pins of the
+group FIFO's register file.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~

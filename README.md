@@ -89,7 +89,9 @@ testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 `make synth` (whole engine, or `SYN_TOP=<unit>`), `make pnr PNR_TOP=<unit>` and
 `make gate` run the ASAP7 flow in `$FLOW_HOME` and are not part of CI.
 `SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
-size.
+size. `make synth-budgets BUDGET_RUN=<results folder>` derives the port budgets
+of the sub-blocks that are laid out apart from their units from the buffered
+netlist of a whole-engine run.
 
 `make gate` runs `smoke` and `verify_errors` with the netlist of `make synth` in
 place of the RTL (`GATE_TOP=<unit>` for a unit), and releases reset from X on
