@@ -1807,9 +1807,11 @@ of the cycle. These paths are combinational in the RTL:
 
 ``abz_lz_hash`` registers its inputs before any logic that reaches an output,
 so it has no such path. In ``abz_lz_select`` the tag of ``grp_o`` is that of
-``out_ctl_i``, passed through. Its earliest arrival (40 ps) is below the hold
-requirement of 50 ps at ``grp_o``, which is set by the write pins of the
-group FIFO's register file.
+``out_ctl_i``, passed through. The minimum output delay of -50 ps at ``grp_o``
+comes from the 50 ps hold time of the write pins of the group FIFO's register
+files. The tag and the bits driven straight from a flop of the selection arrive
+earlier than that at BC (-8.7 ps hold slack before layout), so the layout has
+to add delay on them.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -1892,6 +1894,41 @@ commits, to size the layouts:
      - 8
      - +294.2
      - 7713191
+   * - ``abz_enc_pack``, full (``OutDepth 16``), default budget
+     - 18,592
+     - 6
+     - +695.1
+     - dcac9f2
+   * - ``abz_enc_pack``, full, sub-block budgets
+     - 18,592
+     - 6
+     - +1,361.7
+     - 6a340ae
+   * - ``abz_inf_copy``, sub-block budgets
+     - 21,577
+     - 64
+     - +186.8
+     - 6a340ae
+   * - ``abz_lz_hash``, sub-block budgets
+     - 18,631
+     - 0
+     - +1,261.6
+     - 6a340ae
+   * - ``abz_lz_select``, sub-block budgets
+     - 3,800
+     - 0
+     - +1,083.2
+     - 6a340ae
+
+The packer keeps six ``fakeregfile`` macros for its beat FIFO at its full
+output depth of 16, as at ``OutDepth 8``, because the RAM part of either depth
+fits in the 32 rows of one macro column. With the default budget its worst path
+runs from ``in_i`` to ``flush_ready_o``. Commit 6a340ae has the RTL of dcac9f2.
+Its worst paths with the sub-block budgets are ``beat_ready_i`` into the beat
+FIFO (packer), the history read into ``chunk_o`` (copier), ``hash_ctl_i`` into
+the lane requests (hash) and ``len_i`` into ``cont_o`` (selection). The worst
+hold slack before layout is -8.7 ps in the selection and positive in the other
+three.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
