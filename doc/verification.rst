@@ -1519,12 +1519,13 @@ reports each port group in the log ``budgets.log``:
 Each delay is rounded to 10 ps on the side that leaves the block less time. A
 negative minimum output delay is a hold requirement at the port, which the
 layout's hold repair has to meet. The figures are those of synthesis, with
-ideal clocks and no wire load, and the worst bit sets the figure of its whole
-group. The budgets below came from the engine run at b672a3b. The run took
-4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to time the engine. The later
-changes to the decompressor's checksum input register and table-build sort
-lie outside these boundaries, except that the registered checksum input gives
-the copier's ``chunk_o`` more time than the figure below.
+ideal clocks and before placement, and the worst bit sets the figure of its
+whole group. The budgets below came from the engine run at b672a3b. The run took
+4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to load and time the engine.
+The later changes to the decompressor's checksum input register and table-build
+sort lie outside these boundaries. The registered checksum input can only
+shorten the paths from the copier's ``chunk_o``, so its figure below is the
+tighter one.
 
 .. list-table::
    :header-rows: 1
