@@ -1992,6 +1992,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +165.2, +598.3
      - +40.4, +37.1
      - 37 min, 5.5 GB
+   * - ``abz_enc_pack``, block of ``abz_enc``, full, sub-block budgets (``make pnr PNR_TOP=abz_enc_pack``), commit 8caea1a
+     - 18,201 with six macros
+     - 18,741 of 18,741 nets, 0
+     - +1,029.9, +1,444.1
+     - +50.0, +15.3
+     - 50 min, 7.0 GB
 
 Every layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
@@ -2043,6 +2049,13 @@ place is the first 6 um of rows in front of the pin edges of the right-hand
 macro column, with 129, where the cells that drive and receive the pins end
 their rows.
 
+The encoder's packer was laid out at its full size with the budgets of Sub-block
+budgets, from ``syn/constraint.sdc`` at commit 8caea1a, whose RTL is that of
+dcac9f2. Its six ``fakeregfile_32x46`` macros hold the RAM part of the beat
+FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
+router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
+routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2063,8 +2076,8 @@ synthesis:
   SrcInfoDepth 4`` has 36,607 cells and four ``fakeregfile_64x64`` macros
   (commit 2e768ba).
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
-  with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
-  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
+  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
+  cells at c3bcc7b.
 * The literal/length build of the tree builder has 165,605 cells, and it has
   not been synthesized at a reduced symbol count.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
