@@ -2051,7 +2051,7 @@ their rows.
 
 The encoder's packer was laid out at its full size with the budgets of Sub-block
 budgets, from ``syn/constraint.sdc`` at commit 8caea1a, whose RTL is that of
-dcac9f2. Its six ``fakeregfile_32x46`` macros hold the RAM part of the beat
+dcac9f2 and f2a26cd. Its six ``fakeregfile_32x46`` macros hold the RAM part of the beat
 FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
 router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
 routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.

@@ -243,7 +243,7 @@ write pins. A unit that stays over 40,000 cells at its smallest size is laid
 out as its sub-blocks, each with the port budgets that the whole-engine timing
 at b672a3b leaves it (verification document, Sub-block budgets). The encoder's
 packer `abz_enc_pack` passes at its full size, and commit 8caea1a has the RTL
-of dcac9f2. The other units have not been laid out (see the known issues).
+of dcac9f2 and f2a26cd. The other units have not been laid out (see the known issues).
 
 ## Known issues
 
