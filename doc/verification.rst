@@ -1998,6 +1998,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +1,029.9, +1,444.1
      - +50.0, +15.3
      - 50 min, 7.0 GB
+   * - ``abz_inf_copy``, block of ``abz_inflate``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_copy``), commit b68e4b7
+     - 21,577 in synthesis, with 64 macros, before 3,533 hold buffers
+     - not finished
+     - -875.1 at WC after global routing, before repair
+     - not measured
+     - not finished
 
 Every layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
@@ -2056,6 +2062,39 @@ FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
 router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
 routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.
 
+The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
+had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
+after global routing, which repair had brought to -814.4 ps when this table was
+written. Global routing ended with no overflow. Detailed routing and the final
+check had not finished, so the routed figures and the run time are not given.
+The worst path runs from a history macro through the SECDED decode and the byte
+merge to ``chunk_o``, whose budget requires it by 1,590 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the path (after clock tree synthesis, WC)
+     - Delay (ps)
+   * - Clock insertion delay to the macro
+     - 596
+   * - Macro clock to read data
+     - 218
+   * - Wire from the macro's read pin
+     - 216
+   * - Read mux of the macros, SECDED decode, byte merge, output buffers
+     - 1,454
+   * - Arrival at ``chunk_o``
+     - 2,484
+
+The budgets were measured with ideal clocks, and an output delay refers to the
+clock edge at the port. The block's own clock insertion delay therefore counts
+against every output path and in favour of every input path, where in the
+engine the flops outside would see a similar delay. Without the 596 ps the path
+would still miss by about 300 ps, on wire and placement delay that the
+synthesis figure (+186.8 ps) does not hold. The copier is not laid out again
+with these budgets. Either the budgets have to account for the insertion delay,
+or the path to ``chunk_o`` has to be shortened in the RTL.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2078,6 +2117,9 @@ synthesis:
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
   cells at c3bcc7b.
+* The match finder's hash (``abz_lz_hash``, 18,631 cells) and selection
+  (``abz_lz_select``, 3,800 cells) have their budgets but were not laid out,
+  because the copier's run held the layout slot.
 * The literal/length build of the tree builder has 165,605 cells, and it has
   not been synthesized at a reduced symbol count.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
