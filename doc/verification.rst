@@ -1999,9 +1999,9 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +50.0, +15.3
      - 50 min, 7.0 GB
    * - ``abz_inf_copy``, block of ``abz_inflate``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_copy``), commit b68e4b7
-     - 21,577 in synthesis, with 64 macros, before 3,533 hold buffers
+     - 21,577 in synthesis, with 64 macros, before 3,571 hold buffers
      - not finished
-     - -875.1 at WC after global routing, before repair
+     - -809.3 at WC after global routing and its repair
      - not measured
      - not finished
 
@@ -2064,9 +2064,11 @@ routing ended with no overflow. The peak of 7.0 GB was reached in detailed routi
 
 The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
 had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
-after global routing, which repair had brought to -814.4 ps when this table was
-written. Global routing ended with no overflow. Detailed routing and the final
-check had not finished, so the routed figures and the run time are not given.
+after global routing, and the repair of that stage left -809.3 ps on 128
+endpoints. Global routing ended with no overflow, and the stage added 3,533 and
+38 hold buffers, the last of them at the macros' write data. Detailed routing
+had started and the final check had not run when this table was written, so the
+routed figures and the run time are not given.
 The worst path runs from a history macro through the SECDED decode and the byte
 merge to ``chunk_o``, whose budget requires it by 1,590 ps:
 
