@@ -2065,8 +2065,8 @@ routing ended with no overflow. The peak of 7.0 GB was reached in detailed routi
 The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
 had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
 after global routing, and the repair of that stage left -809.3 ps on 128
-endpoints. Global routing ended with no overflow, and the stage added 3,533 and
-38 hold buffers, the last of them at the macros' write data. Detailed routing
+endpoints. Global routing ended with no overflow. The clock tree and global
+routing stages added 3,533 and 38 hold buffers. Detailed routing
 had started and the final check had not run when this table was written, so the
 routed figures and the run time are not given.
 The worst path runs from a history macro through the SECDED decode and the byte
