@@ -1532,8 +1532,9 @@ The flow refuses an array of more than 4,096 bits in flops
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each
 module alone and one run gives the figures of every unit.
 
-Every port other than ``clk_i`` has its own minimum and maximum delay, which
-leaves a third of the cycle to the logic outside the block:
+Every port other than ``clk_i`` has its own minimum and maximum delay. At the
+ports of a unit the default leaves a third of the cycle to the logic outside the
+block:
 
 .. list-table::
    :header-rows: 1
@@ -1551,6 +1552,8 @@ leaves a third of the cycle to the logic outside the block:
 At the top, ``test_mode_i`` is held at 0 and paths from ``rst_ni`` are cut,
 because ``rst_ni`` reaches only the asynchronous clear of the reset
 synchronizer.
+A sub-block laid out apart from its unit has budgets of its own (Sub-block
+budgets below).
 
 Running the flow
 ~~~~~~~~~~~~~~~~
@@ -1636,6 +1639,332 @@ pin. The completion block of the command processor, with ten macros, needed
 3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
 instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
 to 50% for the repair at the clock tree and global routing stages.
+
+Sub-block budgets
+~~~~~~~~~~~~~~~~~
+
+A unit that stays over 40,000 cells at its smallest size is laid out as its
+sub-blocks. The default budget applies at the ports of a unit, but the ports of
+a sub-block are wires inside the engine, so ``syn/constraint.sdc`` gives each
+port group of a laid-out sub-block the budget that the whole-engine timing
+leaves it, under the design name of the sub-block. Ports that no cell of the
+block reads keep the default. The budgets come from the buffered netlist of
+a whole-engine run, which ``make synth-report`` keeps::
+
+   make synth-budgets BUDGET_RUN=<results folder of the engine run>
+
+``BUDGET_BLOCKS`` lists the sub-blocks as pairs of module and instance path
+(``abz_inf_copy u_inflate/u_copy``, for example). For each pair the target cuts
+the module and the modules kept inside it out of the hierarchical netlist, and
+``syn/budget_ports.tcl`` (OpenSTA) lists the cell pins on every port bit. The
+engine netlist is then loaded once, and ``syn/report_budgets.tcl`` follows each
+port bit across the boundary, through any repair buffer inside the block, and
+reports each port group in the log ``budgets.log``:
+
+* An input's maximum delay is the latest arrival at WC, and its minimum delay
+  the earliest arrival at BC, at the pin outside the block that drives the
+  port.
+* An output's maximum delay is 3,000 ps less the earliest setup required time
+  at WC, and its minimum delay is the negated latest hold required time of
+  either corner, at the pins outside the block that the port drives.
+
+Each delay is rounded to 10 ps on the side that leaves the block less time. A
+negative minimum output delay is a hold requirement at the port, which the
+layout's hold repair has to meet. The figures are those of synthesis, with
+ideal clocks and before placement, and the worst bit sets the figure of its
+whole group. The budgets below came from the engine run at b672a3b. The run took
+4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to load and time the engine.
+The later changes to the decompressor's checksum input register and table-build
+sort lie outside these boundaries. The registered checksum input can only
+shorten the paths from the copier's ``chunk_o``, so its figure below is the
+tighter one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Port
+     - Bits timed
+     - Maximum (ps)
+     - Minimum (ps)
+     - Worst pin outside the block (bit)
+   * - ``abz_enc_pack``
+     - ``beat_o``
+     - 271
+     - 1,220
+     - 20
+     - ``u_verify/gain110324/A`` (``beat_o[9]``)
+   * -
+     - ``beat_ready_i``
+     - 1
+     - 1,190
+     - 90
+     - ``u_verify/_14433_/Y``
+   * -
+     - ``beat_valid_o``
+     - 1
+     - 1,090
+     - 40
+     - ``gain70934/A``
+   * -
+     - ``done_count_o``
+     - 3
+     - 1,130
+     - 50
+     - ``u_deflate/u_enc/_19742_/A`` (``done_count_o[2]``)
+   * -
+     - ``done_o``
+     - 140
+     - 730
+     - -10
+     - ``u_verify/gain59744/A`` (``done_o[137]``)
+   * -
+     - ``done_ready_i``
+     - 1
+     - 830
+     - 70
+     - ``u_verify/_14430_/Y``
+   * -
+     - ``done_valid_o``
+     - 1
+     - 540
+     - 20
+     - ``u_verify/_07233_/A``
+   * -
+     - ``flush_i``
+     - 108
+     - 410
+     - 70
+     - ``u_deflate/u_enc/_12829_/Y`` (``flush_i[73]``)
+   * -
+     - ``flush_ready_o``
+     - 1
+     - 240
+     - -10
+     - ``u_deflate/u_enc/gain56111/A``
+   * -
+     - ``flush_valid_i``
+     - 0 of 1
+     - 1,000 (default)
+     - 100 (default)
+     - no cell in the block reads it
+   * -
+     - ``in_i``
+     - 269 of 273
+     - 140
+     - 40
+     - ``u_deflate/u_enc/gain120902/Y`` (``in_i[270]``)
+   * -
+     - ``in_valid_i``
+     - 1
+     - 120
+     - 40
+     - ``u_deflate/u_enc/u_pipe/_66152_/Y``
+   * -
+     - ``out_count_o``
+     - 5
+     - 1,230
+     - 80
+     - ``u_deflate/u_enc/_19758_/B`` (``out_count_o[2]``)
+   * - ``abz_inf_copy``
+     - ``chunk_o``
+     - 179
+     - 1,410
+     - 0
+     - ``u_inflate/gain6727/A`` (``chunk_o[111]``)
+   * -
+     - ``chunk_ready_i``
+     - 1
+     - 1,800
+     - 60
+     - ``u_inflate/_10302_/Y``
+   * -
+     - ``chunk_valid_o``
+     - 1
+     - 480
+     - 50
+     - ``u_inflate/_05193_/C``
+   * -
+     - ``hist_ecc_evt_o``
+     - 2
+     - 260
+     - 0
+     - ``u_integrity/gain2029/A`` (``hist_ecc_evt_o[1]``)
+   * -
+     - ``hist_ecc_inj_i``
+     - 2
+     - 110
+     - 40
+     - ``u_integrity/_1857_/Y`` (``hist_ecc_inj_i[0]``)
+   * -
+     - ``tok_i``
+     - 113
+     - 470
+     - 80
+     - ``u_inflate/u_dec/_11778_/Y`` (``tok_i[90]``)
+   * -
+     - ``tok_ready_o``
+     - 1
+     - 200
+     - 10
+     - ``u_inflate/u_dec/_11717_/A``
+   * -
+     - ``tok_valid_i``
+     - 1
+     - 220
+     - 60
+     - ``u_inflate/u_dec/_11714_/Y``
+   * - ``abz_lz_hash``
+     - ``adv_i``
+     - 1
+     - 550
+     - 120
+     - ``u_deflate/u_lz_match/gain46666/Y``
+   * -
+     - ``bank_req_o``
+     - 352
+     - 300
+     - -20
+     - ``u_deflate/u_lz_match/u_table/_127391_/B`` (``bank_req_o[261]``)
+   * -
+     - ``hash_ctl_i``
+     - 78 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_06509_/Y`` (``hash_ctl_i[56]``)
+   * -
+     - ``lane_req_o``
+     - 104
+     - 810
+     - 0
+     - ``u_deflate/u_lz_match/gain37933/A`` (``lane_req_o[90]``)
+   * -
+     - ``next_ctl_i``
+     - 28 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_06647_/Y`` (``next_ctl_i[69]``)
+   * - ``abz_lz_select``
+     - ``adv_i``
+     - 1
+     - 550
+     - 120
+     - ``u_deflate/u_lz_match/gain46666/Y``
+   * -
+     - ``cmp_ctl_i``
+     - 3 of 136
+     - 120
+     - 40
+     - ``u_deflate/u_lz_match/_05514_/Y`` (``cmp_ctl_i[134]``)
+   * -
+     - ``cmp_cut_o``
+     - 1
+     - 910
+     - 130
+     - ``u_deflate/u_lz_match/u_window/_28219_/A``
+   * -
+     - ``cont_i``
+     - 1
+     - 110
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27073_/Y``
+   * -
+     - ``cont_o``
+     - 48
+     - 680
+     - 0
+     - ``u_deflate/u_lz_match/u_window/_27452_/A`` (``cont_o[47]``)
+   * -
+     - ``ecc_err_i``
+     - 1
+     - 110
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27074_/Y``
+   * -
+     - ``grp_o``
+     - 174
+     - 440
+     - -50
+     - ``u_deflate/u_lz_match/gain37866/A`` (``grp_o[91]``)
+   * -
+     - ``grp_push_o``
+     - 1
+     - 390
+     - 20
+     - ``u_deflate/u_lz_match/u_outq.u_grp_fifo/_2457_/A``
+   * -
+     - ``len_i``
+     - 344
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/u_window/_27257_/Y`` (``len_i[82]``)
+   * -
+     - ``len_o``
+     - 9
+     - 180
+     - 20
+     - ``u_deflate/u_lz_match/gain28837/A`` (``len_o[1]``)
+   * -
+     - ``len_push_o``
+     - 1
+     - 320
+     - 30
+     - ``u_deflate/u_lz_match/_06721_/A``
+   * -
+     - ``out_ctl_i``
+     - 74 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_05493_/Y`` (``out_ctl_i[135]``)
+   * -
+     - ``sel_ctl_i``
+     - 17 of 136
+     - 130
+     - 40
+     - ``u_deflate/u_lz_match/_05504_/Y`` (``sel_ctl_i[135]``)
+
+A path from an input to an output of a sub-block gets what the two budgets leave
+of the cycle. These paths are combinational in the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - From
+     - To
+     - Left of 3,000 ps
+   * - ``abz_enc_pack``
+     - ``in_i``, ``in_valid_i``
+     - ``flush_ready_o``
+     - 2,620
+   * - ``abz_inf_copy``
+     - ``tok_i``, ``tok_valid_i``
+     - ``tok_ready_o``
+     - 2,330
+   * - ``abz_inf_copy``
+     - ``chunk_ready_i``
+     - ``tok_ready_o``, ``hist_ecc_evt_o``
+     - 1,000 and 940
+   * - ``abz_lz_select``
+     - ``cmp_ctl_i``
+     - ``cmp_cut_o``
+     - 1,970
+   * - ``abz_lz_select``
+     - ``sel_ctl_i``, ``len_i``, ``cont_i``, ``ecc_err_i``
+     - ``cont_o``, ``len_o``, ``len_push_o``, ``grp_o``
+     - 2,190 or more
+   * - ``abz_lz_select``
+     - ``adv_i``
+     - ``grp_push_o``
+     - 2,060
+
+``abz_lz_hash`` registers its inputs before any logic that reaches an output,
+so it has no such path. In ``abz_lz_select`` the tag of ``grp_o`` is that of
+``out_ctl_i``, passed through. The minimum output delay of -50 ps at ``grp_o``
+comes from the 50 ps hold time of the write pins of the group FIFO's register
+files. The tag and the bits driven straight from a flop of the selection arrive
+earlier than that at BC (-8.7 ps hold slack before layout), so the layout has
+to add delay on them.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -1739,6 +2068,32 @@ given, to size the layouts:
      - +1,150.7
      - dcac9f2
 
+   * - ``abz_enc_pack``, full (``OutDepth 16``), default budget
+     - 18,592
+     - 6
+     - +695.1
+     - dcac9f2
+   * - ``abz_enc_pack``, full, sub-block budgets
+     - 18,592
+     - 6
+     - +1,361.7
+     - 6a340ae
+   * - ``abz_inf_copy``, sub-block budgets
+     - 21,577
+     - 64
+     - +186.8
+     - 6a340ae
+   * - ``abz_lz_hash``, sub-block budgets
+     - 18,631
+     - 0
+     - +1,261.6
+     - 6a340ae
+   * - ``abz_lz_select``, sub-block budgets
+     - 3,800
+     - 0
+     - +1,083.2
+     - 6a340ae
+
 The read engine always keeps the compressor source, which is one list walker
 (``abz_dma_sg_walk``) and one read channel (``abz_dma_rd_chan``), so no setting
 of its top parameters brings it under about 33,000 cells. A list walker of
@@ -1746,6 +2101,16 @@ depth 4 holds its list buffer in flops and is larger than the walker of depth 8,
 whose buffer goes to macros. The packer and the four-beat output FIFO take
 about 4,500 and 5,400 cells in every read channel at any depth. The
 literal/length build at 32 symbols is still over 30,000 cells.
+
+The packer keeps six ``fakeregfile`` macros for its beat FIFO at its full
+output depth of 16, as at ``OutDepth 8``, because the RAM part of either depth
+fits in the 32 rows of one macro column. With the default budget its worst path
+runs from ``in_i`` to ``flush_ready_o``. Commit 6a340ae has the RTL of dcac9f2.
+Its worst paths with the sub-block budgets are ``beat_ready_i`` into the beat
+FIFO (packer), the history read into ``chunk_o`` (copier), ``hash_ctl_i`` into
+the lane requests (hash) and ``len_i`` into ``cont_o`` (selection). The worst
+hold slack before layout is -8.7 ps in the selection and positive in the other
+three.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
@@ -1826,9 +2191,22 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - not reached
      - not reached
      - 7 min, 0.7 GB
+   * - ``abz_enc_pack``, block of ``abz_enc``, full, sub-block budgets (``make pnr PNR_TOP=abz_enc_pack``), commit 8caea1a
+     - 18,201 with six macros
+     - 18,741 of 18,741 nets, 0
+     - +1,029.9, +1,444.1
+     - +50.0, +15.3
+     - 50 min, 7.0 GB
+   * - ``abz_inf_copy``, block of ``abz_inflate``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_copy``), commit b68e4b7
+     - 21,577 in synthesis, with 64 macros, before 3,571 hold buffers
+     - not finished
+     - -809.3 at WC after global routing and its repair
+     - not measured
+     - not finished
 
-Every layout in the table that finished passes ``make pnr-check``, and the
-last two did not finish (below). The first three were
+Every layout in the table that finished passes ``make pnr-check``. The
+command processor, the read channel and the history copier did not finish
+(below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
@@ -1882,6 +2260,48 @@ place is the first 6 um of rows in front of the pin edges of the right-hand
 macro column, with 129, where the cells that drive and receive the pins end
 their rows.
 
+The encoder's packer was laid out at its full size with the budgets of Sub-block
+budgets, from ``syn/constraint.sdc`` at commit 8caea1a, whose RTL is that of
+dcac9f2 and f2a26cd. Its six ``fakeregfile_32x46`` macros hold the RAM part of the beat
+FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
+router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
+routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.
+
+The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
+had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
+after global routing, and the repair of that stage left -809.3 ps on 128
+endpoints. Global routing ended with no overflow. The clock tree and global
+routing stages added 3,533 and 38 hold buffers. Detailed routing
+had started and the final check had not run when this table was written, so the
+routed figures and the run time are not given.
+The worst path runs from a history macro through the SECDED decode and the byte
+merge to ``chunk_o``, whose budget requires it by 1,590 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the path (after clock tree synthesis, WC)
+     - Delay (ps)
+   * - Clock insertion delay to the macro
+     - 596
+   * - Macro clock to read data
+     - 218
+   * - Wire from the macro's read pin
+     - 216
+   * - Read mux of the macros, SECDED decode, byte merge, output buffers
+     - 1,454
+   * - Arrival at ``chunk_o``
+     - 2,484
+
+The budgets were measured with ideal clocks, and an output delay refers to the
+clock edge at the port. The block's own clock insertion delay therefore counts
+against every output path and in favour of every input path, where in the
+engine the flops outside would see a similar delay. Without the 596 ps the path
+would still miss by about 300 ps, on wire and placement delay that the
+synthesis figure (+186.8 ps) does not hold. The copier is not laid out again
+with these budgets. Either the budgets have to account for the insertion delay,
+or the path to ``chunk_o`` has to be shortened in the RTL.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -1925,8 +2345,11 @@ synthesis:
   the first stopped at the hold buffer limit. The command processor has
   34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
-  with ``OutDepth 8`` has 17,459 cells and six macros (commit 2e768ba), and
-  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
+  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
+  cells at c3bcc7b.
+* The match finder's hash (``abz_lz_hash``, 18,631 cells) and selection
+  (``abz_lz_select``, 3,800 cells) have their budgets but were not laid out,
+  because the layout slots were taken by other runs.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
   at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells

@@ -89,7 +89,9 @@ testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 `make synth` (whole engine, or `SYN_TOP=<unit>`), `make pnr PNR_TOP=<unit>` and
 `make gate` run the ASAP7 flow in `$FLOW_HOME` and are not part of CI.
 `SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
-size.
+size. `make synth-budgets BUDGET_RUN=<results folder>` derives the port budgets
+of the sub-blocks that are laid out apart from their units from the buffered
+netlist of a whole-engine run.
 
 `make gate` runs `smoke` and `verify_errors` with the netlist of `make synth` in
 place of the RTL (`GATE_TOP=<unit>` for a unit), and releases reset from X on
@@ -230,6 +232,8 @@ the parameters of its top module, as given in the first column.
 | `abz_cksum`, full | 5,346 | 0 | 5,404 of 5,404, 0 | +540.5, +1,335.3 | +23.2, +45.5 | dcac9f2 | passes |
 | `abz_cmd`, reduced (`Queues 1 Tags 2`) | 30,816 after synthesis | 10 | detailed routing stopped | +635.4 at WC after global routing | none negative after global routing | dcac9f2 | not reached |
 | `abz_dma_rd_chan`, block of `abz_dma_rd`, full | 14,427 at floorplan | 5 | not routed | not reached | not reached | dcac9f2 | fails |
+| `abz_enc_pack`, block of `abz_enc`, full, sub-block budgets | 18,201 | 6 | 18,741 of 18,741, 0 | +1,029.9, +1,444.1 | +50.0, +15.3 | 8caea1a | passes |
+| `abz_inf_copy`, block of `abz_inflate`, full, sub-block budgets | 21,577 in synthesis | 64 | not finished | -809.3 at WC after global routing and its repair | not measured | b68e4b7 | fails setup |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -251,8 +255,17 @@ two blocks are laid out alone at their full size instead. The read channel
 stopped in the clock tree stage, where 78 hold buffers could not be legalized
 in a macro channel without rows. The macro halo was widened for that reason
 (verification document, Macros in the floorplan) after every layout in the
-table had been floorplanned. The other units have not been laid out (see the
-known issues).
+table had been floorplanned.
+
+A unit that stays over 40,000 cells at its smallest size is laid
+out as its sub-blocks, each with the port budgets that the whole-engine timing
+at b672a3b leaves it (verification document, Sub-block budgets). The encoder's
+packer `abz_enc_pack` passes at its full size, and commits 8caea1a and b68e4b7
+have the RTL of dcac9f2 and f2a26cd. The history copier `abz_inf_copy` fails
+setup by about 0.9 ns on its path from the history macros to `chunk_o`, of which
+596 ps are the clock insertion delay that the ideal-clock budgets leave out
+(verification document, Layout results). The other units have not been laid out
+(see the known issues).
 
 ## Known issues
 
@@ -265,7 +278,7 @@ here as KNOWN and does not fail on it.
 | Whole-engine synthesis (`make synth`) | done, not on the last RTL | `abz_top` was synthesized and timed at dec7b5b and b672a3b (table above). The two decompressor path changes made after b672a3b (35d5f4a, 26d2024) were measured only in unit runs, so the engine at the head has no whole-engine run of its own |
 | Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone. Its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`, full) has not been laid out. The encoder, the literal/length build (33,550 cells at 32 symbols), the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. Not passing: the history copier (`abz_inf_copy`, 64 macros) fails setup by about 0.9 ns from the history macros to `chunk_o`, of which 596 ps are clock insertion delay that the ideal-clock budgets leave out. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
 | Gate-level checks (`make gate`) | done on the dec7b5b netlist | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 450 s at 12.0 GB, run 149 s, 49 output bits known). The head has changed since that netlist (b672a3b and the two decompressor path changes), and its netlist has not been simulated. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
