@@ -92,17 +92,21 @@ module tb_top;
   end
 
   // Nothing is offered or accepted before the internal reset ends
+  // The check skips time 0. With random initial values clk can start at 1, and its initial
+  // block then gives a falling edge at time 0, before rst_ni has been asserted.
   always @(negedge clk) begin
-    if (!ctl.rst_ni || high_edges < 2) begin
-      if ({axi.awvalid, axi.wvalid, axi.arvalid, axi.rready, axi.bready} != 0) begin
-        abz_error($sformatf("AXI manager valid or ready high in reset (cycle %0d)", ctl.cycle));
+    if ($time != 0) begin
+      if (!ctl.rst_ni || high_edges < 2) begin
+        if ({axi.awvalid, axi.wvalid, axi.arvalid, axi.rready, axi.bready} != 0) begin
+          abz_error($sformatf("AXI manager valid or ready high in reset (cycle %0d)", ctl.cycle));
+        end
+        if ({axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid} != 0) begin
+          abz_error($sformatf("AXI-Lite ready or valid high in reset (cycle %0d)", ctl.cycle));
+        end
+        if (ctl.irq != 0) abz_error($sformatf("irq_o 0x%02h in reset (cycle %0d)", ctl.irq, ctl.cycle));
+      end else if (high_edges == 2 && {axil.awready, axil.wready, axil.arready} != 0) begin
+        abz_error("AXI-Lite ready high in the first cycle after reset");
       end
-      if ({axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid} != 0) begin
-        abz_error($sformatf("AXI-Lite ready or valid high in reset (cycle %0d)", ctl.cycle));
-      end
-      if (ctl.irq != 0) abz_error($sformatf("irq_o 0x%02h in reset (cycle %0d)", ctl.irq, ctl.cycle));
-    end else if (high_edges == 2 && {axil.awready, axil.wready, axil.arready} != 0) begin
-      abz_error("AXI-Lite ready high in the first cycle after reset");
     end
   end
 
