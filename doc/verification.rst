@@ -615,8 +615,15 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        double-bit error in the window, raw ring, match ring or history, or a
        parity error in the decode table, may fail the job only with
        ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
-       ``ECC_COUNT``. A double-bit error in a hash row must leave the job
-       correct, and its output is not compared with the reference model.
+       ``ECC_COUNT``. Both hash cases compress text behind a random first
+       group that recurs at position 4,000, so the row injected by group 0
+       is read from the RAM again by group 500 and must be counted (as
+       corrected for a single-bit error, as uncorrectable for a double-bit
+       error). A corrected row is used as corrected, so a single-bit error
+       there must leave the stream equal to the model's. A double-bit error
+       in a hash row must leave the job correct, and its output is not
+       compared with the reference model, because an uncorrectable row may
+       change the matches.
        After every injection the counters of the other five memories must be
        unchanged, a double-bit error must not count as corrected, and the
        ``CORRECTED`` field of the decode table must stay 0. Four cases count

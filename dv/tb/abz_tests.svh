@@ -735,6 +735,7 @@ class abz_test_ecc extends abz_test;
     inject_case(MemWindow, 1, OpCompress);
     inject_case(MemWindow, 0, OpCompress);
     inject_case(MemHash, 1, OpCompress);
+    inject_case(MemHash, 0, OpCompress);
     inject_case(MemRaw, 1, OpCompress);
     inject_case(MemMatch, 1, OpCompress);
     inject_case(MemHistory, 1, OpCompress, 1);
@@ -827,7 +828,8 @@ class abz_test_ecc extends abz_test;
       background.push_back(opcode == OpCompress ? decompress_job(0, plain, FrameZlib, 6) : compress_job(0, plain, FrameRaw));
     end
     // A fixed-code block writes no decode table, so the parity case needs dynamic blocks
-    data(memory == MemDecTab ? abz_data::DataText : abz_data::DataRuns, 8000, plain);
+    if (memory == MemHash) hash_source(plain);
+    else data(memory == MemDecTab ? abz_data::DataText : abz_data::DataRuns, 8000, plain);
     if (opcode == OpCompress) begin
       target.push_back(compress_job(1, plain, FrameZlib));
       target[0].verify = verify;
@@ -839,7 +841,7 @@ class abz_test_ecc extends abz_test;
     // Single-bit errors are corrected; a double-bit error fails the job when its word is used
     if ((!dual && memory != MemDecTab) || memory == MemHash) begin
       target[0].expect_kind = abz_job::ExpectOk;
-      target[0].skip_model = memory == MemHash;
+      target[0].skip_model = memory == MemHash && dual;
     end else begin
       target[0].expect_kind = abz_job::ExpectOkOrErr;
       target[0].expect_err = memory == MemDecTab ? ErrParity : ErrEccUncorr;
@@ -864,7 +866,41 @@ class abz_test_ecc extends abz_test;
     if (!dual && memory != MemDecTab && (uncorrectable != 0 || target[0].cqe.err != ErrNone)) begin
       abz_error($sformatf("%s counted as uncorrectable", target[0].label));
     end
+    if (memory == MemHash && (dual ? uncorrectable : corrected) == 0) begin
+      abz_error($sformatf("%s: the injected row is looked up again but no %s error was counted", target[0].label,
+                          abz_pick(dual, "uncorrectable", "corrected")));
+    end
   endtask
+
+  // Text behind a random first group that repeats at position 4000. The injection lands in a
+  // row of group 0, and group 500 looks up the same rows from the RAM. The head is drawn again
+  // while group 1 or 2 hashes to a row of group 0, because their inserts would overwrite that
+  // row through the forwarding path before any read.
+  function void hash_source(ref bytes_t plain);
+    bytes_t head;
+    bit [13:0] slots[8];
+    bit clash;
+    do begin
+      data(abz_data::DataRandom, 24, head);
+      data(abz_data::DataText, 8000, plain);
+      foreach (head[i]) plain[i] = head[i];
+      for (int i = 0; i < 16; i++) plain[4000+i] = head[i];
+      foreach (slots[p]) slots[p] = hash_slot(plain, p);
+      clash = 0;
+      for (int p = 8; p < 24; p++) begin
+        foreach (slots[q]) if (hash_slot(plain, p) == slots[q]) clash = 1;
+      end
+    end while (clash);
+  endfunction
+
+  // Bank and row of a position, from the hash rule
+  function bit [13:0] hash_slot(const ref bytes_t plain, input int p);
+    bit [31:0] word;
+    bit [31:0] product;
+    word = {plain[p+3], plain[p+2], plain[p+1], plain[p]};
+    product = word * 32'h9E3779B1;
+    return product[31:18];
+  endfunction
 
   // A ring row that the encoder reads exactly once: the first raw row of a stored block
   // below 65,535 bytes, or the first match row of a Huffman block. Each gives one event.
