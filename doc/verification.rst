@@ -309,7 +309,9 @@ otherwise until the first clock edge. While
 ``rst_ni`` is low, and until the second rising edge at which it is sampled
 high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
 and no interrupt is high. In the first cycle after reset the register port's
-ready outputs must still be low.
+ready outputs must still be low. The check skips a falling edge at time zero,
+which the clock gives when its random initial value is 1, because ``rst_ni``
+has not been asserted then.
 
 The assertion macros in ``rtl/include/abz_assert.svh`` hold every check of a
 module off until that module has seen its first reset, because its registers
