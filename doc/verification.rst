@@ -618,14 +618,20 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        parity error in the decode table, may fail the job only with
        ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
        ``ECC_COUNT``. Both hash cases compress text behind a random first
-       group that recurs at position 4,000, so the row injected by group 0
-       is read from the RAM again by group 500 and must be counted (as
-       corrected for a single-bit error, as uncorrectable for a double-bit
-       error). A corrected row is used as corrected, so a single-bit error
-       there must leave the stream equal to the model's. A double-bit error
-       in a hash row must leave the job correct, and its output is not
-       compared with the reference model, because an uncorrectable row may
-       change the matches.
+       group. The injection lands in the row of the lowest bank that group 0
+       writes, and the four bytes of the lane that claims it recur in the
+       same lane of group 500, amid random bytes. Group 500 therefore reads
+       that row from the RAM, the error must be counted (as corrected or as
+       uncorrectable), and the only match there depends on the row. A
+       corrected row is used as corrected, so a single-bit error must leave
+       the stream equal to the model's. A double-bit error must leave the job
+       correct, and its output is not compared with the reference model,
+       because an uncorrectable row is read as empty and may change the
+       matches. On seeds 16 and 1061 the double-bit case gives a stream that
+       differs from the model's (checked once with the comparison enabled in
+       a copy of the test), which shows that the contents of that row reach
+       the stream. Whether a single-bit error left uncorrected would change
+       the stream depends on the bit that is flipped.
        After every injection the counters of the other five memories must be
        unchanged, a double-bit error must not count as corrected, and the
        ``CORRECTED`` field of the decode table must stay 0. Four cases count

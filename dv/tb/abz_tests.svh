@@ -872,23 +872,43 @@ class abz_test_ecc extends abz_test;
     end
   endtask
 
-  // Text behind a random first group that repeats at position 4000. The injection lands in a
-  // row of group 0, and group 500 looks up the same rows from the RAM. The head is drawn again
-  // while group 1 or 2 hashes to a row of group 0, because their inserts would overwrite that
-  // row through the forwarding path before any read.
+  // Text behind a random first group. The injection lands in the row of the lowest bank that
+  // group 0 writes, claimed by its lane L. Four bytes from L recur at 4000 + L, amid random bytes,
+  // so group 500 reads that row from the RAM and only its lane L finds a match, which the row's
+  // contents decide. The source is drawn again when group 1 or 2 hashes to a row of group 0,
+  // because its insert would overwrite the row through the forwarding path before any read, or
+  // when a lower lane of group 500 takes the bank from lane L.
   function void hash_source(ref bytes_t plain);
     bytes_t head;
+    bytes_t middle;
     bit [13:0] slots[8];
+    int lane;
     bit clash;
     do begin
       data(abz_data::DataRandom, 24, head);
+      data(abz_data::DataRandom, 24, middle);
       data(abz_data::DataText, 8000, plain);
       foreach (head[i]) plain[i] = head[i];
-      for (int i = 0; i < 16; i++) plain[4000+i] = head[i];
-      foreach (slots[p]) slots[p] = hash_slot(plain, p);
+      foreach (middle[i]) plain[3992+i] = middle[i];
+
+      // Find the lane that claims the lowest bank in group 0
+      lane = 0;
+      foreach (slots[p]) begin
+        slots[p] = hash_slot(plain, p);
+        if (slots[p][13:10] < slots[lane][13:10]) lane = p;
+      end
+
+      // Repeat its four bytes, and end the repeat at the fifth
+      for (int k = 0; k < 4; k++) plain[4000+lane+k] = plain[lane+k];
+      if (plain[4000+lane+4] == plain[lane+4]) plain[4000+lane+4] ^= 8'h01;
+
       clash = 0;
       for (int p = 8; p < 24; p++) begin
         foreach (slots[q]) if (hash_slot(plain, p) == slots[q]) clash = 1;
+      end
+      for (int p = 4000; p < 4000 + lane; p++) begin
+        bit [13:0] slot = hash_slot(plain, p);
+        if (slot[13:10] == slots[lane][13:10]) clash = 1;
       end
     end while (clash);
   endfunction
