@@ -309,7 +309,9 @@ otherwise until the first clock edge. While
 ``rst_ni`` is low, and until the second rising edge at which it is sampled
 high, ``tb_top`` checks at every falling edge that no AXI valid or ready output
 and no interrupt is high. In the first cycle after reset the register port's
-ready outputs must still be low.
+ready outputs must still be low. The check skips a falling edge at time zero,
+which the clock gives when its random initial value is 1, because ``rst_ni``
+has not been asserted then.
 
 The assertion macros in ``rtl/include/abz_assert.svh`` hold every check of a
 module off until that module has seen its first reset, because its registers
@@ -615,8 +617,21 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        double-bit error in the window, raw ring, match ring or history, or a
        parity error in the decode table, may fail the job only with
        ``ECC_UNCORR`` or ``PARITY`` and must then be counted in
-       ``ECC_COUNT``. A double-bit error in a hash row must leave the job
-       correct, and its output is not compared with the reference model.
+       ``ECC_COUNT``. Both hash cases compress text behind a random first
+       group. The injection lands in the row of the lowest bank that group 0
+       writes, and the four bytes of the lane that claims it recur in the
+       same lane of group 500, amid random bytes. Group 500 therefore reads
+       that row from the RAM, the error must be counted (as corrected or as
+       uncorrectable), and the only match there depends on the row. A
+       corrected row is used as corrected, so a single-bit error must leave
+       the stream equal to the model's. A double-bit error must leave the job
+       correct, and its output is not compared with the reference model,
+       because an uncorrectable row is read as empty and may change the
+       matches. On seeds 16 and 1061 the double-bit case gives a stream that
+       differs from the model's (checked once with the comparison enabled in
+       a copy of the test), which shows that the contents of that row reach
+       the stream. Whether a single-bit error left uncorrected would change
+       the stream depends on the bit that is flipped.
        After every injection the counters of the other five memories must be
        unchanged, a double-bit error must not count as corrected, and the
        ``CORRECTED`` field of the decode table must stay 0. Four cases count
