@@ -2000,10 +2000,10 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - 50 min, 7.0 GB
    * - ``abz_inf_copy``, block of ``abz_inflate``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_copy``), commit b68e4b7
      - 21,577 in synthesis, with 64 macros, before 3,571 hold buffers
-     - not finished
+     - stopped in global routing with congestion
      - -809.3 at WC after global routing and its repair
      - not measured
-     - not finished
+     - 37 min to the stop, 1.6 GB
 
 Every layout in the table passes ``make pnr-check``. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
@@ -2065,10 +2065,11 @@ routing ended with no overflow. The peak of 7.0 GB was reached in detailed routi
 The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
 had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
 after global routing, and the repair of that stage left -809.3 ps on 128
-endpoints. Global routing ended with no overflow. The clock tree and global
-routing stages added 3,533 and 38 hold buffers. Detailed routing
-had started and the final check had not run when this table was written, so the
-routed figures and the run time are not given.
+endpoints. The clock tree and global routing stages added 3,533 and 38 hold
+buffers. The first global route had no overflow, but the incremental route after
+that repair ended with congestion (GRT-0116), which stopped the run after
+37 min at a peak of 1.6 GB, before detailed routing. The router wrote no
+congestion report, so the congested places were not read.
 The worst path runs from a history macro through the SECDED decode and the byte
 merge to ``chunk_o``, whose budget requires it by 1,590 ps:
 

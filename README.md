@@ -230,7 +230,7 @@ the parameters of its top module, as given in the first column.
 | `abz_huff_build`, distance build (`Symbols 30 NumRd 3`) | 25,833 | 1 | 25,743 of 25,743, 0 | +693.5, +1,282.3 | +21.0, +15.2 | 2e768ba | passes |
 | `abz_cmd_cpl`, block of `abz_cmd`, full | 16,228 | 10 | 17,439 of 17,439, 0 | +165.2, +598.3 | +40.4, +37.1 | 9f1755e | passes |
 | `abz_enc_pack`, block of `abz_enc`, full, sub-block budgets | 18,201 | 6 | 18,741 of 18,741, 0 | +1,029.9, +1,444.1 | +50.0, +15.3 | 8caea1a | passes |
-| `abz_inf_copy`, block of `abz_inflate`, full, sub-block budgets | 21,577 in synthesis | 64 | not finished | -809.3 at WC after global routing and its repair | not measured | b68e4b7 | fails setup |
+| `abz_inf_copy`, block of `abz_inflate`, full, sub-block budgets | 21,577 in synthesis | 64 | stopped in global routing, congestion | -809.3 at WC after global routing and its repair | not measured | b68e4b7 | fails setup |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -246,8 +246,9 @@ at b672a3b leaves it (verification document, Sub-block budgets). The encoder's
 packer `abz_enc_pack` passes at its full size, and commits 8caea1a and b68e4b7
 have the RTL of dcac9f2 and f2a26cd. The history copier `abz_inf_copy` fails
 setup by about 0.9 ns on its path from the history macros to `chunk_o`, of which
-596 ps are the clock insertion delay that the ideal-clock budgets leave out
-(verification document, Layout results). The other units have not been laid out
+596 ps are the clock insertion delay that the ideal-clock budgets leave out, and
+its run stopped in global routing with congestion (verification document,
+Layout results). The other units have not been laid out
 (see the known issues).
 
 ## Known issues
@@ -262,7 +263,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum`, `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes too, as a block with the default port budget, and so does the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. The command processor (31,426 cells at `Queues 1 Tags 2`), the read engine (36,607 cells at its reduced size), the encoder, the literal/length build, the match finder, the decoder and the token buffer have no layout (verification document, Layout results) |
-| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run had not finished detailed routing when recorded. The match finder's hash and selection have budgets but no layout |
+| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run then stopped in global routing with congestion (GRT-0116) after the repair, before detailed routing. The match finder's hash and selection have budgets but no layout |
 | Gate-level checks (`make gate`) | done on the dec7b5b netlist | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at dec7b5b (1.11 million cells), built hierarchically in 26 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 450 s at 12.0 GB, run 149 s, 49 output bits known). The head has changed since that netlist (b672a3b and the two decompressor path changes), and its netlist has not been simulated. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. The SG walkers are not in any proof |
