@@ -2121,8 +2121,8 @@ synthesis:
   is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
   cells at c3bcc7b.
 * The match finder's hash (``abz_lz_hash``, 18,631 cells) and selection
-  (``abz_lz_select``, 3,800 cells) have their budgets but were not laid out,
-  because the copier's run held the layout slot.
+  (``abz_lz_select``, 3,800 cells) have their budgets but were not laid out
+  for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and it has
   not been synthesized at a reduced symbol count.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
