@@ -133,47 +133,41 @@ wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
 for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
 slack is that of the worst path ending in it. The cells are counted after
-buffering. The engine was synthesized twice: at dec7b5b, and at b672a3b after
-the tree build split, the measured RAM rule, the checksum split and the
-shorter dynamic-table wait. Yosys took 1 h 13 min and 1 h 11 min at a peak of
-6.0 and 5.9 GB, and the timing report 22 min each, most of it buffering.
+buffering. The table gives the run at 76618b8, whose RTL is that of the head,
+beside the two runs before it. Yosys took 45 min at a peak of 5.9 GB, and the
+timing report 15 min, 10 min of it buffering.
 
-| Unit | Cells | Area (um2) | Macros | Slack (ps), dec7b5b | Slack (ps), b672a3b |
-|---|---:|---:|---:|---:|---:|
-| `abz_lz_match` | 276,013 | 143,097 | 387 | +1,139.3 | +1,101.1 |
-| `abz_tok_buf` | 87,236 | 113,172 | 368 | +1,583.8 | +1,671.5 |
-| `abz_huff_tree` | 213,913 | 27,887 | 15 | +688.6 | +942.7 |
-| `abz_enc` | 93,807 | 21,429 | 40 | +1,285.4 | +1,345.3 |
-| `abz_deflate` (the four above and the checksum) | 682,346 | 307,024 | 810 | +688.6 | +942.7 |
-| `abz_inf_dec` | 215,209 | 26,676 | 8 | +85.9 | +35.9 |
-| `abz_inf_copy` | 21,407 | 20,354 | 64 | +388.9 | +456.9 |
-| `abz_inflate` (decoder, copier, checksum) | 249,165 | 48,644 | 72 | -12.5 | +35.9 |
-| `abz_dma_rd` | 125,170 | 21,774 | 40 | +1,007.0 | +1,017.4 |
-| `abz_dma_wr` | 80,646 | 10,392 | 3 | +1,343.0 | +1,325.8 |
-| `abz_cmd` | 60,092 | 8,392 | 10 | +1,223.9 | +1,229.0 |
-| `abz_verify` | 21,865 | 2,897 | 0 | +1,495.5 | +1,396.6 |
-| `abz_integrity` | 1,211 | 160 | 0 | +838.2 | +907.1 |
-| `abz_top` | 1,221,678 | 399,402 | 935 | -12.5 | +35.9 |
+| Unit | Cells | Area (um2) | Macros | Slack (ps), b672a3b | Slack (ps), f2a26cd | Slack (ps), 76618b8 |
+|---|---:|---:|---:|---:|---:|---:|
+| `abz_lz_match` | 276,356 | 143,139 | 387 | +1,101.1 | +1,135.3 | +1,135.3 |
+| `abz_tok_buf` | 87,238 | 113,172 | 368 | +1,671.5 | +1,671.5 | +1,671.5 |
+| `abz_huff_tree` | 212,450 | 27,748 | 15 | +942.7 | +942.7 | +942.7 |
+| `abz_enc` | 93,805 | 21,429 | 40 | +1,345.3 | +1,345.3 | +1,345.3 |
+| `abz_deflate` (the four above and the checksum) | 681,227 | 306,927 | 810 | +942.7 | +942.7 | +942.7 |
+| `abz_inf_dec` | 214,817 | 26,623 | 8 | +35.9 | -119.1 | +342.1 |
+| `abz_inf_copy` | 21,403 | 20,353 | 64 | +456.9 | +484.4 | +484.4 |
+| `abz_inflate` (decoder, copier, checksum) | 249,020 | 48,619 | 72 | +35.9 | -119.1 | +342.1 |
+| `abz_dma_rd` | 125,101 | 21,770 | 40 | +1,017.4 | +1,017.4 | +861.1 |
+| `abz_dma_wr` | 80,646 | 10,391 | 3 | +1,325.8 | +1,325.8 | +1,325.8 |
+| `abz_cmd` | 60,357 | 8,422 | 10 | +1,229.0 | +1,282.9 | +1,282.9 |
+| `abz_verify` | 21,865 | 2,897 | 0 | +1,396.6 | +1,396.6 | +1,396.6 |
+| `abz_integrity` | 1,211 | 160 | 0 | +907.1 | +922.7 | +922.7 |
+| `abz_top` | 1,220,616 | 399,308 | 935 | +35.9 | -119.1 | +342.1 |
 
-Cells, area and macros are those of b672a3b. The tree builder has 11 fewer
-macros there, because the measured rule maps its arrays to fewer, larger
-register files. At dec7b5b two paths failed, by 12.5 and 9.9 ps, from the
-copier's history read through its SECDED correction and output merge into the
-CRC-32 register of the decompressor's checksum. At b672a3b the same paths meet
-timing, and the worst path of the engine (+35.9 ps) runs from the table
-build's sort position through the rank prefix into its sorted-symbol array.
-Both paths were shortened after that run (commits 35d5f4a and 26d2024): the
-checksum input is now registered, and the table build forms the in-range mask
-of each sort step a cycle ahead. Neither change adds a cycle, and neither has
-been through a whole-engine run (decompression document, Synthesis).
-
-The header parse meets timing in both runs. At b672a3b its worst path from
-the bit window through the code-length decode into the waiting symbols has
-+342.4 ps, and its worst path into the table build +77.0 ps. The worst path
-through the decoder's distance table has +677.7 ps. The worst hold slack
-before clock tree synthesis is -0.1 ps, at a register-file macro's write data,
-which layout repairs after clock tree synthesis. An earlier run at a7d6132,
-with a single-cycle code-length decode, had -1,199.3 ps on the header parse.
+At 76618b8 every path meets 3 ns, and the worst path of the engine (+342.1 ps)
+runs in the header parse, from the pending-symbol valid flag into the pending
+run end. The run at f2a26cd failed by 119.1 ps (total -85.7 ns) from the table
+build's sort position through the 288-way length select and the rank prefix
+into its sorted-symbol array. The table build now reads the lengths of each
+sort step a cycle ahead (commit d7ed248), which adds no cycle and takes the
+select off that path. The tree builder's node queue fix (3d1c5cc) changes one
+compare. The worst path through the decoder's distance table has +677.7 ps.
+The worst hold slack before clock tree synthesis is -0.1 ps, at a
+register-file macro's write data, which layout repairs after clock tree
+synthesis. The first whole-engine run, at dec7b5b, failed by 12.5 ps from the
+copier's history read into the decompressor's CRC-32 register, which has been
+registered since. An earlier run at a7d6132, with a single-cycle code-length
+decode, had -1,199.3 ps on the header parse.
 
 The RAM rule was then changed to count 0.80 um2 a flop bit and a 2 um halo
 around each macro (verification document, Synthesis and layout). The two
@@ -276,8 +270,8 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Whole-engine synthesis (`make synth`) | done, not on the last RTL | `abz_top` was synthesized and timed at dec7b5b and b672a3b (table above). The two decompressor path changes made after b672a3b (35d5f4a, 26d2024) were measured only in unit runs, so the engine at the head has no whole-engine run of its own |
-| Timing at 3 ns | met at b672a3b, before layout | The whole-engine run at b672a3b has +35.9 ps at WC after buffering, with no failing path. The run at dec7b5b failed by 12.5 ps on the copier-to-checksum path, which is now registered. These are synthesis figures; only the units in the layout table have routed timing |
+| Whole-engine synthesis (`make synth`) | done at 76618b8 | `abz_top` was synthesized and timed at 76618b8, whose RTL is that of the head (table above). Later commits change no RTL |
+| Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. Not passing: the history copier (`abz_inf_copy`, 64 macros) fails setup by about 0.9 ns from the history macros to `chunk_o`, of which 596 ps are clock insertion delay that the ideal-clock budgets leave out. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run then stopped in global routing with congestion (GRT-0116) after the repair, before detailed routing. |
