@@ -710,7 +710,12 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        came from a run of new seeds, in which one compress job each got a code
        that was not a Huffman code of its counts. The tree builder's node queue
        wrapped short of its banks there. They pass since that fix and stay in
-       the list
+       the list. A second run of new seeds on the fixed tree builder passed
+       all 221 runs: ``random_long`` seeds 1061 to 1131, ``random`` 1061 to
+       1130, and ``fuzz``, ``sg``, ``verify_mix`` and ``long_short`` 1061 to
+       1080, each run as ``build/top/Vtb_top +verilator+rand+reset+2
+       +verilator+seed+<n> +TEST=<test> +SEED=<n>`` on a build with the flags
+       of ``make test-top``, two at a time, in 54 minutes
    * - ``fuzz_wide``
      - 250 damaged streams per seed, from a fixed generator for each seed
        (seeds 1 to 8 give 2,000 streams), over raw, zlib and gzip framing and
