@@ -596,27 +596,24 @@ Synthesis
 ---------
 
 The decompressor is timed as part of the whole engine (``make synth``, ASAP7,
-slow corner, 3 ns, high-fanout nets buffered). In the run at commit dec7b5b
-the decoder ``abz_inf_dec`` has +85.9 ps and the copier ``abz_inf_copy``
-+388.9 ps. The header parse has +310.7 ps from the bit window through the
-code-length decode into the waiting symbols, and the worst path through the
-distance table has +729.1 ps. Two paths of that run failed by up to 12.5 ps,
-from a history macro through the ECC decoder and the output merge into the
-CRC-32 input of the checksum unit. The checksum input is now registered in
-``abz_inflate`` ahead of the checksum unit. Because the trailer already waited
-two spare cycles for the checksum, no cycle was added. A run of the unit alone
-(``make synth SYN_TOP=abz_inflate``, commit 35d5f4a) gives +1,007.0 ps on that
-path, now ending at the new register.
+slow corner, 3 ns, high-fanout nets buffered). In the run at commit 76618b8 the
+decoder ``abz_inf_dec`` has +342.1 ps and the copier ``abz_inf_copy``
++484.4 ps. The worst path of the decoder, which is also the worst of the
+engine, runs in the header parse from the pending-symbol valid flag through the
+code-length decode into the pending run end. The worst path through the
+distance table has +677.7 ps.
 
-That unit run had -91.0 ps on another path, from the literal/length count of
-the header into the sorted-symbol array of the table build, through the
-count compare of every sort lane and the rank prefix. The table build now
-takes the count at its start and forms the in-range mask of each sort step a
-cycle ahead. ``make synth SYN_TOP=abz_inf_tab`` moves the worst path from the
-count from -806.9 ps (with the 1,000 ps port budget) to +1,916.4 ps into the
-new count register, and the worst register-to-register path of the block from
--34.2 ps to +26.1 ps. The remaining longest path runs from the lengths through
-the 288-way length select and the rank prefix into the sorted array.
+Two earlier runs failed. At dec7b5b two paths failed by up to 12.5 ps, from a
+history macro through the ECC decoder and the output merge into the CRC-32
+input of the checksum unit. The checksum input is now registered in
+``abz_inflate`` ahead of the checksum unit. Because the trailer already waited
+two spare cycles for the checksum, no cycle was added. At f2a26cd the table
+build failed by 119.1 ps from its sort position through the 288-way select of
+the lengths and the rank prefix into the sorted-symbol array. The table build
+now reads the lengths of each sort step, and forms the step's in-range mask,
+a cycle ahead, in the limits cycles for the first step, when the lengths are
+already final. The rank prefix alone is left on that path, which has +399.5 ps
+at 76618b8, and no cycle was added.
 
 No path of the decode loop is among the ten worst of the whole-engine run. The loop runs from the
 window register through the distance bit count of one offset, the select by

@@ -1989,19 +1989,22 @@ to add delay on them.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-``make synth`` of ``abz_top`` ran at commits dec7b5b and b672a3b on a machine
-shared with other work. Yosys took 1 h 13 min and 1 h 11 min at a peak of 6.0
-and 5.9 GB for about 1.10 million cells, and the timing report took 22 min
-each, of which buffering took 18 to 19 min. The report keeps its buffered
-netlist, so ``make synth-report SYN_REUSE=1`` prints it again in about 5 min.
-The README gives cells, area, macros and slack of every unit from both runs.
+``make synth`` of ``abz_top`` ran at commits dec7b5b, b672a3b, f2a26cd and
+76618b8 on a machine shared with other work. Yosys took 45 to 73 min at a peak
+of 5.9 to 6.0 GB for about 1.10 million cells, and the timing report 15 to 29
+min, most of it buffering. The report keeps its buffered netlist, so ``make
+synth-report SYN_REUSE=1`` prints it again in about 5 min. The README gives
+cells, area, macros and slack of every unit from the last three runs.
 
-At dec7b5b the engine failed by 12.5 ps (total -22.4 ps) on two paths from the
-copier's history read into the decompressor's CRC-32 register. At b672a3b
-every path meets 3 ns, with +35.9 ps on the table build's sort. Both paths were
-changed after that run, as the decompression document describes under
-Synthesis, and the changes were measured only in unit runs of ``abz_inflate``
-and ``abz_inf_tab``. The header parse meets timing in both runs.
+At dec7b5b the engine failed by 12.5 ps on two paths from the copier's history
+read into the decompressor's CRC-32 register, which is registered since. At
+b672a3b every path met 3 ns, with +35.9 ps on the table build's sort. At
+f2a26cd the same sort path failed by 119.1 ps (total -85.7 ns over its
+endpoints), after a change that formed only the in-range mask of each sort
+step a cycle ahead. At 76618b8, where the lengths of each step are read a
+cycle ahead too, every path meets 3 ns. The worst path of the engine is then
+in the header parse (+342.1 ps), and the worst path into the sorted-symbol
+array has +399.5 ps. The header parse meets timing in all four runs.
 
 Earlier runs synthesized the units one by one, because the first whole-engine
 runs ran out of memory or time before hierarchical synthesis was used.
