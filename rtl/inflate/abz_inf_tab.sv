@@ -649,10 +649,13 @@ module abz_inf_tab
         state_q == TabSort |-> sort_in_range_q[i] == ((10'(sort_idx_q) + 10'(i)) < 10'(nsyms_q)))
   end
 
+  // A new header clears the lengths under a build that the decoder has given up, and restarts
+  // the build, so the lengths read a cycle ahead are checked only while the lengths hold
   for (genvar i = 0; i < SortLanes; i++) begin : gen_sort_len_check
-    `ABZ_ASSERT(
-        TabSortLen_A,
-        state_q == TabSort && sort_in_range_q[i] |-> sort_len_q[i] == lens_i[sort_idx_q+rank_t'(i)])
+    `ABZ_ASSERT(TabSortLen_A,
+                state_q == TabSort && sort_in_range_q[i] && $stable(
+                    lens_i
+                ) |-> sort_len_q[i] == lens_i[sort_idx_q+rank_t'(i)])
     `ABZ_ASSERT(TabSortLenIdle_A, state_q == TabSort && !sort_in_range_q[i] |-> sort_len_q[i] == '0)
   end
 
