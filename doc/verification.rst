@@ -2549,12 +2549,30 @@ machine apart from a two-core CI run: the compile took 450 s at a peak of
 reset every one of the 49 ready, valid and ``irq_o`` bits of the ports was
 known, and the check passed.
 
+The same command ran on the netlist of the whole-engine run at 76618b8
+(1,100,746 cells in 343 modules, 935 RAM macros), with ``GATE_MEM_FLOOR_MB=3072``,
+beside that run's timing report and other jobs. It made 28 blocks of 2,485 to
+196,066 cells and left 36,462 cells to the testbench build. The three largest
+blocks, the decoder, the tree builder and the match finder's table, took 240,
+240 and 200 s at a peak of at most 3.30 GB, and the testbench build 118 s and
+1.08 GB. ``smoke:1`` passed in 38 s (7 jobs checked) and ``verify_errors:22``
+in 396 s (16 jobs checked). Reset from X in Icarus on that netlist passed, with
+its 49 output bits known: the compile took 335 s at 11.9 GB and the run 94 s
+at 4.4 GB, and a Verilator build of the unit testbenches ran beside it. The
+record checker of the command processor is not bound in this run either.
+
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
 
    * - Netlist
      - Checks
      - Result, time, peak memory
+   * - ``abz_top``, commit 76618b8 (1,100,746 cells, 343 modules, 935
+       macros), hierarchical, 28 blocks
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
+     - Passed. Blocks at most 240 s and 3.30 GB each, two at a time.
+       Testbench build 118 s and 1.08 GB, runs 38 s and 396 s. Icarus
+       compile 335 s at 11.9 GB, run 94 s
    * - ``abz_top``, commit dec7b5b (1,110,340 cells, 330 modules, 946
        macros), hierarchical, 26 blocks
      - ``smoke:1``, ``verify_errors:22``
