@@ -1534,12 +1534,13 @@ with or without the macros. Its two figures are measured:
   and ``SYN_PARAMS="Width 64 Depth 64 FlopsOnly 1"`` gave 23,567 cells and
   3,271.9 um2 (0.799 um2 a bit). The shapes 288 x 6 and 46 x 32 gave 0.800
   and 0.783 um2 a bit.
-* A macro costs its LEF size grown by 2 um on every side. The 2 um is
-  ``MACRO_PLACE_HALO`` in ``syn/config.mk``, which the floorplan passes to the
-  macro placer and blocks for standard cells. A ``fakeregfile_32x46`` thus
-  takes 10.08 x 20.80 um instead of 6.08 x 16.80 um. No laid-out unit contains
-  a macro yet, so this figure comes from the flow settings and not from a
-  measured layout.
+* A macro costs its LEF size grown by 2 um on every side, the
+  ``MACRO_PLACE_HALO`` of ``syn/config.mk`` when the rule was set. A
+  ``fakeregfile_32x46`` thus takes 10.08 x 20.80 um instead of 6.08 x 16.80 um.
+  The floorplan has since widened the halo at the pin sides to 10 um (Macros in
+  the floorplan), which the rule does not count, so it favours macros more than
+  the layouts do. The arrays near the break-even point have not been checked
+  again with the wider halo.
 
 An instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
 comment, and so does every other array of storage left in flops. A RAM FIFO

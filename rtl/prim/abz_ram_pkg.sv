@@ -8,8 +8,8 @@ package abz_ram_pkg;
   localparam int unsigned FlopBitArea = 80;
   localparam int unsigned MaxFlopBits = 4096;
 
-  // Halo in 0.01 um on every side of a macro. It is MACRO_PLACE_HALO of syn/config.mk, which
-  // the floorplan passes to the macro placer and also blocks for standard cells.
+  // Halo in 0.01 um on every side of a macro, as MACRO_PLACE_HALO of syn/config.mk had it when
+  // the rule was measured. The floorplan now keeps 10 um at the pin sides, which is not counted.
   localparam int unsigned MacroHalo = 200;
 
   // Macro kinds with their shapes and LEF sizes in 0.01 um. The one-port RAM wrapper may use
