@@ -1369,7 +1369,7 @@ Results
 ~~~~~~~
 
 The figures below come from ``make test`` followed by ``make coverage`` in ``.ci/run`` at
-commit 35d5f4a, over the 58 runs of the regression (seven unit testbenches, 48 top-level runs and
+commit 78ba76a, over the 69 runs of the regression (seven unit testbenches, 59 top-level runs and
 three runs of the macro build), all of which passed. The macro models under ``rtl/prim/asap7``
 are not scored.
 
@@ -1395,19 +1395,19 @@ are not scored.
      - met
    * - dma
      - 652 / 652 (100.0%)
-     - 226 / 232 (97.4%)
+     - 228 / 232 (98.3%)
      - met
    * - enc
      - 633 / 635 (99.7%)
      - 191 / 192 (99.5%)
      - met
    * - huff_tree
-     - 919 / 919 (100.0%)
-     - 336 / 338 (99.4%)
+     - 922 / 922 (100.0%)
+     - 338 / 340 (99.4%)
      - met
    * - inflate
-     - 1347 / 1347 (100.0%)
-     - 434 / 440 (98.6%)
+     - 1359 / 1359 (100.0%)
+     - 437 / 442 (98.9%)
      - met
    * - integrity
      - 18 / 18 (100.0%)
@@ -1430,8 +1430,8 @@ are not scored.
      - 28 / 28 (100.0%)
      - met
    * - total
-     - 5318 / 5341 (99.6%)
-     - 1838 / 1864 (98.6%)
+     - 5333 / 5356 (99.6%)
+     - 1845 / 1868 (98.8%)
      -
 
 ``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
@@ -1510,10 +1510,9 @@ reason), or if a row did not run.
      - The line is in a simulation-only checker of the write engine, and the extra loop pass
        writes an array element that does not exist
 
-The last full ``make mutants`` (commit 35d5f4a, in ``.ci/run`` on two cores of a shared
-machine) killed 34 rows, proved 4 equivalent and waived 2, in 1,971 s. No row survived or failed
-to run. M21, waived in that run, was killed later by the decompressor unit testbench in
-``MUTANT_ONLY=M21 make mutants``, which is not a full run.
+The last full ``make mutants`` (commit 78ba76a, in ``.ci/run`` on six cores of a shared
+machine) killed 35 rows, proved 4 equivalent and waived 1, in 595 s. No row survived or failed
+to run. The run before it (35d5f4a, two cores) took 1,971 s, with M21 still waived.
 
 Synthesis and layout
 --------------------

@@ -118,8 +118,8 @@ testbench or a unit synthesis.
 | Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
-| RTL line and branch coverage, all tests | 99.6% and 98.6%, and 22 of 22 cover points | 90% | `make coverage` |
-| Mutants killed, proved equivalent or waived | 35 killed, 4 proved equivalent with eqy, 1 waived of 40 (M21 killed by `MUTANT_ONLY=M21 make mutants`, the other rows in the last full run at 35d5f4a) | every row killed or proved, at most 2 waived | `make mutants` |
+| RTL line and branch coverage, all tests | 99.6% and 98.8%, and 22 of 22 cover points | 90% | `make coverage` |
+| Mutants killed, proved equivalent or waived | 35 killed, 4 proved equivalent with eqy, 1 waived of 40 | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
@@ -276,7 +276,7 @@ here as KNOWN and does not fail on it.
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row). The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run then stopped in global routing with congestion (GRT-0116) after the repair, before detailed routing. |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 only in one assertion and one comment of the RTL. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
-| CI on 2 cores | measured, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores and shared memory and disk, so the figure for an idle machine is likely lower; an idle machine was not available |
+| CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
