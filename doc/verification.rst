@@ -2226,10 +2226,18 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - -809.3 at WC after global routing and its repair
      - not measured
      - 37 min to the stop, 1.6 GB
+   * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets (``make pnr PNR_TOP=abz_lz_select PNR_CORES=1``), commit 78ba76a
+     - 4,518
+     - 4,947 of 4,947 nets, 0
+     - +794.4, +1,589.9
+     - -9.9, -10.0 (fails)
+     - 21 min, 1.8 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
-(below). The first three were
+(below), and the selection finished with 10 ps of negative hold at both
+corners, which its synthesis had shown before layout (-8.7 ps); the failing
+path was not read. The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
