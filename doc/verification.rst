@@ -2379,9 +2379,8 @@ synthesis:
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
   cells at c3bcc7b.
-* The match finder's hash (``abz_lz_hash``, 18,631 cells) and selection
-  (``abz_lz_select``, 3,800 cells) have their budgets but were not laid out,
-  for lack of time.
+* The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
+  was not laid out, for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
   at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells
