@@ -67,8 +67,12 @@ proc boundary_loads {pin prefix} {
   return $loads
 }
 
+# Escape the brackets of generate scopes in the instance name, but not the pin's bus index,
+# which a macro pin such as wdata_in[25] needs unescaped
 proc find_flat_pin {name} {
-  return [get_pins -quiet [string map {[ \\[ ] \\]} $name]]
+  set cut [string last / $name]
+  set instance [string map {[ \\[ ] \\]} [string range $name 0 [expr {$cut - 1}]]]
+  return [get_pins -quiet $instance/[string range $name [expr {$cut + 1}] end]]
 }
 
 proc group_of {bit} {
