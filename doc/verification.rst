@@ -1986,6 +1986,23 @@ files. The tag and the bits driven straight from a flop of the selection arrive
 earlier than that at BC (-8.7 ps hold slack before layout), so the layout has
 to add delay on them.
 
+The other blocks that are laid out apart take their budgets from the engine run
+at 76618b8 with the same target: the read engine's read channel
+(``u_dma_rd.u_csrc.u_data``) and list walker (``u_dma_rd.u_csrc.u_walk``), the
+command processor's blocks, the encoder's control and pipeline, the match
+finder's table and window, the token buffer's history block and the decoder's
+blocks. Loading and timing the engine took under 2 min, and each block a few
+seconds more. These budgets are given only in ``syn/constraint.sdc``, each with
+the pin outside the block that sets it. Each block's combinational paths are
+listed there with their delay in synthesis against the time their budgets leave.
+The tightest are in the decoder's distance table, from ``window_i`` to
+``step_o`` (1,123 of 1,690 ps) and to ``rank_o`` (621 of 1,190 ps). A port that
+meets only the engine's own ports or a constant (``r_data_i`` of the read
+channel, the register interface of ``abz_cmd_regs``) keeps the default budget.
+The target looks up the pins of a macro with the brackets of its bus index left
+unescaped, because such a pin (``wdata_in[25]``) was not found otherwise. None
+of the four blocks in the table above has a macro pin at its boundary.
+
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
