@@ -1658,7 +1658,9 @@ so the clock tree stage puts a chain of hold buffers in front of every such
 pin. The completion block of the command processor, with ten macros, needed
 3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
 instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
-to 50% for the repair at the clock tree and global routing stages.
+to 50% for the repair at the clock tree and global routing stages. Before the clock tree stage, the same script puts a buffer on every net that
+joins an input port straight to an output port, because the flow leaves such a
+net without a cell and its hold repair cannot be relied on to buffer it.
 
 Sub-block budgets
 ~~~~~~~~~~~~~~~~~
@@ -2232,12 +2234,17 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +794.4, +1,589.9
      - -9.9, -10.0 (fails)
      - 21 min, 1.8 GB
+   * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets, feedthroughs buffered (``make pnr PNR_TOP=abz_lz_select PNR_CORES=2``), commit c7927eb
+     - 4,519
+     - 4,948 of 4,948 nets, 0
+     - +792.3, +1,592.4
+     - +2.6, +1.4
+     - 17 min, 2.0 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
-(below), and the selection finished with 10 ps of negative hold at both
-corners, which its synthesis had shown before layout (-8.7 ps); the failing
-path was not read. The first three were
+(below). The selection finished at 78ba76a with 10 ps of negative hold at
+both corners and passes at c7927eb (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
 operating system when other jobs ran the machine out of memory. The run time is
@@ -2333,6 +2340,21 @@ would still miss by about 300 ps, on wire and placement delay that the
 synthesis figure (+186.8 ps) does not hold. The copier is not laid out again
 with these budgets. Either the budgets have to account for the insertion delay,
 or the path to ``chunk_o`` has to be shortened in the RTL.
+
+The selection failed hold at 78ba76a on one path only, from ``out_ctl_i[130]``
+to ``grp_o[173]``, a bit of the tag that ``grp_o`` passes through. The input
+arrives 40 ps after the clock and the output must hold until 50 ps after it,
+so the path needs 10 ps of delay. Synthesis had put a buffer on each of the four
+feedthroughs (``out_ctl_i[127:130]`` to ``grp_o[170:173]``), but
+``remove_buffers`` in timing-driven global placement takes them out and
+``buffer_ports`` leaves a net between two ports alone. The four nets thus
+reached the clock tree stage without a cell. Its hold repair put a buffer on
+three of them and stopped on the fourth with ``RSZ-0066``, and the log gives no
+reason. Because both ends are ports, the clock insertion delay does not enter
+this path, and the budgets were left as they are. ``syn/repair_buffers.tcl``
+now puts a ``BUFx2_ASAP7_75t_R`` on every such net before clock tree synthesis.
+At c7927eb the clock tree stage found 225 hold endpoints, added 288 buffers and
+left none failing, and global routing found none.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
