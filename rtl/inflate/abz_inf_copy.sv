@@ -65,6 +65,7 @@ module abz_inf_copy
   logic                                 b_drop_q;
   err_e                                 b_err_q;
   logic     [       PosW-1:0]           b_err_pos_q;
+  logic                                 b_quiet;
   // Flops, as the bypass shifts in up to eight bytes and reads eight bytes in every cycle
   logic     [RecentBytes-1:0][     7:0] recent_q;
   logic     [           63:0]           asm_q;
@@ -213,6 +214,13 @@ module abz_inf_copy
   logic             needs_out;
   logic [15:0][7:0] hist_bytes;
 
+  // Output stage
+  chunk_t           chunk;
+  logic             out_push;
+  logic             out_room;
+  ecc_evt_t         ecc_evt;
+  ecc_evt_t         ecc_evt_q;
+
   always_comb begin
     logic odd;
     logic hi_used;
@@ -239,19 +247,37 @@ module abz_inf_copy
     needs_out = b_q.job_end || (emit_n != '0);
   end
 
-  assign b_fire = b_valid_q && (chunk_ready_i || !needs_out);
+  // The writer waits only on the full flag of the output stage, never on chunk_ready_i. An item
+  // that fails ECC waits as well, so that neither the downstream ready nor the SECDED result
+  // reaches tok_ready_o or the history read address.
+  assign b_quiet  = !b_q.job_end && (b_drop_q || b_q.nbytes == '0);
+  assign b_fire   = b_valid_q && (out_room || b_quiet);
+  assign out_push = b_fire && needs_out;
 
-  assign chunk_valid_o = b_valid_q && needs_out;
-  assign chunk_o.data = emit_data;
-  assign chunk_o.nbytes = b_q.job_end ? 4'd0 : emit_n;
-  assign chunk_o.last = b_q.job_end;
-  assign chunk_o.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
-  assign chunk_o.consumed       = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
-                                        PosW'(7) >> 3);
-  assign chunk_o.check = b_q.check;
-  assign chunk_o.isize = b_q.isize;
-  assign chunk_o.framing = framing_q;
-  assign chunk_o.tag = tag_q;
+  assign chunk.data = emit_data;
+  assign chunk.nbytes = b_q.job_end ? 4'd0 : emit_n;
+  assign chunk.last = b_q.job_end;
+  assign chunk.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
+  assign chunk.consumed = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
+                                 PosW'(7) >> 3);
+  assign chunk.check = b_q.check;
+  assign chunk.isize = b_q.isize;
+  assign chunk.framing = framing_q;
+  assign chunk.tag = tag_q;
+
+  // Register the chunk after the SECDED correction
+  abz_skid #(
+      .T(chunk_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room),
+      .in_data_i  (chunk),
+      .out_valid_o(chunk_valid_o),
+      .out_ready_i(chunk_ready_i),
+      .out_data_o (chunk_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,14 +377,25 @@ module abz_inf_copy
   always_comb begin
     logic odd;
     logic hi_used;
-    odd            = b_q.src_addr[3];
-    hi_used        = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
-    hist_ecc_evt_o = '0;
+    odd     = b_q.src_addr[3];
+    hi_used = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
+    ecc_evt = '0;
     if (b_fire && b_q.copy && b_q.from_hist && !b_drop_q && b_q.nbytes != '0) begin
-      hist_ecc_evt_o.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
-      hist_ecc_evt_o.uncorrectable = ecc_fail;
+      ecc_evt.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
+      ecc_evt.uncorrectable = ecc_fail;
     end
   end
+
+  // Register the ECC events, which reach the counters one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_evt_q <= '0;
+    end else begin
+      ecc_evt_q <= ecc_evt;
+    end
+  end
+
+  assign hist_ecc_evt_o = ecc_evt_q;
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(CopyTokHold_A, tok_valid_i, tok_ready_o, tok_i)
@@ -378,5 +415,27 @@ module abz_inf_copy
   `ABZ_ASSERT(
       CopyHistBehind_A,
       b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)
+  `ABZ_ASSERT(CopyOutAccepted_A, out_push |-> out_room)
+  `ABZ_ASSERT(CopyQuietSilent_A, b_valid_q && b_quiet |-> !needs_out)
+
+`ifndef SYNTHESIS
+  // Keep the chunks the output stage holds, oldest first
+  chunk_t out_pending[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pending.delete();
+    end else begin
+      if (chunk_valid_o && chunk_ready_i && out_pending.size() != 0) begin
+        void'(out_pending.pop_front());
+      end
+      if (out_push) out_pending.push_back(chunk);
+    end
+  end
+
+  `ABZ_ASSERT(CopyOutDepth_A, out_pending.size() <= 2)
+  `ABZ_ASSERT(CopyOutNoLoss_A, chunk_valid_o == (out_pending.size() != 0))
+  `ABZ_ASSERT(CopyOutOrder_A, chunk_valid_o |-> chunk_o == out_pending[0])
+`endif
 
 endmodule

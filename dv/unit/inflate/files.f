@@ -8,6 +8,7 @@ rtl/prim/abz_ram_1rw.sv
 rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_ram_1r1w_ecc.sv
 rtl/prim/abz_fifo.sv
+rtl/prim/abz_skid.sv
 rtl/cksum/abz_crc32.sv
 rtl/cksum/abz_adler32.sv
 rtl/cksum/abz_cksum.sv
