@@ -45,6 +45,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The copier's 64 macros take about 68,000 um2 with their halos, more than the core at 30%, so
+# its core is made larger to leave routing channels between the macro columns
+ifeq ($(DESIGN_NAME),abz_inf_copy)
+export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 
