@@ -218,8 +218,8 @@ module abz_inf_copy
   chunk_t           chunk;
   logic             out_push;
   logic             out_room;
-  ecc_evt_t         ecc_evt;
-  ecc_evt_t         ecc_evt_q;
+  ecc_evt_t         hist_ecc_evt_d;
+  ecc_evt_t         hist_ecc_evt_q;
 
   always_comb begin
     logic odd;
@@ -377,25 +377,25 @@ module abz_inf_copy
   always_comb begin
     logic odd;
     logic hi_used;
-    odd     = b_q.src_addr[3];
-    hi_used = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
-    ecc_evt = '0;
+    odd            = b_q.src_addr[3];
+    hi_used        = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
+    hist_ecc_evt_d = '0;
     if (b_fire && b_q.copy && b_q.from_hist && !b_drop_q && b_q.nbytes != '0) begin
-      ecc_evt.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
-      ecc_evt.uncorrectable = ecc_fail;
+      hist_ecc_evt_d.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
+      hist_ecc_evt_d.uncorrectable = ecc_fail;
     end
   end
 
   // Register the ECC events, which reach the counters one cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_evt_q <= '0;
+      hist_ecc_evt_q <= '0;
     end else begin
-      ecc_evt_q <= ecc_evt;
+      hist_ecc_evt_q <= hist_ecc_evt_d;
     end
   end
 
-  assign hist_ecc_evt_o = ecc_evt_q;
+  assign hist_ecc_evt_o = hist_ecc_evt_q;
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(CopyTokHold_A, tok_valid_i, tok_ready_o, tok_i)
