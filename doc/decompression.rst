@@ -57,9 +57,9 @@ asynchronous and active low.
    * - ``hist_ecc_evt_o``
      - out
      - ``ecc_evt_t``
-     - One-cycle pulse for each match access whose history words were
-       corrected or are uncorrectable (words read but not used are not
-       counted)
+     - One-cycle pulse, registered, for each match access whose history
+       words were corrected or are uncorrectable (words read but not used
+       are not counted)
    * - ``tab_par_inj_i``
      - in
      - ``logic``
@@ -217,6 +217,14 @@ is written once it is complete. A match with a distance of at most 32 takes
 its bytes from a register of the 32 most recent output bytes instead, which
 covers the bytes not yet written back, and a distance under 8 replicates the
 pattern within the cycle. A longer match is copied 8 bytes a cycle.
+
+The bytes of an item leave the copier one cycle after its history read. The
+SECDED-corrected chunk is registered in a two-entry output stage, so the
+writer waits only on that stage being full and ``chunk_ready_i`` reaches
+neither the history read address nor ``tok_ready_o``. The stage still passes
+one chunk a cycle. The history's ECC events are registered in the same way,
+so a pulse on ``hist_ecc_evt_o`` comes in the cycle after the read it
+counts.
 
 Stream checks
 -------------

@@ -1961,10 +1961,6 @@ of the cycle. These paths are combinational in the RTL:
      - ``tok_i``, ``tok_valid_i``
      - ``tok_ready_o``
      - 2,330
-   * - ``abz_inf_copy``
-     - ``chunk_ready_i``
-     - ``tok_ready_o``, ``hist_ecc_evt_o``
-     - 1,000 and 940
    * - ``abz_lz_select``
      - ``cmp_ctl_i``
      - ``cmp_cut_o``
@@ -1979,7 +1975,9 @@ of the cycle. These paths are combinational in the RTL:
      - 2,060
 
 ``abz_lz_hash`` registers its inputs before any logic that reaches an output,
-so it has no such path. In ``abz_lz_select`` the tag of ``grp_o`` is that of
+so it has no such path. The copier had paths from ``chunk_ready_i`` to
+``tok_ready_o`` and ``hist_ecc_evt_o`` (1,000 and 940 ps left) until its
+output stage was registered, and ``chunk_ready_i`` now ends at that stage. In ``abz_lz_select`` the tag of ``grp_o`` is that of
 ``out_ctl_i``, passed through. The minimum output delay of -50 ps at ``grp_o``
 comes from the 50 ps hold time of the write pins of the group FIFO's register
 files. The tag and the bits driven straight from a flop of the selection arrive
@@ -2106,6 +2104,11 @@ given, to size the layouts:
      - 64
      - +186.8
      - 6a340ae
+   * - ``abz_inf_copy``, sub-block budgets, registered output
+     - 22,965
+     - 64
+     - +889.9
+     - 5024645
    * - ``abz_lz_hash``, sub-block budgets
      - 18,631
      - 0
@@ -2134,6 +2137,12 @@ FIFO (packer), the history read into ``chunk_o`` (copier), ``hash_ctl_i`` into
 the lane requests (hash) and ``len_i`` into ``cont_o`` (selection). The worst
 hold slack before layout is -8.7 ps in the selection and positive in the other
 three.
+
+With its output registered (5024645, RTL of 1d0855c), the copier no longer
+drives ``chunk_o`` from the history read. Its worst path then runs from the
+history read through the SECDED decode and the byte merge into the write data
+of the history macros, because a copied word is written back in the cycle it
+is read. The worst hold slack is +30.1 ps, at the write data of a macro.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
