@@ -75,6 +75,11 @@ module abz_inf_copy
   logic     [            1:0]           hist_wr;
   logic     [  WordAddrW-1:0]           wr_word;
   logic     [           63:0]           wr_data;
+  logic     [            1:0]           hist_wr_q;
+  logic     [  WordAddrW-1:0]           wr_word_q;
+  logic     [           63:0]           wr_data_q;
+  ecc_inj_t                             wr_inj_q;
+  logic                                 rd_hist;
   logic     [            1:0][RowW-1:0] rd_row;
   logic     [            1:0][    63:0] rd_data;
   logic     [            1:0]           rd_corrected;
@@ -335,10 +340,31 @@ module abz_inf_copy
     end
   end
 
+  // Write each completed word a cycle later, so that the SECDED decode of a copy and the
+  // encode of its write-back fall in different cycles. The bytes still in flight stay within
+  // the 32 recent bytes, which serve every distance up to RecentBytes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_wr_q <= '0;
+      wr_word_q <= '0;
+      wr_data_q <= '0;
+      wr_inj_q  <= '0;
+    end else begin
+      hist_wr_q <= hist_wr;
+      if (hist_wr != '0) begin
+        wr_word_q <= wr_word;
+        wr_data_q <= wr_data;
+        wr_inj_q  <= inj_pending_q | hist_ecc_inj_i;
+      end
+    end
+  end
+
   // Read the two words under the source of the item entering the writer
   always_comb begin
     rd_word   = (advance && item_valid && tok_valid_i) ? item.src_addr[HistAddrW-1:3]
                                                        : b_q.src_addr[HistAddrW-1:3];
+    rd_hist   = (advance && item_valid && tok_valid_i) ? item.copy && item.from_hist
+                                                       : b_valid_q && b_q.copy && b_q.from_hist;
     // The word after an odd word sits one row further down the even bank
     rd_row[0] = rd_word[WordAddrW-1:1] + RowW'(rd_word[0]);
     rd_row[1] = rd_word[WordAddrW-1:1];
@@ -361,10 +387,10 @@ module abz_inf_copy
     ) u_ram (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
-        .wr_en_i           (hist_wr[b]),
-        .wr_addr_i         (wr_word[WordAddrW-1:1]),
-        .wr_data_i         (wr_data),
-        .inj_i             (hist_wr[b] ? (inj_pending_q | hist_ecc_inj_i) : '0),
+        .wr_en_i           (hist_wr_q[b]),
+        .wr_addr_i         (wr_word_q[WordAddrW-1:1]),
+        .wr_data_i         (wr_data_q),
+        .inj_i             (hist_wr_q[b] ? wr_inj_q : '0),
         .rd_en_i           (1'b1),
         .rd_addr_i         (rd_row[b]),
         .rd_data_o         (rd_data[b]),
@@ -411,6 +437,9 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyAsmClean_A,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))
+  `ABZ_ASSERT(CopyReadNotPending_A,
+              rd_hist |-> !(hist_wr_q != '0 && (rd_word == wr_word_q || rd_word + 1'b1 == wr_word_q)) &&
+                          !(hist_wr != '0 && (rd_word == wr_word || rd_word + 1'b1 == wr_word)))
   `ABZ_STATIC_ASSERT(HistBytesPow2_A, HistBytes == 2 ** $clog2(HistBytes))
   `ABZ_ASSERT(
       CopyHistBehind_A,
