@@ -212,11 +212,14 @@ where the job stops.
 
 The copier writes up to 8 bytes a cycle into the history and copies matches
 from it. The history is held as two banks of 8-byte words (even and odd
-words), so that 8 bytes at any offset are read in one access, and each word
-is written once it is complete. A match with a distance of at most 32 takes
-its bytes from a register of the 32 most recent output bytes instead, which
-covers the bytes not yet written back, and a distance under 8 replicates the
-pattern within the cycle. A longer match is copied 8 bytes a cycle.
+words), so that 8 bytes at any offset are read in one access. Each word is
+written from a register in the cycle after it is complete, so a copied word
+is decoded in one cycle and encoded for its write-back in the next. The
+bytes not yet in the history when a read is issued are at most the 23 before
+the current output position. A match with a distance of at most 32 takes its
+bytes from a register of the 32 most recent output bytes instead, which
+covers them, and a distance under 8 replicates the pattern within the cycle.
+A longer match is copied 8 bytes a cycle.
 
 The bytes of an item leave the copier one cycle after its history read. The
 SECDED-corrected chunk is registered in a two-entry output stage, so the

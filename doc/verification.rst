@@ -2104,11 +2104,11 @@ given, to size the layouts:
      - 64
      - +186.8
      - 6a340ae
-   * - ``abz_inf_copy``, sub-block budgets, registered output
-     - 22,965
+   * - ``abz_inf_copy``, sub-block budgets, registered output and write-back
+     - 23,325
      - 64
-     - +889.9
-     - 5024645
+     - +878.0
+     - 2e994fd
    * - ``abz_lz_hash``, sub-block budgets
      - 18,631
      - 0
@@ -2138,11 +2138,14 @@ the lane requests (hash) and ``len_i`` into ``cont_o`` (selection). The worst
 hold slack before layout is -8.7 ps in the selection and positive in the other
 three.
 
-With its output registered (5024645, RTL of 1d0855c), the copier no longer
-drives ``chunk_o`` from the history read. Its worst path then runs from the
-history read through the SECDED decode and the byte merge into the write data
-of the history macros, because a copied word is written back in the cycle it
-is read. The worst hold slack is +30.1 ps, at the write data of a macro.
+The copier now registers its output chunk and the history write-back. With
+the output registered alone (5024645, 22,965 cells, +889.9 ps), its worst path
+ran from the history read through the SECDED decode, the byte merge and the
+SECDED encode into the write data of the history macros, which failed by
+913.0 ps after clock tree synthesis in layout. At 2e994fd the worst path runs
+from ``chunk_ready_i``, whose budget gives it 1,800 ps, into the load enable
+of the output stage. The worst hold slack is +30.1 ps, at the write data of a
+macro.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
