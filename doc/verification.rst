@@ -2238,6 +2238,18 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - -809.3 at WC after global routing and its repair
      - not measured
      - 37 min to the stop, 1.6 GB
+   * - ``abz_inf_copy``, output registered, 20% utilization (``make pnr PNR_TOP=abz_inf_copy PNR_CORES=2``), commit 5024645
+     - 33,633 and 64 macros after clock tree synthesis, 2,881 of them hold buffers
+     - stopped after clock tree synthesis
+     - -913.0 at WC after clock tree synthesis and its repair
+     - not measured
+     - 16 min to the stop, 1.2 GB in the stages that finished
+   * - ``abz_inf_copy``, output and write-back registered, 20% utilization (``make pnr PNR_TOP=abz_inf_copy PNR_CORES=2``), commit 2e994fd
+     - 34,246 and 64 macros after global routing, 3,590 of them hold buffers
+     - global routing without overflow, detailed routing stopped at 20% of its first pass with 2,683 violations
+     - -5.5, +832.3 after global routing
+     - +83.8, +6.1 after global routing
+     - 29 min to the stop, 16.8 GB
    * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets (``make pnr PNR_TOP=abz_lz_select PNR_CORES=1``), commit 78ba76a
      - 4,518
      - 4,947 of 4,947 nets, 0
@@ -2342,9 +2354,31 @@ clock edge at the port. The block's own clock insertion delay therefore counts
 against every output path and in favour of every input path, where in the
 engine the flops outside would see a similar delay. Without the 596 ps the path
 would still miss by about 300 ps, on wire and placement delay that the
-synthesis figure (+186.8 ps) does not hold. The copier is not laid out again
-with these budgets. Either the budgets have to account for the insertion delay,
-or the path to ``chunk_o`` has to be shortened in the RTL.
+synthesis figure (+186.8 ps) does not hold.
+
+The copier's output has since been registered, and it was laid out twice more
+with the same budgets. The 64 macros take 68,246 um2 with the 10 um side halo,
+more than the core at 30% utilization, so ``syn/config.mk`` gives the copier
+20% (a core of 101,231 um2, 320 um square). The first of these runs, at
+5024645 with the output registered alone, failed by 913.0 ps at WC after the
+repair of the clock tree stage, with 2,426 endpoints failing at the write
+data of the history macros. That path ran from the history read through the
+SECDED decode, the byte merge and the SECDED encode of the write-back to all
+64 macros. It was stopped there, and the write-back was registered too.
+
+The run at 2e994fd met setup after clock tree synthesis (+8.9 ps). Global
+routing had no overflow, and its repair left +1.6 ps on 58 endpoints at the
+read address of the macros. ``make pnr-report PNR_STAGE=5_1_grt`` then gives
+-5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with
+every row tapped. Three endpoints fail setup at WC, all at the read address
+of the macros, and the worst path starts at ``tok_i``. The minimum input
+delay of ``tok_i`` (80 ps) against the clock insertion delay of the macros
+(480 to 630 ps) made the hold repair put 34 buffers on that path, which take
+most of its setup margin. The run was
+stopped in detailed routing, because the router's memory rose from 8.3 GB at
+10% to 16.2 GB at 20% of its first pass, which would have run the shared
+machine out of memory. The router writes no per-violation report in its
+first pass, so the places of the 2,683 violations were not read.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps

@@ -228,6 +228,8 @@ the parameters of its top module, as given in the first column.
 | `abz_dma_rd_chan`, block of `abz_dma_rd`, full | 14,427 at floorplan | 5 | not routed | not reached | not reached | dcac9f2 | fails |
 | `abz_enc_pack`, block of `abz_enc`, full, sub-block budgets | 18,201 | 6 | 18,741 of 18,741, 0 | +1,029.9, +1,444.1 | +50.0, +15.3 | 8caea1a | passes |
 | `abz_inf_copy`, block of `abz_inflate`, full, sub-block budgets | 21,577 in synthesis | 64 | stopped in global routing, congestion | -809.3 at WC after global routing and its repair | not measured | b68e4b7 | fails setup |
+| `abz_inf_copy`, output registered, 20% utilization | 33,633 after clock tree synthesis | 64 | stopped after clock tree synthesis | -913.0 at WC after clock tree synthesis and its repair | not measured | 5024645 | fails setup |
+| `abz_inf_copy`, output and write-back registered, 20% utilization | 34,246 after global routing | 64 | detailed routing stopped at 20% of its first pass (memory) | -5.5, +832.3 after global routing | +83.8, +6.1 after global routing | 2e994fd | not reached |
 | `abz_lz_select`, block of `abz_lz_match`, full, sub-block budgets | 4,518 | 0 | 4,947 of 4,947, 0 | +794.4, +1,589.9 | -9.9, -10.0 | 78ba76a | fails hold |
 
 The rows before the write engine were checked before the layout check counted
@@ -256,11 +258,16 @@ A unit that stays over 40,000 cells at its smallest size is laid
 out as its sub-blocks, each with the port budgets that the whole-engine timing
 at b672a3b leaves it (verification document, Sub-block budgets). The encoder's
 packer `abz_enc_pack` passes at its full size, and commits 8caea1a and b68e4b7
-have the RTL of dcac9f2 and f2a26cd. The history copier `abz_inf_copy` fails
-setup by about 0.9 ns on its path from the history macros to `chunk_o`, of which
-596 ps are the clock insertion delay that the ideal-clock budgets leave out, and
-its run stopped in global routing with congestion (verification document,
-Layout results). The other units have not been laid out
+have the RTL of dcac9f2 and f2a26cd. The history copier `abz_inf_copy` failed
+setup by about 0.9 ns at b68e4b7 on its path from the history macros to
+`chunk_o`, of which 596 ps are the clock insertion delay that the ideal-clock
+budgets leave out, and that run stopped in global routing with congestion. The
+copier now registers its output chunk and its history write-back, and it is
+laid out at 20% utilization, because its macros and their halos alone need
+more than the core at 30%. At 2e994fd it routes globally without overflow and
+misses setup by 5.5 ps at WC, but its detailed routing was stopped at 16.2
+GB in the first pass, which the shared machine cannot hold (verification
+document, Layout results). The other units have not been laid out
 (see the known issues).
 
 ## Known issues
@@ -274,8 +281,8 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row), and the match finder's selection (`abz_lz_select`, full, with its budgets), which routes with no DRC and +794.4 ps of setup but ends with -9.9 and -10.0 ps of hold at WC and BC, on a path not yet read. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
-| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run then stopped in global routing with congestion (GRT-0116) after the repair, before detailed routing. |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row), whose detailed routing needs more memory than the shared machine has, and the match finder's selection (`abz_lz_select`, full, with its budgets), which routes with no DRC and +794.4 ps of setup but ends with -9.9 and -10.0 ps of hold at WC and BC, on a path not yet read. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
+| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 only in one assertion and one comment of the RTL. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
