@@ -1977,7 +1977,8 @@ of the cycle. These paths are combinational in the RTL:
 ``abz_lz_hash`` registers its inputs before any logic that reaches an output,
 so it has no such path. The copier had paths from ``chunk_ready_i`` to
 ``tok_ready_o`` and ``hist_ecc_evt_o`` (1,000 and 940 ps left) until its
-output stage was registered, and ``chunk_ready_i`` now ends at that stage. In ``abz_lz_select`` the tag of ``grp_o`` is that of
+output stage was registered, and ``chunk_ready_i`` now ends at that stage.
+In ``abz_lz_select`` the tag of ``grp_o`` is that of
 ``out_ctl_i``, passed through. The minimum output delay of -50 ps at ``grp_o``
 comes from the 50 ps hold time of the write pins of the group FIFO's register
 files. The tag and the bits driven straight from a flop of the selection arrive
@@ -2359,7 +2360,7 @@ synthesis figure (+186.8 ps) does not hold.
 The copier's output has since been registered, and it was laid out twice more
 with the same budgets. The 64 macros take 68,246 um2 with the 10 um side halo,
 more than the core at 30% utilization, so ``syn/config.mk`` gives the copier
-20% (a core of 101,231 um2, 320 um square). The first of these runs, at
+20% (a core of 101,231 um2 in a die 320 um square). The first of these runs, at
 5024645 with the output registered alone, failed by 913.0 ps at WC after the
 repair of the clock tree stage, with 2,426 endpoints failing at the write
 data of the history macros. That path ran from the history read through the
@@ -2367,17 +2368,16 @@ SECDED decode, the byte merge and the SECDED encode of the write-back to all
 64 macros. It was stopped there, and the write-back was registered too.
 
 The run at 2e994fd met setup after clock tree synthesis (+8.9 ps). Global
-routing had no overflow, and its repair left +1.6 ps on 58 endpoints at the
-read address of the macros. ``make pnr-report PNR_STAGE=5_1_grt`` then gives
+routing had no overflow, and its repair took the 58 endpoints that failed
+then, at the read address of the macros, to +1.6 ps. ``make pnr-report PNR_STAGE=5_1_grt`` then gives
 -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with
 every row tapped. Three endpoints fail setup at WC, all at the read address
 of the macros, and the worst path starts at ``tok_i``. The minimum input
 delay of ``tok_i`` (80 ps) against the clock insertion delay of the macros
 (480 to 630 ps) made the hold repair put 34 buffers on that path, which take
-most of its setup margin. The run was
-stopped in detailed routing, because the router's memory rose from 8.3 GB at
-10% to 16.2 GB at 20% of its first pass, which would have run the shared
-machine out of memory. The router writes no per-violation report in its
+most of its setup margin. The run was stopped in detailed routing, because
+the router's memory rose from 8.3 GB at 10% to 16.2 GB at 20% of its first
+pass, which would have run the shared machine out of memory. The router writes no per-violation report in its
 first pass, so the places of the 2,683 violations were not read.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
