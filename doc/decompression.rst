@@ -57,9 +57,9 @@ asynchronous and active low.
    * - ``hist_ecc_evt_o``
      - out
      - ``ecc_evt_t``
-     - One-cycle pulse for each match access whose history words were
-       corrected or are uncorrectable (words read but not used are not
-       counted)
+     - One-cycle pulse, registered, for each match access whose history
+       words were corrected or are uncorrectable (words read but not used
+       are not counted)
    * - ``tab_par_inj_i``
      - in
      - ``logic``
@@ -212,11 +212,22 @@ where the job stops.
 
 The copier writes up to 8 bytes a cycle into the history and copies matches
 from it. The history is held as two banks of 8-byte words (even and odd
-words), so that 8 bytes at any offset are read in one access, and each word
-is written once it is complete. A match with a distance of at most 32 takes
-its bytes from a register of the 32 most recent output bytes instead, which
-covers the bytes not yet written back, and a distance under 8 replicates the
-pattern within the cycle. A longer match is copied 8 bytes a cycle.
+words), so that 8 bytes at any offset are read in one access. Each word is
+written from a register in the cycle after it is complete, so a copied word
+is decoded in one cycle and encoded for its write-back in the next. The
+bytes not yet in the history when a read is issued are at most the 23 before
+the current output position. A match with a distance of at most 32 takes its
+bytes from a register of the 32 most recent output bytes instead, which
+covers them, and a distance under 8 replicates the pattern within the cycle.
+A longer match is copied 8 bytes a cycle.
+
+The bytes of an item leave the copier one cycle after its history read. The
+SECDED-corrected chunk is registered in a two-entry output stage, so the
+writer waits only on that stage being full and ``chunk_ready_i`` reaches
+neither the history read address nor ``tok_ready_o``. The stage still passes
+one chunk a cycle. The history's ECC events are registered in the same way,
+so a pulse on ``hist_ecc_evt_o`` comes in the cycle after the read it
+counts.
 
 Stream checks
 -------------

@@ -65,6 +65,7 @@ module abz_inf_copy
   logic                                 b_drop_q;
   err_e                                 b_err_q;
   logic     [       PosW-1:0]           b_err_pos_q;
+  logic                                 b_quiet;
   // Flops, as the bypass shifts in up to eight bytes and reads eight bytes in every cycle
   logic     [RecentBytes-1:0][     7:0] recent_q;
   logic     [           63:0]           asm_q;
@@ -74,6 +75,11 @@ module abz_inf_copy
   logic     [            1:0]           hist_wr;
   logic     [  WordAddrW-1:0]           wr_word;
   logic     [           63:0]           wr_data;
+  logic     [            1:0]           hist_wr_q;
+  logic     [  WordAddrW-1:0]           wr_word_q;
+  logic     [           63:0]           wr_data_q;
+  ecc_inj_t                             wr_inj_q;
+  logic                                 rd_hist;
   logic     [            1:0][RowW-1:0] rd_row;
   logic     [            1:0][    63:0] rd_data;
   logic     [            1:0]           rd_corrected;
@@ -213,6 +219,13 @@ module abz_inf_copy
   logic             needs_out;
   logic [15:0][7:0] hist_bytes;
 
+  // Output stage
+  chunk_t           chunk;
+  logic             out_push;
+  logic             out_room;
+  ecc_evt_t         hist_ecc_evt_d;
+  ecc_evt_t         hist_ecc_evt_q;
+
   always_comb begin
     logic odd;
     logic hi_used;
@@ -239,19 +252,37 @@ module abz_inf_copy
     needs_out = b_q.job_end || (emit_n != '0);
   end
 
-  assign b_fire = b_valid_q && (chunk_ready_i || !needs_out);
+  // The writer waits only on the full flag of the output stage, never on chunk_ready_i. An item
+  // that fails ECC waits as well, so that neither the downstream ready nor the SECDED result
+  // reaches tok_ready_o or the history read address.
+  assign b_quiet  = !b_q.job_end && (b_drop_q || b_q.nbytes == '0);
+  assign b_fire   = b_valid_q && (out_room || b_quiet);
+  assign out_push = b_fire && needs_out;
 
-  assign chunk_valid_o = b_valid_q && needs_out;
-  assign chunk_o.data = emit_data;
-  assign chunk_o.nbytes = b_q.job_end ? 4'd0 : emit_n;
-  assign chunk_o.last = b_q.job_end;
-  assign chunk_o.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
-  assign chunk_o.consumed       = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
-                                        PosW'(7) >> 3);
-  assign chunk_o.check = b_q.check;
-  assign chunk_o.isize = b_q.isize;
-  assign chunk_o.framing = framing_q;
-  assign chunk_o.tag = tag_q;
+  assign chunk.data = emit_data;
+  assign chunk.nbytes = b_q.job_end ? 4'd0 : emit_n;
+  assign chunk.last = b_q.job_end;
+  assign chunk.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
+  assign chunk.consumed = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
+                                 PosW'(7) >> 3);
+  assign chunk.check = b_q.check;
+  assign chunk.isize = b_q.isize;
+  assign chunk.framing = framing_q;
+  assign chunk.tag = tag_q;
+
+  // Register the chunk after the SECDED correction
+  abz_skid #(
+      .T(chunk_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room),
+      .in_data_i  (chunk),
+      .out_valid_o(chunk_valid_o),
+      .out_ready_i(chunk_ready_i),
+      .out_data_o (chunk_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,10 +340,31 @@ module abz_inf_copy
     end
   end
 
+  // Write each completed word a cycle later, so that the SECDED decode of a copy and the
+  // encode of its write-back fall in different cycles. The bytes still in flight stay within
+  // the 32 recent bytes, which serve every distance up to RecentBytes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_wr_q <= '0;
+      wr_word_q <= '0;
+      wr_data_q <= '0;
+      wr_inj_q  <= '0;
+    end else begin
+      hist_wr_q <= hist_wr;
+      if (hist_wr != '0) begin
+        wr_word_q <= wr_word;
+        wr_data_q <= wr_data;
+        wr_inj_q  <= inj_pending_q | hist_ecc_inj_i;
+      end
+    end
+  end
+
   // Read the two words under the source of the item entering the writer
   always_comb begin
     rd_word   = (advance && item_valid && tok_valid_i) ? item.src_addr[HistAddrW-1:3]
                                                        : b_q.src_addr[HistAddrW-1:3];
+    rd_hist   = (advance && item_valid && tok_valid_i) ? item.copy && item.from_hist
+                                                       : b_valid_q && b_q.copy && b_q.from_hist;
     // The word after an odd word sits one row further down the even bank
     rd_row[0] = rd_word[WordAddrW-1:1] + RowW'(rd_word[0]);
     rd_row[1] = rd_word[WordAddrW-1:1];
@@ -335,10 +387,10 @@ module abz_inf_copy
     ) u_ram (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
-        .wr_en_i           (hist_wr[b]),
-        .wr_addr_i         (wr_word[WordAddrW-1:1]),
-        .wr_data_i         (wr_data),
-        .inj_i             (hist_wr[b] ? (inj_pending_q | hist_ecc_inj_i) : '0),
+        .wr_en_i           (hist_wr_q[b]),
+        .wr_addr_i         (wr_word_q[WordAddrW-1:1]),
+        .wr_data_i         (wr_data_q),
+        .inj_i             (hist_wr_q[b] ? wr_inj_q : '0),
         .rd_en_i           (1'b1),
         .rd_addr_i         (rd_row[b]),
         .rd_data_o         (rd_data[b]),
@@ -353,12 +405,23 @@ module abz_inf_copy
     logic hi_used;
     odd            = b_q.src_addr[3];
     hi_used        = (4'(b_q.src_addr[2:0]) + b_q.nbytes) > 4'd8;
-    hist_ecc_evt_o = '0;
+    hist_ecc_evt_d = '0;
     if (b_fire && b_q.copy && b_q.from_hist && !b_drop_q && b_q.nbytes != '0) begin
-      hist_ecc_evt_o.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
-      hist_ecc_evt_o.uncorrectable = ecc_fail;
+      hist_ecc_evt_d.corrected     = rd_corrected[odd] || (hi_used && rd_corrected[!odd]);
+      hist_ecc_evt_d.uncorrectable = ecc_fail;
     end
   end
+
+  // Register the ECC events, which reach the counters one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_ecc_evt_q <= '0;
+    end else begin
+      hist_ecc_evt_q <= hist_ecc_evt_d;
+    end
+  end
+
+  assign hist_ecc_evt_o = hist_ecc_evt_q;
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(CopyTokHold_A, tok_valid_i, tok_ready_o, tok_i)
@@ -374,9 +437,34 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyAsmClean_A,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))
+  `ABZ_ASSERT(CopyReadNotPending_A,
+              rd_hist |-> !(hist_wr_q != '0 && (rd_word == wr_word_q || rd_word + 1'b1 == wr_word_q)) &&
+                          !(hist_wr != '0 && (rd_word == wr_word || rd_word + 1'b1 == wr_word)))
   `ABZ_STATIC_ASSERT(HistBytesPow2_A, HistBytes == 2 ** $clog2(HistBytes))
   `ABZ_ASSERT(
       CopyHistBehind_A,
       b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)
+  `ABZ_ASSERT(CopyOutAccepted_A, out_push |-> out_room)
+  `ABZ_ASSERT(CopyQuietSilent_A, b_valid_q && b_quiet |-> !needs_out)
+
+`ifndef SYNTHESIS
+  // Keep the chunks the output stage holds, oldest first
+  chunk_t out_pending[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pending.delete();
+    end else begin
+      if (chunk_valid_o && chunk_ready_i && out_pending.size() != 0) begin
+        void'(out_pending.pop_front());
+      end
+      if (out_push) out_pending.push_back(chunk);
+    end
+  end
+
+  `ABZ_ASSERT(CopyOutDepth_A, out_pending.size() <= 2)
+  `ABZ_ASSERT(CopyOutNoLoss_A, chunk_valid_o == (out_pending.size() != 0))
+  `ABZ_ASSERT(CopyOutOrder_A, chunk_valid_o |-> chunk_o == out_pending[0])
+`endif
 
 endmodule
