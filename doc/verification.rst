@@ -2090,7 +2090,31 @@ given, to size the layouts:
      - 0
      - +1,150.7
      - dcac9f2
-
+   * - ``abz_huff_build``, ``Symbols 24 NumRd 2``
+     - 28,022
+     - 0
+     - +1,180.5
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 20 NumRd 2``
+     - 26,212
+     - 0
+     - +1,172.2
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 18 NumRd 2``
+     - 25,280
+     - 0
+     - +1,189.7
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 16 NumRd 2``
+     - 23,939
+     - 0
+     - +1,209.1
+     - c7927eb
+   * - ``abz_enc_ctrl``, full, default budget
+     - 17,818
+     - 0
+     - +610.5
+     - c7927eb
    * - ``abz_enc_pack``, full (``OutDepth 16``), default budget
      - 18,592
      - 6
@@ -2123,7 +2147,12 @@ of its top parameters brings it under about 33,000 cells. A list walker of
 depth 4 holds its list buffer in flops and is larger than the walker of depth 8,
 whose buffer goes to macros. The packer and the four-beat output FIFO take
 about 4,500 and 5,400 cells in every read channel at any depth. The
-literal/length build at 32 symbols is still over 30,000 cells.
+literal/length build at 32 symbols is still over 30,000 cells. Below that it
+shrinks by about 500 cells a symbol, and its arrays stay in flops
+at every size tried. Two read ports need an even symbol count, so 16 symbols
+(23,939 cells) is the largest literal/length build under 25,000 cells. The
+encoder's sequencer ``abz_enc_ctrl`` includes its fetch block
+``abz_enc_fetch``.
 
 The packer keeps six ``fakeregfile`` macros for its beat FIFO at its full
 output depth of 16, as at ``OutDepth 8``, because the RAM part of either depth
