@@ -2286,6 +2286,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +792.3, +1,592.4
      - +2.6, +1.4
      - 17 min, 2.0 GB
+   * - ``abz_enc_ctrl`` with ``abz_enc_fetch``, block of ``abz_enc``, full, sub-block budgets (``make pnr PNR_TOP=abz_enc_ctrl PNR_CORES=2``), commit c7927eb
+     - 17,954
+     - 18,392 of 18,392 nets, 0
+     - +556.0, +1,730.9
+     - +23.7, +30.9
+     - 44 min, 6.0 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
@@ -2350,6 +2356,17 @@ dcac9f2 and f2a26cd. Its six ``fakeregfile_32x46`` macros hold the RAM part of t
 FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
 router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
 routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.
+
+The encoder's sequencer ``abz_enc_ctrl`` was laid out at its full size, with
+its fetch block inside it, and with the budgets from the engine run at 76618b8
+(Sub-block budgets). Synthesis in the layout flow gave 16,232 cells, 12,213 of
+them in the fetch block, and no macros. The clock tree stage inserted 2,139 hold
+buffers for 411 endpoints. Global routing ended with no overflow and no setup or
+hold violation, and the router's passes left 6,312, 1,208, 997, 16 and 0
+violations in 34 min, where the peak of 6.0 GB was reached. The worst setup
+path at WC stays inside the block, from the token count register into the fetch
+block's FIFO (``tokens[2]`` to ``u_fetch/fifo_ext[281]``). The worst hold path
+runs from ``match_rd_data_i[95]`` into the fetch block's read data register.
 
 The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
 had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
@@ -2444,9 +2461,9 @@ synthesis:
   (table above). Its run time is the sum of the stages of two runs, because
   the first stopped at the hold buffer limit. The command processor has
   34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
-* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
-  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
-  cells at c3bcc7b.
+* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pack``
+  and ``abz_enc_ctrl`` are laid out at their full size (table above), and
+  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
 * The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
   was not laid out, for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
