@@ -232,6 +232,7 @@ the parameters of its top module, as given in the first column.
 | `abz_inf_copy`, output and write-back registered, 20% utilization | 34,246 after global routing | 64 | detailed routing stopped at 20% of its first pass (memory) | -5.5, +832.3 after global routing | +83.8, +6.1 after global routing | 2e994fd | not reached |
 | `abz_lz_select`, block of `abz_lz_match`, full, sub-block budgets | 4,518 | 0 | 4,947 of 4,947, 0 | +794.4, +1,589.9 | -9.9, -10.0 | 78ba76a | fails hold |
 | `abz_lz_select`, block of `abz_lz_match`, full, sub-block budgets, feedthroughs buffered | 4,519 | 0 | 4,948 of 4,948, 0 | +792.3, +1,592.4 | +2.6, +1.4 | c7927eb | passes |
+| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc`, full, sub-block budgets | 17,954 | 0 | 18,392 of 18,392, 0 | +556.0, +1,730.9 | +23.7, +30.9 | c7927eb | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -273,7 +274,9 @@ hold by 10 ps at 78ba76a on the bare wire from `out_ctl_i[130]` to
 `grp_o[173]`, and passes at c7927eb, because `syn/repair_buffers.tcl` now puts
 a buffer on every port-to-port feedthrough before the clock tree stage. The
 rows at c7927eb were laid out with that change, which leaves the RTL as it is.
-The other units have not been laid out (see the known issues).
+The encoder's sequencer `abz_enc_ctrl`, which contains its fetch block,
+passes at its full size with the budgets that the engine run at 76618b8 leaves
+it. The other units have not been laid out (see the known issues).
 
 ## Known issues
 
