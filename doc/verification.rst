@@ -2135,6 +2135,21 @@ given, to size the layouts:
      - 0
      - +1,083.2
      - 6a340ae
+   * - ``abz_inf_hdr``, ``ClLanes 1``, default budget
+     - 24,787
+     - 0
+     - +523.6
+     - c7927eb
+   * - ``abz_inf_tab``, ``FillLanes 2 SortLanes 2``, default budget
+     - 47,948
+     - 8
+     - +386.4
+     - c7927eb
+   * - ``abz_inf_tab``, ``FillLanes 2 SortLanes 1``, default budget
+     - 39,772
+     - 8
+     - +276.0
+     - c7927eb
 
 The read engine always keeps the compressor source, which is one list walker
 (``abz_dma_sg_walk``) and one read channel (``abz_dma_rd_chan``), so no setting
@@ -2257,6 +2272,18 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +792.3, +1,592.4
      - +2.6, +1.4
      - 17 min, 2.0 GB
+   * - ``abz_inf_src``, block of ``abz_inf_dec``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_src PNR_CORES=2``), commit c7927eb
+     - 4,685
+     - 4,931 of 4,931 nets, 0
+     - +1,329.4, +1,635.9
+     - +11.1, +22.1
+     - 13 min, 2.4 GB
+   * - ``abz_inf_frame``, block of ``abz_inf_dec``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_frame PNR_CORES=2``), commit c7927eb
+     - 3,160
+     - 3,228 of 3,228 nets, 0
+     - +595.7, +1,655.9
+     - +17.2, +29.8
+     - 9 min, 1.9 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
@@ -2372,6 +2399,15 @@ this path, and the budgets were left as they are. ``syn/repair_buffers.tcl``
 now puts a ``BUFx2_ASAP7_75t_R`` on every such net before clock tree synthesis.
 At c7927eb the clock tree stage found 225 hold endpoints, added 288 buffers and
 left none failing, and global routing found none.
+
+The decoder ``abz_inf_dec`` is laid out as its blocks, each with the budgets
+that the engine run at 76618b8 leaves it (Sub-block budgets). The blocks were
+laid out at c7927eb with the budgets of ``syn/constraint.sdc`` added after it,
+which leave the RTL as it is. The bit source ``abz_inf_src`` and the framing
+parser ``abz_inf_frame`` hold no macro and pass at their full size. In the bit
+source the clock tree stage found 209 hold endpoints and added 206 buffers, and
+in the framing parser it found none. The router's passes left 1,299, 169, 96
+and 0 violations in the bit source and 656, 61, 50 and 0 in the framing parser.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
