@@ -233,6 +233,8 @@ the parameters of its top module, as given in the first column.
 | `abz_lz_select`, block of `abz_lz_match`, full, sub-block budgets | 4,518 | 0 | 4,947 of 4,947, 0 | +794.4, +1,589.9 | -9.9, -10.0 | 78ba76a | fails hold |
 | `abz_lz_select`, block of `abz_lz_match`, full, sub-block budgets, feedthroughs buffered | 4,519 | 0 | 4,948 of 4,948, 0 | +792.3, +1,592.4 | +2.6, +1.4 | c7927eb | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc`, full, sub-block budgets | 17,954 | 0 | 18,392 of 18,392, 0 | +556.0, +1,730.9 | +23.7, +30.9 | c7927eb | passes |
+| `abz_inf_src`, block of `abz_inf_dec`, full, sub-block budgets | 4,685 | 0 | 4,931 of 4,931, 0 | +1,329.4, +1,635.9 | +11.1, +22.1 | c7927eb | passes |
+| `abz_inf_frame`, block of `abz_inf_dec`, full, sub-block budgets | 3,160 | 0 | 3,228 of 3,228, 0 | +595.7, +1,655.9 | +17.2, +29.8 | c7927eb | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -277,6 +279,10 @@ rows at c7927eb were laid out with that change, which leaves the RTL as it is.
 The encoder's sequencer `abz_enc_ctrl`, which contains its fetch block,
 passes at its full size with the budgets that the engine run at 76618b8 leaves
 it. The other units have not been laid out (see the known issues).
+
+The decoder `abz_inf_dec` is laid out as its blocks, with the budgets that the
+whole-engine timing at 76618b8 leaves each block. Its bit source `abz_inf_src`
+and framing parser `abz_inf_frame` pass at their full size.
 
 ## Known issues
 
