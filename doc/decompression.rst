@@ -208,7 +208,10 @@ after the token leaves the loop, from the window bits held with the token. The
 window step and the next table read depend only on the entry kind, the window
 fill and the room in the token FIFO. The token checks (parity, truncation,
 unused codes) run beside them and only decide whether the token is sent and
-where the job stops.
+where the job stops. A literal or length waits while the token FIFO is full,
+and this includes a length whose distance code is unused. Its error is
+therefore taken in a cycle in which the window moves by the same bits that
+are consumed.
 
 The copier writes up to 8 bytes a cycle into the history and copies matches
 from it. The history is held as two banks of 8-byte words (even and odd

@@ -488,6 +488,11 @@ module abz_inf_dec
           end else if (entry.kind == EntBad) begin
             err_d   = ErrLitLenSym;
             state_d = DecDrain;
+          end else if (entry.kind inside {EntLit1, EntLit2, EntLen} && !can_emit) begin
+            // Wait for room before taking an unused distance code, because the window moves
+            // only with room. Consuming the token without the shift would leave stale bits
+            // above the count.
+            consume = '0;
           end else if (entry.kind == EntLen && !dist_ok[dist_off]) begin
             err_d   = ErrDistSym;
             state_d = DecDrain;
@@ -495,8 +500,6 @@ module abz_inf_dec
             state_d = bfinal_q ? DecTrailer : DecBlkHdr;
           end else if (can_emit) begin
             emit = 1'b1;
-          end else begin
-            consume = '0;
           end
         end
       end
