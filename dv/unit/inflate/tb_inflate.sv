@@ -1431,9 +1431,11 @@ module tb_inflate #(
   int out_job;
   int done_job;
 
+  bit out_hold;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      out_ready  <= !stall();
+      out_ready  <= !stall() && !out_hold;
       done_ready <= !stall();
     end
   end
@@ -1476,6 +1478,7 @@ module tb_inflate #(
   int sub_reads;
   int bypass_copies;
   int history_copies;
+  int full_dist_waits;
 
   always @(posedge clk_i) begin
     if (rst_ni && u_dut.u_dec.emit && u_dut.u_dec.state_q == abz_inflate_pkg::DecDecode &&
@@ -1483,6 +1486,11 @@ module tb_inflate #(
       pair_tokens++;
     end
     if (rst_ni && u_dut.u_dec.sub_read) sub_reads++;
+    if (rst_ni && u_dut.u_dec.state_q == abz_inflate_pkg::DecDecode && u_dut.u_dec.step_ready &&
+        u_dut.u_dec.entry.kind == abz_inflate_pkg::EntLen && !u_dut.u_dec.can_emit &&
+        !u_dut.u_dec.dist_ok[u_dut.u_dec.dist_off]) begin
+      full_dist_waits++;
+    end
     if (rst_ni && u_dut.u_copy.b_fire && u_dut.u_copy.b_q.copy) begin
       if (u_dut.u_copy.b_q.from_hist) history_copies++;
       else bypass_copies++;
@@ -2035,6 +2043,44 @@ module tb_inflate #(
     end
   endtask
 
+  // Literals and then a length with an unused distance code, with the output held until the
+  // token FIFO is full. The literal count is swept over the buffering behind the decoder, so
+  // that some case meets the length while the FIFO has no room.
+  task automatic run_full_dist();
+    block_coder fc;
+    int         first;
+    fc    = fixed_coder();
+    first = cases.size();
+    for (int n = 80; n <= 140; n++) begin
+      bit_writer    w;
+      byte unsigned s[];
+      w = new();
+      w.put(1, 1);
+      w.put(1, 2);
+      for (int i = 0; i < n; i++) fc.lit(w, $urandom_range(0, 143));
+      fc.sym(w, 257);
+      w.put_code(30, 5);
+      w.put(0, 24);
+      w.get(s);
+      add($sformatf("full_fifo_dist_%0d", n), 0, s, n + 16, ErrDistSym);
+    end
+
+    // Hold the output while each job fills the buffers
+    stall_pct = 0;
+    for (int k = first; k < cases.size(); k++) begin
+      out_hold  = 1'b1;
+      batch_end = k + 1;
+      repeat (400) @(posedge clk_i);
+      out_hold = 1'b0;
+      while (done_job < k + 1) @(posedge clk_i);
+    end
+    $display("unused distance codes met with a full token FIFO: %0d cycles", full_dist_waits);
+    if (full_dist_waits == 0) begin
+      fails++;
+      $display("FAIL no unused distance code was met with a full token FIFO");
+    end
+  endtask
+
   // Output bytes per cycle on level-6 streams
   task automatic run_perf();
     byte unsigned d      [];
@@ -2106,6 +2152,8 @@ module tb_inflate #(
     hold_job          = -1;
     hold_pos          = 0;
     arm_single        = 1'b0;
+    out_hold          = 1'b0;
+    full_dist_waits   = 0;
     early_starts      = 0;
     hdr_redecodes     = 0;
     hdr_refilled      = 0;
@@ -2139,6 +2187,8 @@ module tb_inflate #(
         end
         $display("single-bit error in an unused history word");
         run_unused_word();
+        $display("unused distance code with a full token FIFO");
+        run_full_dist();
         first = cases.size();
         $display("zlib streams, random backpressure");
         if (!$value$plusargs("random=%d", n_random)) n_random = 60;
