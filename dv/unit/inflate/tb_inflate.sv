@@ -2060,7 +2060,9 @@ module tb_inflate #(
       for (int i = 0; i < n; i++) fc.lit(w, $urandom_range(0, 143));
       fc.sym(w, 257);
       w.put_code(30, 5);
-      w.put(0, 24);
+
+      // Pad with set bits, because zeros left above the window count would pass its check
+      for (int i = 0; i < 32; i++) w.put(8'hff, 8);
       w.get(s);
       add($sformatf("full_fifo_dist_%0d", n), 0, s, n + 16, ErrDistSym);
     end
