@@ -304,5 +304,4 @@ here as KNOWN and does not fail on it.
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
-| Decoder window check in `fuzz` and `fuzz_wide` (`test:top.fuzz.7000`, `test:top.fuzz.7010`, `test:top.fuzz.7016`, `test:top.fuzz.7055`, `test:top.fuzz.7057`, `test:top.fuzz.7062`, `test:top.fuzz_wide.7037`) | failing test, design | In each of these runs the decoder assertion `DecWindowClean_A` fails and ends the run. The cycles are 23,769 (`fuzz` seed 7000), 24,643 (7010), 34,934 (7016), 36,073 (7055), 19,356 (7057), 23,188 (7062) and 117,148 (`fuzz_wide` seed 7037). Each run fails in the same cycle at simulator seed 1 and at the simulator seed of the soak run, so the initial state plays no part. The six `fuzz` runs pass at c7927eb, before the copier wrote each completed history word a cycle later, and six of the 70 `fuzz` seeds from 7000 to 7069 fail after it. `fuzz_wide` seed 7037 fails at c7927eb too, at cycle 117,097, so the change makes the failure more likely rather than causing it. The failure needs several streams in flight on the four queues. It does not appear with `+FUZZ_SERIAL`, and the shortest runs that still fail are `fuzz` seed 7000 with `+FUZZ_COUNT=67` and seed 7010 with `+FUZZ_COUNT=89` |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
