@@ -602,7 +602,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - 240 damaged streams made from fixed seeds (1 to 3 flipped bits or a
        truncation). The engine must agree with zlib's accept-or-reject verdict
        on at least 99% of them, and each miss is printed. A hang or a write
-       outside a destination fails the test
+       outside a destination fails the test. Seeds 7000, 7010, 7016, 7055,
+       7057 and 7062 (and ``fuzz_wide`` seed 7037) came from a run of 608 new
+       test and simulator seeds (simulator seeds 2 to 639), in which the
+       decoder's window check fired. A length whose distance code is unused
+       met a full token FIFO, and its bits left the window count without the
+       window moving. They pass since the decoder waits for room first, and
+       stay in the list. The simulator seed changed no result in that run
    * - ``reset_traffic``
      - Reset in mid-traffic with the memory model reset too, twice, each time
        followed by bring-up and a round of jobs that must pass
