@@ -133,9 +133,19 @@ wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
 for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
 slack is that of the worst path ending in it. The cells are counted after
-buffering. The table gives the run at 76618b8, whose RTL is that of the head
-apart from one assertion and one comment, beside the two runs before it. Yosys took 45 min at a peak of 5.9 GB, and the
-timing report 15 min, 10 min of it buffering.
+buffering. The table gives the run at 76618b8 beside the two runs before it.
+Yosys took 45 min at a peak of 5.9 GB, and the timing report 15 min, 10 min of
+it buffering.
+
+The RTL of the head differs from 76618b8 in two units, which were synthesized
+alone at the head instead of in a new engine run. The history copier registers
+its output chunk and its history write-back (`make synth SYN_TOP=abz_inf_copy`
+at 2e994fd: 23,325 cells, +878.0 ps). The decoder holds a literal or length
+while the token FIFO is full before it takes an unused distance code
+(`make synth SYN_TOP=abz_inf_dec` at 6da666b: 217,519 cells, 8 macros,
++227.8 ps, 14 min at 2.7 GB). The decoder's worst path is the header-parse path
+of the engine run below, from the pending-symbol valid flag into the pending
+run end, and no path of the decode loop is among its ten worst.
 
 | Unit | Cells | Area (um2) | Macros | Slack (ps), b672a3b | Slack (ps), f2a26cd | Slack (ps), 76618b8 |
 |---|---:|---:|---:|---:|---:|---:|
@@ -297,7 +307,7 @@ here as KNOWN and does not fail on it.
 | RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
 | Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. The match finder's selection (`abz_lz_select`, full) passes with its budgets at c7927eb. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row), whose detailed routing needs more memory than the shared machine has. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder, the token buffer (361,896 cells at its smallest setting) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
-| Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 only in one assertion and one comment of the RTL. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
+| Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
