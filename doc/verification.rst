@@ -2134,6 +2134,11 @@ given, to size the layouts:
      - 0
      - +610.5
      - c7927eb
+   * - ``abz_enc_pipe``, full, sub-block budgets
+     - 38,749
+     - 0
+     - +1,395.3
+     - c7927eb
    * - ``abz_enc_pack``, full (``OutDepth 16``), default budget
      - 18,592
      - 6
@@ -2462,8 +2467,11 @@ synthesis:
   the first stopped at the hold buffer limit. The command processor has
   34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
 * The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pack``
-  and ``abz_enc_ctrl`` are laid out at their full size (table above), and
-  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
+  and ``abz_enc_ctrl`` are laid out at their full size (table above).
+  ``abz_enc_pipe`` has 38,749 cells with its budgets at c7927eb, as at
+  c3bcc7b, and has not been laid out. A run of that size is expected to peak
+  near 15 GB, which the shared machine did not have free beside the other
+  layouts in time.
 * The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
   was not laid out, for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
