@@ -2474,8 +2474,13 @@ synthesis:
   layouts in time.
 * The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
   was not laid out, for lack of time.
-* The literal/length build of the tree builder has 165,605 cells, and 33,550
-  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
+* The literal/length build of the tree builder has 165,605 cells, 33,550
+  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2) and 23,939 at 16
+  symbols (commit c7927eb). Its layout at 16 symbols (``make pnr
+  PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 16 NumRd 2" PNR_CORES=2``) waited
+  for memory on the shared machine and has no result yet. It keeps the default
+  port budget, as the distance build does, because it is not a module of its
+  own in the engine netlist.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
   at their smallest parameter settings (Synthesis results), and none of their
   blocks has been laid out.
