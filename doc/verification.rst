@@ -1658,9 +1658,10 @@ so the clock tree stage puts a chain of hold buffers in front of every such
 pin. The completion block of the command processor, with ten macros, needed
 3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
 instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
-to 50% for the repair at the clock tree and global routing stages. Before the clock tree stage, the same script puts a buffer on every net that
-joins an input port straight to an output port, because the flow leaves such a
-net without a cell and its hold repair cannot be relied on to buffer it.
+to 50% for the repair at the clock tree and global routing stages. Before the
+clock tree stage, the same script puts a buffer on every net that joins an
+input port straight to an output port, because the flow leaves such a net
+without a cell and its hold repair cannot be relied on to buffer it.
 
 Sub-block budgets
 ~~~~~~~~~~~~~~~~~
@@ -2257,6 +2258,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +792.3, +1,592.4
      - +2.6, +1.4
      - 17 min, 2.0 GB
+   * - ``abz_lz_hash``, block of ``abz_lz_match``, full, sub-block budgets (``make pnr PNR_TOP=abz_lz_hash PNR_CORES=2``), commit c7927eb
+     - 16,714
+     - 16,808 of 16,808 nets, 0
+     - +1,215.5, +1,784.4
+     - +31.5, +39.3
+     - 41 min, 5.7 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
@@ -2373,6 +2380,11 @@ now puts a ``BUFx2_ASAP7_75t_R`` on every such net before clock tree synthesis.
 At c7927eb the clock tree stage found 225 hold endpoints, added 288 buffers and
 left none failing, and global routing found none.
 
+The match finder's hash was laid out at its full size with its budgets. It had
+17,021 cells after synthesis and no macro. Neither repair stage found a hold
+violation, and the router's passes left 5,191, 762, 702, 22, 2 and 0
+violations in 31 min.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2418,8 +2430,6 @@ synthesis:
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
   cells at c3bcc7b.
-* The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
-  was not laid out, for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
   at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells
