@@ -2432,9 +2432,19 @@ synthesis:
   cells at c3bcc7b.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
   at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
-* The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results), and none of their
-  blocks has been laid out.
+* The decoder and the token buffer stay above 130,000 cells at their smallest
+  parameter settings (Synthesis results), and none of their blocks has been
+  laid out.
+* The match finder stays above 130,000 cells too, so its blocks are laid out
+  apart (table above). Its window ``abz_lz_window`` has 55,972 cells and 64
+  ``fakeregfile_64x64`` at ``WindowSize 2048`` (``make synth
+  SYN_TOP=abz_lz_window SYN_PARAMS="WindowSize 2048"``, RTL of c7927eb). Of the
+  49,662 cells before buffering, 28,350 are the address, compare and length
+  logic of its top module, 11,168 the 32 SECDED decoders of the eight window
+  copies and 10,144 their 32 RAM wrappers. Only their address widths follow
+  ``WindowSize``, so no setting brings the window near the size of the other
+  laid-out blocks, and it has no layout. No smaller ``WindowSize`` was
+  synthesized.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
