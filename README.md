@@ -251,8 +251,9 @@ and one read channel at every parameter setting, about 33,000 cells, so its
 two blocks are laid out alone at their full size instead. The read channel
 stopped in the clock tree stage, where 78 hold buffers could not be legalized
 in a macro channel without rows. The macro halo was widened for that reason
-(verification document, Macros in the floorplan) after every layout in the
-table had been floorplanned.
+(verification document, Macros in the floorplan) after the layouts up to the
+history copier had been floorplanned, and the match finder's blocks were laid
+out with it.
 
 A unit that stays over 40,000 cells at its smallest size is laid
 out as its sub-blocks, each with the port budgets that the whole-engine timing
