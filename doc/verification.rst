@@ -2385,6 +2385,35 @@ The match finder's hash was laid out at its full size with its budgets. It had
 violation, and the router's passes left 5,191, 762, 702, 22, 2 and 0
 violations in 31 min.
 
+The match finder's table is about 146,000 cells at its defaults (16 banks of
+1,024 rows), most of it the row-valid flags in flops, so it is laid out at a
+reduced size. ``make synth SYN_TOP=abz_lz_table`` gave these figures at the
+RTL of c7927eb:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SYN_PARAMS``
+     - Cells
+     - Macros
+     - Setup WC (ps)
+   * - ``TableRows 256 TableBanks 4``
+     - 20,823
+     - 8 ``fakeregfile_128x64``
+     - +952.4
+   * - ``TableRows 128 TableBanks 4``
+     - 17,141
+     - 4 ``fakeregfile_128x64``
+     - +1,755.7
+   * - ``TableRows 256 TableBanks 2``
+     - 12,480
+     - 4 ``fakeregfile_128x64``
+     - +1,693.5
+
+The layout uses ``TableRows 128 TableBanks 4``, which keeps four banks with one
+macro each and needs less memory in layout than the larger setting. Its ports
+carry the budgets of the full-size table.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
