@@ -2414,7 +2414,7 @@ The layout uses ``TableRows 128 TableBanks 4``, which keeps four banks with one
 macro each and needs less memory in layout than the larger setting. Its ports
 carry the budgets of the full-size table. Its layout (``make pnr PNR_TOP=abz_lz_table
 PNR_PARAMS="TableRows 128 TableBanks 4"``) waited about an hour for memory
-while other layouts ran on the machine. It was in global placement when this
+while other layouts ran on the machine. It was in detailed routing when this
 section was last updated, and the table has no layout result yet.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``

@@ -270,8 +270,8 @@ port-to-port feedthrough before the clock tree stage. The rows at c7927eb were
 laid out with that change, which leaves the RTL as it is. The match finder's
 hash `abz_lz_hash` passes at its full size. Its table `abz_lz_table` is
 17,141 cells with four macros at `TableRows 128 TableBanks 4`. Its layout
-waited about an hour for memory on the shared machine and was still in global
-placement when this table was last updated, so it has no result yet. The
+waited about an hour for memory on the shared machine and was still in
+detailed routing when this table was last updated, so it has no result yet. The
 other units have not been laid out (see the known issues).
 
 ## Known issues
