@@ -1664,9 +1664,10 @@ so the clock tree stage puts a chain of hold buffers in front of every such
 pin. The completion block of the command processor, with ten macros, needed
 3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
 instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
-to 50% for the repair at the clock tree and global routing stages. Before the clock tree stage, the same script puts a buffer on every net that
-joins an input port straight to an output port, because the flow leaves such a
-net without a cell and its hold repair cannot be relied on to buffer it.
+to 50% for the repair at the clock tree and global routing stages. Before the
+clock tree stage, the same script puts a buffer on every net that joins an
+input port straight to an output port, because the flow leaves such a net
+without a cell and its hold repair cannot be relied on to buffer it.
 
 Sub-block budgets
 ~~~~~~~~~~~~~~~~~
@@ -2355,6 +2356,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +595.7, +1,655.9
      - +17.2, +29.8
      - 9 min, 1.9 GB
+   * - ``abz_lz_hash``, block of ``abz_lz_match``, full, sub-block budgets (``make pnr PNR_TOP=abz_lz_hash PNR_CORES=2``), commit c7927eb
+     - 16,714
+     - 16,808 of 16,808 nets, 0
+     - +1,215.5, +1,784.4
+     - +31.5, +39.3
+     - 41 min, 5.7 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
@@ -2512,6 +2519,43 @@ source the clock tree stage found 209 hold endpoints and added 206 buffers, and
 in the framing parser it found none. The router's passes left 1,299, 169, 96
 and 0 violations in the bit source and 656, 61, 50 and 0 in the framing parser.
 
+The match finder's hash was laid out at its full size with its budgets. It had
+17,021 cells after synthesis and no macro. Neither repair stage found a hold
+violation, and the router's passes left 5,191, 762, 702, 22, 2 and 0
+violations in 31 min.
+
+The match finder's table is about 146,000 cells at its defaults (16 banks of
+1,024 rows), most of it the row-valid flags in flops, so it is laid out at a
+reduced size. ``make synth SYN_TOP=abz_lz_table`` gave these figures at the
+RTL of c7927eb:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SYN_PARAMS``
+     - Cells
+     - Macros
+     - Setup WC (ps)
+   * - ``TableRows 256 TableBanks 4``
+     - 20,823
+     - 8 ``fakeregfile_128x64``
+     - +952.4
+   * - ``TableRows 128 TableBanks 4``
+     - 17,141
+     - 4 ``fakeregfile_128x64``
+     - +1,755.7
+   * - ``TableRows 256 TableBanks 2``
+     - 12,480
+     - 4 ``fakeregfile_128x64``
+     - +1,693.5
+
+The layout uses ``TableRows 128 TableBanks 4``, which keeps four banks with one
+macro each and needs less memory in layout than the larger setting. Its ports
+carry the budgets of the full-size table. Its layout (``make pnr PNR_TOP=abz_lz_table
+PNR_PARAMS="TableRows 128 TableBanks 4"``) waited about an hour for memory
+while other layouts ran on the machine. It was in detailed routing when this
+section was last updated, and the table has no layout result yet.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2572,6 +2616,25 @@ synthesis:
 * The match finder, the decoder and the token buffer stay above 130,000 cells
   at their smallest parameter settings (Synthesis results), and none of their
   blocks has been laid out.
+
+* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
+  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
+  cells at c3bcc7b.
+* The literal/length build of the tree builder has 165,605 cells, and 33,550
+  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
+* The decoder and the token buffer stay above 130,000 cells at their smallest
+  parameter settings (Synthesis results), and none of their blocks has been
+  laid out.
+* The match finder stays above 130,000 cells too, so its blocks are laid out
+  apart (table above). Its window ``abz_lz_window`` has 55,972 cells and 64
+  ``fakeregfile_64x64`` at ``WindowSize 2048`` (``make synth
+  SYN_TOP=abz_lz_window SYN_PARAMS="WindowSize 2048"``, RTL of c7927eb). Of the
+  49,662 cells before buffering, 28,350 are the address, compare and length
+  logic of its top module, 11,168 the 32 SECDED decoders of the eight window
+  copies and 10,144 their 32 RAM wrappers. Only their address widths follow
+  ``WindowSize``, so no setting brings the window near the size of the other
+  laid-out blocks, and it has no layout. No smaller ``WindowSize`` was
+  synthesized.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

@@ -245,6 +245,7 @@ the parameters of its top module, as given in the first column.
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc`, full, sub-block budgets | 17,954 | 0 | 18,392 of 18,392, 0 | +556.0, +1,730.9 | +23.7, +30.9 | c7927eb | passes |
 | `abz_inf_src`, block of `abz_inf_dec`, full, sub-block budgets | 4,685 | 0 | 4,931 of 4,931, 0 | +1,329.4, +1,635.9 | +11.1, +22.1 | c7927eb | passes |
 | `abz_inf_frame`, block of `abz_inf_dec`, full, sub-block budgets | 3,160 | 0 | 3,228 of 3,228, 0 | +595.7, +1,655.9 | +17.2, +29.8 | c7927eb | passes |
+| `abz_lz_hash`, block of `abz_lz_match`, full, sub-block budgets | 16,714 | 0 | 16,808 of 16,808, 0 | +1,215.5, +1,784.4 | +31.5, +39.3 | c7927eb | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -265,8 +266,9 @@ and one read channel at every parameter setting, about 33,000 cells, so its
 two blocks are laid out alone at their full size instead. The read channel
 stopped in the clock tree stage, where 78 hold buffers could not be legalized
 in a macro channel without rows. The macro halo was widened for that reason
-(verification document, Macros in the floorplan) after every layout in the
-table had been floorplanned.
+(verification document, Macros in the floorplan) after the layouts up to the
+history copier had been floorplanned, and the match finder's blocks were laid
+out with it.
 
 A unit that stays over 40,000 cells at its smallest size is laid
 out as its sub-blocks, each with the port budgets that the whole-engine timing
@@ -288,7 +290,9 @@ a buffer on every port-to-port feedthrough before the clock tree stage. The
 rows at c7927eb were laid out with that change, which leaves the RTL as it is.
 The encoder's sequencer `abz_enc_ctrl`, which contains its fetch block,
 passes at its full size with the budgets that the engine run at 76618b8 leaves
-it. The other units have not been laid out (see the known issues).
+it. The match finder's hash `abz_lz_hash` passes at its full size. Its table
+`abz_lz_table` is 17,141 cells with four macros at `TableRows 128
+TableBanks 4`. The other units have not been laid out (see the known issues).
 
 The decoder `abz_inf_dec` is laid out as its blocks, with the budgets that the
 whole-engine timing at 76618b8 leaves each block. Its bit source `abz_inf_src`
