@@ -2257,10 +2257,16 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +792.3, +1,592.4
      - +2.6, +1.4
      - 17 min, 2.0 GB
+   * - ``abz_dma_rd_chan``, block of ``abz_dma_rd``, full, sub-block budgets (``make pnr PNR_TOP=abz_dma_rd_chan PNR_CORES=2``), commit c7927eb
+     - 19,133 with five macros
+     - 19,656 of 19,656 nets, 0
+     - +671.8, +1,293.5
+     - +80.7, +11.2
+     - 39 min, 6.6 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
-command processor, the read channel and the history copier did not finish
-(below). The selection finished at 78ba76a with 10 ps of negative hold at
+command processor, the first layout of the read channel and the history copier
+did not finish (below). The selection finished at 78ba76a with 10 ps of negative hold at
 both corners and passes at c7927eb (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
@@ -2400,12 +2406,18 @@ floorplan) stopped in the clock tree stage after 7 min at 0.7 GB. Hold repair
 added 3,824 buffers for 500 endpoints at the write pins of the four macros,
 and detailed placement could not legalize 78 of them, because the macros
 were placed with a channel without rows in front of one pin column (Macros in
-the floorplan). Its second run with the 10 um halo and the first run of the
-list walker (``make pnr PNR_TOP=abz_dma_sg_walk``, 17,678 cells and six macros
-after synthesis) are queued behind the command processor and have no result
-yet. A floorplan of the read channel with the 10 um halo, made outside the
-layout flow to check the macro placer, puts 8 um of rows in the middle of each
-channel.
+the floorplan).
+
+The second layout of the read channel passes. It was made at c7927eb with the
+10 um halo and the port budgets of ``u_dma_rd.u_csrc.u_data`` from the engine
+run at 76618b8. Synthesis gave 14,429 cells. The macro placer put the four
+``fakeregfile_64x64`` in two columns of two, 20 um apart and all in the same
+orientation, and the ``fakeregfile_32x46`` of the info FIFO below the left
+column. The clock tree stage found 712 hold endpoints and added 4,098 buffers,
+which detailed placement legalized, and global routing left no overflow and no
+hold violation. The router's passes left 4,777, 734, 408, 6, 1, 1 and 0
+violations in 30 min, which is also where the run reached its peak of 6.6 GB.
+The hold slack at BC (+11.2 ps) is the smallest figure of the run.
 
 The other units have not been laid out. Their smallest figures are from
 synthesis:
