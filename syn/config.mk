@@ -48,6 +48,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 
+# Pin-bound command blocks
+# Size the die for the ports, because at 30% abz_cmd_dispatch has 2,360 pin places for 3,274 port bits.
+ifeq ($(DESIGN_NAME),abz_cmd_dispatch)
+  export CORE_UTILIZATION = 13
+endif
+ifeq ($(DESIGN_NAME),abz_cmd_fetch)
+  export CORE_UTILIZATION = 10
+endif
+ifeq ($(DESIGN_NAME),abz_cmd_regs)
+  export CORE_UTILIZATION = 20
+endif
+
 # Macro channels
 # Every fakeram and fakeregfile macro has all its signal pins in one column on M4 along one
 # side edge. A 10 um halo at the sides leaves a 20 um channel. Rows stop 6 um from each macro,
