@@ -2263,6 +2263,18 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +671.8, +1,293.5
      - +80.7, +11.2
      - 39 min, 6.6 GB
+   * - ``abz_dma_sg_walk``, block of ``abz_dma_rd``, full, sub-block budgets (``make pnr PNR_TOP=abz_dma_sg_walk PNR_CORES=2``), commit c7927eb
+     - 20,001 with six macros
+     - 20,508 of 20,508 nets, 0
+     - +701.7, +1,275.6
+     - +46.7, +20.7
+     - 36 min, 6.6 GB
+   * - ``abz_cmd_dispatch``, block of ``abz_cmd``, full, sub-block budgets (``make pnr PNR_TOP=abz_cmd_dispatch PNR_CORES=2``), commit c7927eb
+     - 8,825 after synthesis, no macro
+     - not placed, stopped at pin placement
+     - not reached
+     - not reached
+     - 1 min, 0.4 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the first layout of the read channel and the history copier
@@ -2392,10 +2404,9 @@ tree stage for 1,684 endpoints, and global routing left no overflow, no hold
 violation and +635.4 ps of setup slack at WC. The first pass of detailed
 routing left 9,539 violations in 14 min at 10.8 GB. In the second pass the
 operating system stopped the router at 11.3 GB, because other jobs had taken
-the rest of the machine's memory. The run had taken 60 min until then. The
-detailed routing is queued again from the global routes
-(``make pnr PNR_TOP=abz_cmd PNR_PARAMS="Queues 1 Tags 2"``, which starts at
-the routing stage), and the command processor has no layout result yet.
+the rest of the machine's memory. The run had taken 60 min until then, and
+the command processor has no whole layout. Its blocks are laid out instead
+(above).
 
 The read engine keeps the compressor source at every parameter setting, and
 that source alone is about 33,000 cells (Synthesis results). Its two blocks
@@ -2418,6 +2429,27 @@ which detailed placement legalized, and global routing left no overflow and no
 hold violation. The router's passes left 4,777, 734, 408, 6, 1, 1 and 0
 violations in 30 min, which is also where the run reached its peak of 6.6 GB.
 The hold slack at BC (+11.2 ps) is the smallest figure of the run.
+
+The list walker passes at its full size (``ListDepth 8``) with the budgets of
+``u_dma_rd.u_csrc.u_walk``, at c7927eb. Synthesis gave 16,552 cells. Its six
+``fakeregfile_32x46`` hold the list buffer and were placed in two columns of
+three at the left and right edges of the core. The clock tree stage found 650
+hold endpoints and added 3,744 buffers, and global routing left no overflow
+and no hold violation. The router's passes left 4,353, 469, 327, 13 and 0
+violations in 26 min, at the peak of 6.6 GB.
+
+The command processor is laid out as its blocks, each at full size with the
+budgets of its instance in the engine run at 76618b8, and not whole again. The
+first layout of the dispatch block (``abz_cmd_dispatch``) stopped after 1 min at
+pin placement (``PPL-0024``). At 30% utilization its die is 58.1 um wide, and
+its 232.4 um of edge give 2,360 pin places for 3,274 port bits. The fetch block
+(4,156 port bits) and the register block (2,717) would run short in the same
+way, so ``syn/config.mk`` sets the utilization of these three blocks to 13%, 8%
+and 20%. That gives the dispatch block a die of about 87 um and about 3,500 pin
+places. The figures of the other two were chosen from their cell counts, with
+some margin, because they have not been synthesized alone. The fetch and
+register blocks have not been laid out, and the second layout of the dispatch
+block has no result yet.
 
 The other units have not been laid out. Their smallest figures are from
 synthesis:

@@ -54,7 +54,7 @@ ifeq ($(DESIGN_NAME),abz_cmd_dispatch)
   export CORE_UTILIZATION = 13
 endif
 ifeq ($(DESIGN_NAME),abz_cmd_fetch)
-  export CORE_UTILIZATION = 10
+  export CORE_UTILIZATION = 8
 endif
 ifeq ($(DESIGN_NAME),abz_cmd_regs)
   export CORE_UTILIZATION = 20
