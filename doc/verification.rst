@@ -2443,7 +2443,7 @@ budgets of its instance in the engine run at 76618b8, and not whole again. The
 first layout of the dispatch block (``abz_cmd_dispatch``) stopped after 1 min at
 pin placement (``PPL-0024``). At 30% utilization its die is 58.1 um wide, and
 its 232.4 um of edge give 2,360 pin places for 3,274 port bits. The fetch block
-(4,156 port bits) and the register block (2,717) would run short in the same
+(4,156 port bits) and the register block (2,717) could run short in the same
 way, so ``syn/config.mk`` sets the utilization of these three blocks to 13%, 8%
 and 20%. That gives the dispatch block a die of about 87 um and about 3,500 pin
 places. The figures of the other two were chosen from their cell counts, with
