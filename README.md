@@ -246,6 +246,9 @@ the parameters of its top module, as given in the first column.
 | `abz_inf_src`, block of `abz_inf_dec`, full, sub-block budgets | 4,685 | 0 | 4,931 of 4,931, 0 | +1,329.4, +1,635.9 | +11.1, +22.1 | c7927eb | passes |
 | `abz_inf_frame`, block of `abz_inf_dec`, full, sub-block budgets | 3,160 | 0 | 3,228 of 3,228, 0 | +595.7, +1,655.9 | +17.2, +29.8 | c7927eb | passes |
 | `abz_lz_hash`, block of `abz_lz_match`, full, sub-block budgets | 16,714 | 0 | 16,808 of 16,808, 0 | +1,215.5, +1,784.4 | +31.5, +39.3 | c7927eb | passes |
+| `abz_dma_rd_chan`, block of `abz_dma_rd`, full, sub-block budgets, 10 um macro halo | 19,133 | 5 | 19,656 of 19,656, 0 | +671.8, +1,293.5 | +80.7, +11.2 | c7927eb | passes |
+| `abz_dma_sg_walk`, block of `abz_dma_rd`, full, sub-block budgets | 20,001 | 6 | 20,508 of 20,508, 0 | +701.7, +1,275.6 | +46.7, +20.7 | c7927eb | passes |
+| `abz_cmd_dispatch`, block of `abz_cmd`, full, sub-block budgets | 8,825 after synthesis | 0 | not placed, 3,274 port bits for 2,360 pin places | not reached | not reached | c7927eb | fails |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -268,7 +271,14 @@ stopped in the clock tree stage, where 78 hold buffers could not be legalized
 in a macro channel without rows. The macro halo was widened for that reason
 (verification document, Macros in the floorplan) after the layouts up to the
 history copier had been floorplanned, and the match finder's blocks were laid
-out with it.
+out with it. Its second layout, at c7927eb with the 10 um halo
+and the port budgets of the engine run at 76618b8, legalized its 4,098 hold
+buffers and passes, and so does the list walker `abz_dma_sg_walk`. The command
+processor is laid out as its blocks instead of whole. The dispatch block
+`abz_cmd_dispatch` stopped at pin placement, because its 3,274 port bits did
+not fit the 2,360 pin places of a die sized at 30% utilization. `syn/config.mk`
+now sizes the die of the dispatch, fetch and register blocks for their port
+bits (4,156 in the fetch block and 2,717 in the register block).
 
 A unit that stays over 40,000 cells at its smallest size is laid
 out as its sub-blocks, each with the port budgets that the whole-engine timing
