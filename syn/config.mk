@@ -50,20 +50,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),abz_inf_copy)
 export CORE_UTILIZATION ?= 20
 endif
-export CORE_UTILIZATION ?= 30
-export PLACE_DENSITY ?= 0.60
-
-# Pin-bound command blocks
-# Size the die for the ports, because at 30% abz_cmd_dispatch has 2,360 pin places for 3,274 port bits.
+# Size the die of the pin-bound command blocks for their ports, because at 30% the dispatch
+# block has 2,360 pin places for its 3,274 port bits
 ifeq ($(DESIGN_NAME),abz_cmd_dispatch)
-  export CORE_UTILIZATION = 13
+export CORE_UTILIZATION ?= 13
 endif
 ifeq ($(DESIGN_NAME),abz_cmd_fetch)
-  export CORE_UTILIZATION = 8
+export CORE_UTILIZATION ?= 8
 endif
 ifeq ($(DESIGN_NAME),abz_cmd_regs)
-  export CORE_UTILIZATION = 20
+export CORE_UTILIZATION ?= 20
 endif
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
 
 # Macro channels
 # Every fakeram and fakeregfile macro has all its signal pins in one column on M4 along one
