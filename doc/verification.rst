@@ -2277,13 +2277,19 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - 4,931 of 4,931 nets, 0
      - +1,329.4, +1,635.9
      - +11.1, +22.1
-     - 13 min, 2.4 GB
+     - 13 min, 2.3 GB
    * - ``abz_inf_frame``, block of ``abz_inf_dec``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_frame PNR_CORES=2``), commit c7927eb
      - 3,160
      - 3,228 of 3,228 nets, 0
      - +595.7, +1,655.9
      - +17.2, +29.8
-     - 9 min, 1.9 GB
+     - 9 min, 1.8 GB
+   * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets (``make pnr PNR_TOP=abz_tok_hist PNR_CORES=2``), commit c7927eb
+     - 28,664 with 16 macros
+     - 29,569 of 29,569 nets, 0
+     - +1,061.3, +1,574.2
+     - +86.3, +13.6
+     - 57 min, 10.5 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
 command processor, the read channel and the history copier did not finish
@@ -2408,6 +2414,39 @@ parser ``abz_inf_frame`` hold no macro and pass at their full size. In the bit
 source the clock tree stage found 209 hold endpoints and added 206 buffers, and
 in the framing parser it found none. The router's passes left 1,299, 169, 96
 and 0 violations in the bit source and 656, 61, 50 and 0 in the framing parser.
+
+The token buffer is laid out as its history block ``abz_tok_hist``, with its
+budgets from the same engine run. It holds the literal counters in 16
+``fakeregfile_64x64``, one for each bank and lane. The clock tree stage found
+2,368 hold endpoints and added 2,525 buffers, and global routing left no
+overflow and no hold violation. The router's passes left 7,138, 787, 510, 14,
+2, 1, 1 and 0 violations in 45 min, and the peak of 10.5 GB was reached in
+detailed routing.
+
+The token buffer's two rings are not laid out alone. Each is a SECDED wrapper
+over a two-port RAM, and the Yosys statistics of the engine run at 76618b8
+(before buffering) count these cells and macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - RAM cells
+     - SECDED encoder and decoder cells
+     - Macros
+   * - Raw ring (``u_raw_ring``)
+     - 16,349
+     - 783 and 1,195
+     - 160 ``fakeregfile_128x64``
+   * - Match ring (``u_match_ring``)
+     - 19,619
+     - 487 and 751
+     - 192 ``fakeregfile_128x64``
+
+The cells of each RAM are mostly the write enables and read multiplexers of its
+macros. Either ring has several times the 64 macros of the history copier,
+whose layout stopped in global routing with congestion. The rest of the token
+buffer is 4,280 cells of its own and the history block.
 
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
