@@ -2448,6 +2448,27 @@ macros. Either ring has several times the 64 macros of the history copier,
 whose layout stopped in global routing with congestion. The rest of the token
 buffer is 4,280 cells of its own and the history block.
 
+The decoder's three other blocks are larger. The header parse ``abz_inf_hdr``
+has 67,010 cells in the engine run (before buffering) and 24,787 after buffering
+with one code-length lane
+(``make synth SYN_TOP=abz_inf_hdr SYN_PARAMS="ClLanes 1"``). One lane is within
+the range of ``ClLanes`` (1 to 4), and the decompressor's unit testbench has
+been run with it. Its layout
+(``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) has no
+result yet.
+
+The literal/length table build ``abz_inf_tab`` has 77,095 cells in the engine
+run and stays above 25,000 cells at every valid size, so it is not laid out.
+Its fill lanes must be a power of two of at least 2. With two fill lanes and two
+sort lanes, a setting the unit testbench has been run with, it has 47,948 cells after
+buffering and 8 macros, and with one sort lane 39,772. Of its own 3,798 flops at
+two sort lanes, 2,592 are the sorted-symbol array (288 symbols of 9 bits), whose
+size the lanes do not change.
+
+The distance table ``abz_inf_dtab`` has no size parameter and 31,892 cells in
+the engine run. Its layout needs about 12,600 MB, and it was not laid out, for
+lack of time on the shared machine.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2498,8 +2519,8 @@ synthesis:
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
   at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
 * The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results), and none of their
-  blocks has been laid out.
+  at their smallest parameter settings (Synthesis results). The blocks of the
+  decoder and the token buffer that have been laid out are given above.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

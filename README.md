@@ -277,7 +277,12 @@ is laid out as its history block `abz_tok_hist`, which passes at its full size
 with its 16 literal counter macros. Its two rings are not laid out, because the
 raw ring drives 160 `fakeregfile_128x64` and the match ring 192, far more than
 any block laid out so far (verification document, Layout results). The other
-units have not been laid out (see the known issues).
+units have not been laid out (see the known issues). Of the decoder's other
+blocks, the header parse `abz_inf_hdr` is laid out at one code-length lane
+(`ClLanes 1`, 24,787 cells after synthesis) and has no result yet. The table
+build `abz_inf_tab` has no valid size under 39,772 cells and is not laid out,
+and the distance table `abz_inf_dtab` (31,892 cells, no size parameter) has not
+been laid out.
 
 ## Known issues
 
@@ -290,7 +295,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure comes from the flow settings, because no laid-out unit contains a macro yet |
 | RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. The match finder's selection (`abz_lz_select`, full) passes with its budgets at c7927eb. The decoder's bit source and framing parser (`abz_inf_src`, `abz_inf_frame`, full) and the token buffer's history block (`abz_tok_hist`, full, 16 macros) pass with their budgets at c7927eb. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row). The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder's other blocks, the token buffer's two rings (160 and 192 macros, or flops at the smallest setting, where the token buffer has 361,896 cells) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
+| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. The match finder's selection (`abz_lz_select`, full) passes with its budgets at c7927eb. The decoder's bit source and framing parser (`abz_inf_src`, `abz_inf_frame`, full) and the token buffer's history block (`abz_tok_hist`, full, 16 macros) pass with their budgets at c7927eb. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row). The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder's header parse (`ClLanes 1`, 24,787 cells, layout not finished), table build (no valid size under 39,772 cells) and distance table (31,892 cells, not run), the token buffer's two rings (160 and 192 macros, or flops at the smallest setting, where the token buffer has 361,896 cells) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | fails | Setup -809.3 ps at WC after global routing and its repair, on the path from the history macros through the SECDED decode to `chunk_o`, with the port budgets of the whole-engine timing. The budgets leave out the block's clock insertion delay (596 ps), and the path misses by about 300 ps without it. The run then stopped in global routing with congestion (GRT-0116) after the repair, before detailed routing. |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 only in one assertion and one comment of the RTL. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
