@@ -2290,10 +2290,16 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +1,061.3, +1,574.2
      - +86.3, +13.6
      - 57 min, 10.5 GB
+   * - ``abz_inf_hdr``, block of ``abz_inf_dec``, reduced (``PNR_PARAMS="ClLanes 1"``), sub-block budgets, commit c7927eb
+     - 24,787 after synthesis
+     - in detailed routing, 7,008 violations after the first pass
+     - +566.2 after global routing
+     - no violation after global routing
+     - not finished
 
 Every layout in the table that finished passes ``make pnr-check``. The
-command processor, the read channel and the history copier did not finish
-(below). The selection finished at 78ba76a with 10 ps of negative hold at
+command processor, the read channel, the history copier and the header parse
+did not finish (below). The selection finished at 78ba76a with 10 ps of negative hold at
 both corners and passes at c7927eb (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
@@ -2455,7 +2461,10 @@ with one code-length lane
 the range of ``ClLanes`` (1 to 4), and the decompressor's unit testbench has
 been run with it. Its layout
 (``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) has no
-result yet.
+result yet. Its clock tree stage found 246 hold endpoints and added 531
+buffers, and global routing left no overflow, no hold violation and +566.2 ps
+of setup slack. The first pass of detailed routing left 7,008 violations at
+6.9 GB, and the run was still routing when this record was made.
 
 The literal/length table build ``abz_inf_tab`` has 77,095 cells in the engine
 run and stays above 25,000 cells at every valid size, so it is not laid out.

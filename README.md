@@ -233,6 +233,7 @@ the parameters of its top module, as given in the first column.
 | `abz_inf_src`, block of `abz_inf_dec`, full, sub-block budgets | 4,685 | 0 | 4,931 of 4,931, 0 | +1,329.4, +1,635.9 | +11.1, +22.1 | c7927eb | passes |
 | `abz_inf_frame`, block of `abz_inf_dec`, full, sub-block budgets | 3,160 | 0 | 3,228 of 3,228, 0 | +595.7, +1,655.9 | +17.2, +29.8 | c7927eb | passes |
 | `abz_tok_hist`, block of `abz_tok_buf`, full, sub-block budgets | 28,664 | 16 | 29,569 of 29,569, 0 | +1,061.3, +1,574.2 | +86.3, +13.6 | c7927eb | passes |
+| `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,787 after synthesis | 0 | in detailed routing, 7,008 violations after the first pass | +566.2 after global routing | none negative after global routing | c7927eb | not reached |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
@@ -279,7 +280,8 @@ raw ring drives 160 `fakeregfile_128x64` and the match ring 192, far more than
 any block laid out so far (verification document, Layout results). The other
 units have not been laid out (see the known issues). Of the decoder's other
 blocks, the header parse `abz_inf_hdr` is laid out at one code-length lane
-(`ClLanes 1`, 24,787 cells after synthesis) and has no result yet. The table
+(`ClLanes 1`, 24,787 cells after synthesis). Its layout reached detailed
+routing with no hold violation after global routing, and has no result yet. The table
 build `abz_inf_tab` has no valid size under 39,772 cells and is not laid out,
 and the distance table `abz_inf_dtab` (31,892 cells, no size parameter) has not
 been laid out.
