@@ -602,7 +602,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - 240 damaged streams made from fixed seeds (1 to 3 flipped bits or a
        truncation). The engine must agree with zlib's accept-or-reject verdict
        on at least 99% of them, and each miss is printed. A hang or a write
-       outside a destination fails the test
+       outside a destination fails the test. Seeds 7000, 7010, 7016, 7055,
+       7057 and 7062 (and ``fuzz_wide`` seed 7037) came from a run of 608 new
+       test and simulator seeds (simulator seeds 2 to 639), in which the
+       decoder's window check fired. A length whose distance code is unused
+       met a full token FIFO, and its bits left the window count without the
+       window moving. They pass since the decoder waits for room first, and
+       stay in the list. The simulator seed changed no result in that run
    * - ``reset_traffic``
      - Reset in mid-traffic with the memory model reset too, twice, each time
        followed by bring-up and a round of jobs that must pass
@@ -1963,10 +1969,6 @@ of the cycle. These paths are combinational in the RTL:
      - ``tok_i``, ``tok_valid_i``
      - ``tok_ready_o``
      - 2,330
-   * - ``abz_inf_copy``
-     - ``chunk_ready_i``
-     - ``tok_ready_o``, ``hist_ecc_evt_o``
-     - 1,000 and 940
    * - ``abz_lz_select``
      - ``cmp_ctl_i``
      - ``cmp_cut_o``
@@ -1981,7 +1983,10 @@ of the cycle. These paths are combinational in the RTL:
      - 2,060
 
 ``abz_lz_hash`` registers its inputs before any logic that reaches an output,
-so it has no such path. In ``abz_lz_select`` the tag of ``grp_o`` is that of
+so it has no such path. The copier had paths from ``chunk_ready_i`` to
+``tok_ready_o`` and ``hist_ecc_evt_o`` (1,000 and 940 ps left) until its
+output stage was registered, and ``chunk_ready_i`` now ends at that stage.
+In ``abz_lz_select`` the tag of ``grp_o`` is that of
 ``out_ctl_i``, passed through. The minimum output delay of -50 ps at ``grp_o``
 comes from the 50 ps hold time of the write pins of the group FIFO's register
 files. The tag and the bits driven straight from a flop of the selection arrive
@@ -2109,7 +2114,31 @@ given, to size the layouts:
      - 0
      - +1,150.7
      - dcac9f2
-
+   * - ``abz_huff_build``, ``Symbols 24 NumRd 2``
+     - 28,022
+     - 0
+     - +1,180.5
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 20 NumRd 2``
+     - 26,212
+     - 0
+     - +1,172.2
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 18 NumRd 2``
+     - 25,280
+     - 0
+     - +1,189.7
+     - c7927eb
+   * - ``abz_huff_build``, ``Symbols 16 NumRd 2``
+     - 23,939
+     - 0
+     - +1,209.1
+     - c7927eb
+   * - ``abz_enc_ctrl``, full, default budget
+     - 17,818
+     - 0
+     - +610.5
+     - c7927eb
    * - ``abz_enc_pack``, full (``OutDepth 16``), default budget
      - 18,592
      - 6
@@ -2125,6 +2154,11 @@ given, to size the layouts:
      - 64
      - +186.8
      - 6a340ae
+   * - ``abz_inf_copy``, sub-block budgets, registered output and write-back
+     - 23,325
+     - 64
+     - +878.0
+     - 2e994fd
    * - ``abz_lz_hash``, sub-block budgets
      - 18,631
      - 0
@@ -2157,7 +2191,12 @@ of its top parameters brings it under about 33,000 cells. A list walker of
 depth 4 holds its list buffer in flops and is larger than the walker of depth 8,
 whose buffer goes to macros. The packer and the four-beat output FIFO take
 about 4,500 and 5,400 cells in every read channel at any depth. The
-literal/length build at 32 symbols is still over 30,000 cells.
+literal/length build at 32 symbols is still over 30,000 cells. Below that it
+shrinks by about 500 cells a symbol, and its arrays stay in flops
+at every size tried. Two read ports need an even symbol count, so 16 symbols
+(23,939 cells) is the largest literal/length build under 25,000 cells. The
+encoder's sequencer ``abz_enc_ctrl`` includes its fetch block
+``abz_enc_fetch``.
 
 The packer keeps six ``fakeregfile`` macros for its beat FIFO at its full
 output depth of 16, as at ``OutDepth 8``, because the RAM part of either depth
@@ -2168,6 +2207,15 @@ FIFO (packer), the history read into ``chunk_o`` (copier), ``hash_ctl_i`` into
 the lane requests (hash) and ``len_i`` into ``cont_o`` (selection). The worst
 hold slack before layout is -8.7 ps in the selection and positive in the other
 three.
+
+The copier now registers its output chunk and the history write-back. With
+the output registered alone (5024645, 22,965 cells, +889.9 ps), its worst path
+ran from the history read through the SECDED decode, the byte merge and the
+SECDED encode into the write data of the history macros, which failed by
+913.0 ps after clock tree synthesis in layout. At 2e994fd the worst path runs
+from ``chunk_ready_i``, whose budget gives it 1,800 ps, into the load enable
+of the output stage. The worst hold slack is +30.1 ps, at the write data of a
+macro.
 
 The reduced sizes of the match finder, the decoder and the token buffer stay
 far above what a layout run can take, because most of their logic does not
@@ -2260,6 +2308,18 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - -809.3 at WC after global routing and its repair
      - not measured
      - 37 min to the stop, 1.6 GB
+   * - ``abz_inf_copy``, output registered, 20% utilization (``make pnr PNR_TOP=abz_inf_copy PNR_CORES=2``), commit 5024645
+     - 33,633 and 64 macros after clock tree synthesis, 2,881 of them hold buffers
+     - stopped after clock tree synthesis
+     - -913.0 at WC after clock tree synthesis and its repair
+     - not measured
+     - 16 min to the stop, 1.2 GB in the stages that finished
+   * - ``abz_inf_copy``, output and write-back registered, 20% utilization (``make pnr PNR_TOP=abz_inf_copy PNR_CORES=2``), commit 2e994fd
+     - 34,246 and 64 macros after global routing, 3,590 of them hold buffers
+     - global routing without overflow, detailed routing stopped at 20% of its first pass with 2,683 violations
+     - -5.5, +832.3 after global routing
+     - +83.8, +6.1 after global routing
+     - 29 min to the stop, 16.8 GB
    * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets (``make pnr PNR_TOP=abz_lz_select PNR_CORES=1``), commit 78ba76a
      - 4,518
      - 4,947 of 4,947 nets, 0
@@ -2272,6 +2332,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +792.3, +1,592.4
      - +2.6, +1.4
      - 17 min, 2.0 GB
+   * - ``abz_enc_ctrl`` with ``abz_enc_fetch``, block of ``abz_enc``, full, sub-block budgets (``make pnr PNR_TOP=abz_enc_ctrl PNR_CORES=2``), commit c7927eb
+     - 17,954
+     - 18,392 of 18,392 nets, 0
+     - +556.0, +1,730.9
+     - +23.7, +30.9
+     - 44 min, 6.0 GB
    * - ``abz_inf_src``, block of ``abz_inf_dec``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_src PNR_CORES=2``), commit c7927eb
      - 4,685
      - 4,931 of 4,931 nets, 0
@@ -2361,6 +2427,17 @@ FIFO. The clock tree stage inserted 1,285 hold buffers for 968 endpoints. The
 router's passes left 6,269, 977, 775, 10 and 0 violations in 32 min, and global
 routing ended with no overflow. The peak of 7.0 GB was reached in detailed routing.
 
+The encoder's sequencer ``abz_enc_ctrl`` was laid out at its full size, with
+its fetch block inside it, and with the budgets from the engine run at 76618b8
+(Sub-block budgets). Synthesis in the layout flow gave 16,232 cells, 12,213 of
+them in the fetch block, and no macros. The clock tree stage inserted 2,139 hold
+buffers for 411 endpoints. Global routing ended with no overflow and no setup or
+hold violation, and the router's passes left 6,312, 1,208, 997, 16 and 0
+violations in 34 min, where the peak of 6.0 GB was reached. The worst setup
+path at WC stays inside the block, from the token count register into the fetch
+block's FIFO (``tokens[2]`` to ``u_fetch/fifo_ext[281]``). The worst hold path
+runs from ``match_rd_data_i[95]`` into the fetch block's read data register.
+
 The copier fails setup. Its layout from commit b68e4b7 (the RTL of dcac9f2)
 had -894.1 ps at WC after clock tree synthesis and -875.1 ps on 350 endpoints
 after global routing, and the repair of that stage left -809.3 ps on 128
@@ -2393,9 +2470,30 @@ clock edge at the port. The block's own clock insertion delay therefore counts
 against every output path and in favour of every input path, where in the
 engine the flops outside would see a similar delay. Without the 596 ps the path
 would still miss by about 300 ps, on wire and placement delay that the
-synthesis figure (+186.8 ps) does not hold. The copier is not laid out again
-with these budgets. Either the budgets have to account for the insertion delay,
-or the path to ``chunk_o`` has to be shortened in the RTL.
+synthesis figure (+186.8 ps) does not hold.
+
+The copier's output has since been registered, and it was laid out twice more
+with the same budgets. The 64 macros take 68,246 um2 with the 10 um side halo,
+more than the core at 30% utilization, so ``syn/config.mk`` gives the copier
+20% (a core of 101,231 um2 in a die 320 um square). The first of these runs, at
+5024645 with the output registered alone, failed by 913.0 ps at WC after the
+repair of the clock tree stage, with 2,426 endpoints failing at the write
+data of the history macros. That path ran from the history read through the
+SECDED decode, the byte merge and the SECDED encode of the write-back to all
+64 macros. It was stopped there, and the write-back was registered too.
+
+The run at 2e994fd met setup after clock tree synthesis (+8.9 ps). Global
+routing had no overflow, and its repair took the 58 endpoints that failed
+then, at the read address of the macros, to +1.6 ps. ``make pnr-report PNR_STAGE=5_1_grt`` then gives
+-5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with
+every row tapped. Three endpoints fail setup at WC, all at the read address
+of the macros, and the worst path starts at ``tok_i``. The minimum input
+delay of ``tok_i`` (80 ps) against the clock insertion delay of the macros
+(480 to 630 ps) made the hold repair put 34 buffers on that path, which take
+most of its setup margin. The run was stopped in detailed routing, because
+the router's memory rose from 8.3 GB at 10% to 16.2 GB at 20% of its first
+pass, which would have run the shared machine out of memory. The router writes no per-violation report in its
+first pass, so the places of the 2,683 violations were not read.
 
 The selection failed hold at 78ba76a on one path only, from ``out_ctl_i[130]``
 to ``grp_o[173]``, a bit of the tag that ``grp_o`` passes through. The input
@@ -2520,9 +2618,9 @@ synthesis:
   (table above). Its run time is the sum of the stages of two runs, because
   the first stopped at the hold buffer limit. The command processor has
   34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
-* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
-  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
-  cells at c3bcc7b.
+* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pack``
+  and ``abz_enc_ctrl`` are laid out at their full size (table above), and
+  ``abz_enc_pipe`` had 38,749 cells at c3bcc7b.
 * The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
   was not laid out, for lack of time.
 * The literal/length build of the tree builder has 165,605 cells, and 33,550
