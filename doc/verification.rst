@@ -2548,7 +2548,7 @@ over a two-port RAM, and the Yosys statistics of the engine run at 76618b8
      - 192 ``fakeregfile_128x64``
 
 The cells of each RAM are mostly the write enables and read multiplexers of its
-macros. Either ring has several times the 64 macros of the history copier,
+macros. The rings have 2.5 and 3 times the 64 macros of the history copier,
 whose layout stopped in global routing with congestion. The rest of the token
 buffer is 4,280 cells of its own and the history block.
 
