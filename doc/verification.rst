@@ -2358,7 +2358,7 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - 57 min, 10.5 GB
    * - ``abz_inf_hdr``, block of ``abz_inf_dec``, reduced (``PNR_PARAMS="ClLanes 1"``), sub-block budgets, commit c7927eb
      - 24,787 after synthesis
-     - in detailed routing, 7,008 violations after the first pass
+     - in detailed routing, 7,008 and 919 violations after its first two passes
      - +566.2 after global routing
      - no violation after global routing
      - not finished
@@ -2561,8 +2561,8 @@ been run with it. Its layout
 (``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) has no
 result yet. Its clock tree stage found 246 hold endpoints and added 531
 buffers, and global routing left no overflow, no hold violation and +566.2 ps
-of setup slack. The first pass of detailed routing left 7,008 violations at
-6.9 GB, and the run was still routing when this record was made.
+of setup slack. The first two passes of detailed routing left 7,008 and 919
+violations at 7.5 GB, and the run was still routing when this record was made.
 
 The literal/length table build ``abz_inf_tab`` has 77,095 cells in the engine
 run and stays above 25,000 cells at every valid size, so it is not laid out.

@@ -246,7 +246,7 @@ the parameters of its top module, as given in the first column.
 | `abz_inf_src`, block of `abz_inf_dec`, full, sub-block budgets | 4,685 | 0 | 4,931 of 4,931, 0 | +1,329.4, +1,635.9 | +11.1, +22.1 | c7927eb | passes |
 | `abz_inf_frame`, block of `abz_inf_dec`, full, sub-block budgets | 3,160 | 0 | 3,228 of 3,228, 0 | +595.7, +1,655.9 | +17.2, +29.8 | c7927eb | passes |
 | `abz_tok_hist`, block of `abz_tok_buf`, full, sub-block budgets | 28,664 | 16 | 29,569 of 29,569, 0 | +1,061.3, +1,574.2 | +86.3, +13.6 | c7927eb | passes |
-| `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,787 after synthesis | 0 | in detailed routing, 7,008 violations after the first pass | +566.2 after global routing | none negative after global routing | c7927eb | not reached |
+| `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,787 after synthesis | 0 | in detailed routing, 7,008 and 919 violations after its first two passes | +566.2 after global routing | none negative after global routing | c7927eb | not reached |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
