@@ -2349,7 +2349,7 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - 4,931 of 4,931 nets, 0
      - +1,329.4, +1,635.9
      - +11.1, +22.1
-     - 13 min, 2.4 GB
+     - 13 min, 2.3 GB
    * - ``abz_inf_frame``, block of ``abz_inf_dec``, full, sub-block budgets (``make pnr PNR_TOP=abz_inf_frame PNR_CORES=2``), commit c7927eb
      - 3,160
      - 3,228 of 3,228 nets, 0
@@ -2380,9 +2380,22 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - not reached
      - not reached
      - 1 min, 0.4 GB
+   * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets (``make pnr PNR_TOP=abz_tok_hist PNR_CORES=2``), commit c7927eb
+     - 28,664 with 16 macros
+     - 29,569 of 29,569 nets, 0
+     - +1,061.3, +1,574.2
+     - +86.3, +13.6
+     - 57 min, 10.5 GB
+   * - ``abz_inf_hdr``, block of ``abz_inf_dec``, reduced (``PNR_PARAMS="ClLanes 1"``), sub-block budgets, commit c7927eb
+     - 24,787 after synthesis
+     - in detailed routing, 7,008 and 919 violations after its first two passes
+     - +566.2 after global routing
+     - no violation after global routing
+     - not finished
 
 Every layout in the table that finished passes ``make pnr-check``. The
-command processor, the first layout of the read channel and the history copier
+command processor, the first layout of the read channel, the history copier
+and the header parse
 did not finish (below). The selection finished at 78ba76a with 10 ps of negative hold at
 both corners and passes at c7927eb (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
@@ -2574,6 +2587,63 @@ PNR_PARAMS="TableRows 128 TableBanks 4"``) waited about an hour for memory
 while other layouts ran on the machine. It was in detailed routing when this
 section was last updated, and the table has no layout result yet.
 
+The token buffer is laid out as its history block ``abz_tok_hist``, with its
+budgets from the same engine run. It holds the literal counters in 16
+``fakeregfile_64x64``, one for each bank and lane. The clock tree stage found
+2,368 hold endpoints and added 2,525 buffers, and global routing left no
+overflow and no hold violation. The router's passes left 7,138, 787, 510, 14,
+2, 1, 1 and 0 violations in 45 min, and the peak of 10.5 GB was reached in
+detailed routing.
+
+The token buffer's two rings are not laid out alone. Each is a SECDED wrapper
+over a two-port RAM, and the Yosys statistics of the engine run at 76618b8
+(before buffering) count these cells and macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - RAM cells
+     - SECDED encoder and decoder cells
+     - Macros
+   * - Raw ring (``u_raw_ring``)
+     - 16,349
+     - 783 and 1,195
+     - 160 ``fakeregfile_128x64``
+   * - Match ring (``u_match_ring``)
+     - 19,619
+     - 487 and 751
+     - 192 ``fakeregfile_128x64``
+
+The cells of each RAM are mostly the write enables and read multiplexers of its
+macros. The rings have 2.5 and 3 times the 64 macros of the history copier,
+whose layout stopped in global routing with congestion. The rest of the token
+buffer is 4,280 cells of its own and the history block.
+
+The decoder's three other blocks are larger. The header parse ``abz_inf_hdr``
+has 67,010 cells in the engine run (before buffering) and 24,787 after buffering
+with one code-length lane
+(``make synth SYN_TOP=abz_inf_hdr SYN_PARAMS="ClLanes 1"``). One lane is within
+the range of ``ClLanes`` (1 to 4), and the decompressor's unit testbench has
+been run with it. Its layout
+(``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) has no
+result yet. Its clock tree stage found 246 hold endpoints and added 531
+buffers, and global routing left no overflow, no hold violation and +566.2 ps
+of setup slack. The first two passes of detailed routing left 7,008 and 919
+violations at 7.5 GB, and the run was still routing when this record was made.
+
+The literal/length table build ``abz_inf_tab`` has 77,095 cells in the engine
+run and stays above 25,000 cells at every valid size, so it is not laid out.
+Its fill lanes must be a power of two of at least 2. With two fill lanes and two
+sort lanes, a setting the unit testbench has been run with, it has 47,948 cells after
+buffering and 8 macros, and with one sort lane 39,772. Of its own 3,798 flops at
+two sort lanes, 2,592 are the sorted-symbol array (288 symbols of 9 bits), whose
+size the lanes do not change.
+
+The distance table ``abz_inf_dtab`` has no size parameter and 31,892 cells in
+the engine run. Its layout needs about 12,600 MB, and it was not laid out, for
+lack of time on the shared machine.
+
 The distance build of the tree builder is the instance that ``abz_huff_tree``
 itself uses, so it is laid out at its own size. Its first layout had -200 ps
 setup at WC after global routing, on the combinational path from ``rd_sym_i``
@@ -2658,8 +2728,8 @@ synthesis:
   port budget, as the distance build does, because it is not a module of its
   own in the engine netlist.
 * The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results), and none of their
-  blocks has been laid out.
+  at their smallest parameter settings (Synthesis results). The blocks of the
+  decoder and the token buffer that have been laid out are given above.
 
 * The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
   is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
