@@ -2380,6 +2380,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - not reached
      - not reached
      - 1 min, 0.4 GB
+   * - ``abz_cmd_dispatch``, second attempt, die at 13% utilization, commit c7927eb
+     - 13,939, no macro
+     - 16,501 of 16,501 nets, 0
+     - +814.5, +1,618.6
+     - +47.8, +23.7
+     - 28.8 min, 5.8 GB
    * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets (``make pnr PNR_TOP=abz_tok_hist PNR_CORES=2``), commit c7927eb
      - 28,664 with 16 macros
      - 29,569 of 29,569 nets, 0
