@@ -2386,6 +2386,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +814.5, +1,618.6
      - +47.8, +23.7
      - 28.8 min, 5.8 GB
+   * - ``abz_lz_table``, block of ``abz_lz_match``, reduced (``PNR_PARAMS="TableRows 128 TableBanks 4"``), sub-block budgets, commit c7927eb
+     - 20,111 with four macros
+     - 20,433 of 20,433 nets, 0
+     - +1,454.0, +1,771.9
+     - +72.7, +12.1
+     - 35.0 min, 7.0 GB
    * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets (``make pnr PNR_TOP=abz_tok_hist PNR_CORES=2``), commit c7927eb
      - 28,664 with 16 macros
      - 29,569 of 29,569 nets, 0
@@ -2590,8 +2596,9 @@ The layout uses ``TableRows 128 TableBanks 4``, which keeps four banks with one
 macro each and needs less memory in layout than the larger setting. Its ports
 carry the budgets of the full-size table. Its layout (``make pnr PNR_TOP=abz_lz_table
 PNR_PARAMS="TableRows 128 TableBanks 4"``) waited about an hour for memory
-while other layouts ran on the machine. It was in detailed routing when this
-section was last updated, and the table has no layout result yet.
+while other layouts ran on the machine, and passes. Its detailed routing was
+started again from the global routes after the first start was stopped, and its
+passes left 4,877, 518, 321, 22 and 0 violations.
 
 The token buffer is laid out as its history block ``abz_tok_hist``, with its
 budgets from the same engine run. It holds the literal counters in 16
