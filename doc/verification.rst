@@ -2399,16 +2399,15 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +86.3, +13.6
      - 57 min, 10.5 GB
    * - ``abz_inf_hdr``, block of ``abz_inf_dec``, reduced (``PNR_PARAMS="ClLanes 1"``), sub-block budgets, commit c7927eb
-     - 24,787 after synthesis
-     - in detailed routing, 7,008 and 919 violations after its first two passes
-     - +566.2 after global routing
-     - no violation after global routing
-     - not finished
+     - 24,740, no macro
+     - 24,716 of 24,716 nets, 0
+     - +591.8, +739.1
+     - +51.9, +35.2
+     - 42.8 min, 7.7 GB
 
 Every layout in the table that finished passes ``make pnr-check``. The
-command processor, the first layout of the read channel, the history copier
-and the header parse
-did not finish (below). The selection finished at 78ba76a with 10 ps of negative hold at
+command processor at ``Queues 1 Tags 2``, the first layouts of the read
+channel and the dispatch block, and the history copier did not finish (below). The selection finished at 78ba76a with 10 ps of negative hold at
 both corners and passes at c7927eb (below). The first three were
 checked before the check counted rows without a tap cell. The detailed routing
 of ``abz_verify`` was started a second time from the global routes, because the first run was stopped by the
@@ -2639,11 +2638,12 @@ with one code-length lane
 (``make synth SYN_TOP=abz_inf_hdr SYN_PARAMS="ClLanes 1"``). One lane is within
 the range of ``ClLanes`` (1 to 4), and the decompressor's unit testbench has
 been run with it. Its layout
-(``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) has no
-result yet. Its clock tree stage found 246 hold endpoints and added 531
-buffers, and global routing left no overflow, no hold violation and +566.2 ps
-of setup slack. The first two passes of detailed routing left 7,008 and 919
-violations at 7.5 GB, and the run was still routing when this record was made.
+(``make pnr PNR_TOP=abz_inf_hdr PNR_PARAMS="ClLanes 1" PNR_CORES=2``) passes.
+Its clock tree stage found 246 hold endpoints and added 531 buffers, and
+global routing left no overflow and no hold violation. Its detailed routing was
+started again from the global routes after the first start was stopped in its
+fourth pass, and the passes of the second start left 7,008, 919, 670, 19, 1, 1
+and 0 violations.
 
 The literal/length table build ``abz_inf_tab`` has 77,095 cells in the engine
 run and stays above 25,000 cells at every valid size, so it is not laid out.

@@ -252,7 +252,7 @@ the parameters of its top module, as given in the first column.
 | `abz_cmd_dispatch`, block of `abz_cmd`, full, sub-block budgets, die at 13% utilization | 13,939 | 0 | 16,501 of 16,501, 0 | +814.5, +1,618.6 | +47.8, +23.7 | c7927eb | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`), sub-block budgets | 20,111 | 4 | 20,433 of 20,433, 0 | +1,454.0, +1,771.9 | +72.7, +12.1 | c7927eb | passes |
 | `abz_tok_hist`, block of `abz_tok_buf`, full, sub-block budgets | 28,664 | 16 | 29,569 of 29,569, 0 | +1,061.3, +1,574.2 | +86.3, +13.6 | c7927eb | passes |
-| `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,787 after synthesis | 0 | in detailed routing, 7,008 and 919 violations after its first two passes | +566.2 after global routing | none negative after global routing | c7927eb | not reached |
+| `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,740 | 0 | 24,716 of 24,716, 0 | +591.8, +739.1 | +51.9, +35.2 | c7927eb | passes |
 
 The rows before the write engine were checked before the layout check counted
 rows without a tap cell. The write engine was laid out with a 2 um macro halo
