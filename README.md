@@ -255,73 +255,69 @@ the parameters of its top module, as given in the first column.
 | `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,740 | 0 | 24,716 of 24,716, 0 | +591.8, +739.1 | +51.9, +35.2 | c7927eb | passes |
 
 The rows before the write engine were checked before the layout check counted
-rows without a tap cell. The write engine was laid out with a 2 um macro halo
-and the distance build with the 6 um side halo of `syn/config.mk` (verification
-document, Macros in the floorplan). Commits 2e768ba and 9f1755e have the RTL
-of dec7b5b. The completion block of the command processor holds all ten of its
-macros and was laid out alone at its full size, with the default port budget of
-`syn/constraint.sdc` at its ports, because the command processor stays over
-30,000 cells at its smallest size. It carries 3,516 hold buffers at the macro
-write pins.
+rows without a tap cell. The rows before c7927eb were floorplanned with a
+narrower macro halo than the 10 um of `syn/config.mk` (verification document,
+Macros in the floorplan). Commits 2e768ba and 9f1755e have the RTL of dec7b5b,
+and 8caea1a and b68e4b7 that of dcac9f2 and f2a26cd. The rows at c7927eb were
+laid out with the flow of the head, whose `syn/repair_buffers.tcl` puts a
+buffer on every port-to-port feedthrough before the clock tree stage, and with
+the port budgets of the engine run at 76618b8. The head changes none of their
+RTL.
 
-The checksum unit was laid out again after its split into CRC-32 and Adler-32
-modules. The command processor at `Queues 1 Tags 2` reached detailed routing
-with 8,209 hold buffers, and the operating system stopped the router for lack
-of memory in its second pass, at 11.3 GB, while other jobs ran on the machine.
-Its first pass left 9,539 violations. The read engine keeps one list walker
-and one read channel at every parameter setting, about 33,000 cells, so its
-two blocks are laid out alone at their full size instead. The read channel
-stopped in the clock tree stage, where 78 hold buffers could not be legalized
-in a macro channel without rows. The macro halo was widened for that reason
-(verification document, Macros in the floorplan) after the layouts up to the
-history copier had been floorplanned, and the match finder's blocks were laid
-out with it. Its second layout, at c7927eb with the 10 um halo
-and the port budgets of the engine run at 76618b8, legalized its 4,098 hold
-buffers and passes, and so does the list walker `abz_dma_sg_walk`. The command
-processor is laid out as its blocks instead of whole. The dispatch block
-`abz_cmd_dispatch` stopped at pin placement, because its 3,274 port bits did
-not fit the 2,360 pin places of a die sized at 30% utilization. `syn/config.mk`
-now sizes the die of the dispatch, fetch and register blocks for their port
-bits (4,156 in the fetch block and 2,717 in the register block).
+A unit over 40,000 cells at its default size is laid out at a reduced size. One
+that stays over 40,000 cells at its smallest size, or whose reduced layout did
+not finish, is laid out as its blocks, each with the port budgets that the
+whole-engine timing leaves it (verification document, Sub-block budgets). The
+state of each unit:
 
-A unit that stays over 40,000 cells at its smallest size is laid
-out as its sub-blocks, each with the port budgets that the whole-engine timing
-at b672a3b leaves it (verification document, Sub-block budgets). The encoder's
-packer `abz_enc_pack` passes at its full size, and commits 8caea1a and b68e4b7
-have the RTL of dcac9f2 and f2a26cd. The history copier `abz_inf_copy` failed
-setup by about 0.9 ns at b68e4b7 on its path from the history macros to
-`chunk_o`, of which 596 ps are the clock insertion delay that the ideal-clock
-budgets leave out, and that run stopped in global routing with congestion. The
-copier now registers its output chunk and its history write-back, and it is
-laid out at 20% utilization, because its macros and their halos alone need
-more than the core at 30%. At 2e994fd it routes globally without overflow and
-misses setup by 5.5 ps at WC, but its detailed routing was stopped at 16.2
-GB in the first pass, which the shared machine cannot hold (verification
-document, Layout results). The match finder's selection `abz_lz_select` failed
-hold by 10 ps at 78ba76a on the bare wire from `out_ctl_i[130]` to
-`grp_o[173]`, and passes at c7927eb, because `syn/repair_buffers.tcl` now puts
-a buffer on every port-to-port feedthrough before the clock tree stage. The
-rows at c7927eb were laid out with that change, which leaves the RTL as it is.
-The encoder's sequencer `abz_enc_ctrl`, which contains its fetch block,
-passes at its full size with the budgets that the engine run at 76618b8 leaves
-it. The match finder's hash `abz_lz_hash` passes at its full size. Its table
-`abz_lz_table` is 17,141 cells with four macros at `TableRows 128
-TableBanks 4`. The other units have not been laid out (see the known issues).
+| Unit | Passing | Failing or not finished | Not laid out |
+|---|---|---|---|
+| `abz_cksum`, `abz_verify`, `abz_integrity` | whole, full size | | |
+| `abz_dma_wr` | whole, `DecompWrite 0 RecordWrite 0` | | |
+| `abz_dma_rd` | read channel, list walker | | the arbiter (256 cells) |
+| `abz_cmd` | completion block (default budget), dispatch block | whole at `Queues 1 Tags 2`, stopped twice in detailed routing for memory (+635.4 ps at WC after global routing) | fetch block (11,002 cells), register block (11,236), queues (1,881 each) |
+| `abz_lz_match` | selection, hash, table at `TableRows 128 TableBanks 4` | | window (55,972 cells at `WindowSize 2048`, 64 macros), unpacker (3,531), output queue (4,440), own logic (7,025) |
+| `abz_tok_buf` | history block | | raw and match rings (160 and 192 macros) |
+| `abz_huff_tree` | distance build (`Symbols 30 NumRd 3`) | | literal/length build (23,939 cells at `Symbols 16 NumRd 2`), code-length build, header and code pass |
+| `abz_enc` | packer, sequencer with its fetch block | | pipeline (38,749 cells), lane and header tables |
+| `abz_inflate` | decoder's bit source and framing parser, header parse at `ClLanes 1` | copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) | decoder's table build (39,772 cells at its smallest valid size), distance table (31,892) and own logic (12,907) |
 
-The decoder `abz_inf_dec` is laid out as its blocks, with the budgets that the
-whole-engine timing at 76618b8 leaves each block. Its bit source `abz_inf_src`
-and framing parser `abz_inf_frame` pass at their full size. The token buffer
-is laid out as its history block `abz_tok_hist`, which passes at its full size
-with its 16 literal counter macros. Its two rings are not laid out, because the
-raw ring drives 160 `fakeregfile_128x64` and the match ring 192, far more than
-any block laid out so far (verification document, Layout results). Of the
-decoder's other blocks, the header parse `abz_inf_hdr` is laid out at one
-code-length lane (`ClLanes 1`, 24,787 cells after synthesis). Its layout reached
-detailed routing with no hold violation after global routing, and has no result
-yet. The table build `abz_inf_tab` has no valid size under 39,772 cells and is
-not laid out, and the distance table `abz_inf_dtab` (31,892 cells, no size
-parameter) has not been laid out. These blocks were laid out from the RTL of
-c7927eb, and the head changes none of them.
+Cell counts in the last column are from synthesis. The blocks in that column
+were not laid out for one of two reasons. The table build has 39,772 cells at
+its smallest valid setting, the window 55,972 cells at `WindowSize 2048`, most
+of it logic that does not shrink with the window, and the rings hold 160 and
+192 macros, two and a half to three times the copier's. The others (the literal/length build, the encoder's pipeline, the distance table
+and the command processor's fetch and register blocks) were sized or
+floorplanned for layout but did not get the memory of the shared machine in
+time, because two or three layouts of up to 10.5 GB each held it.
+
+The history copier missed setup by 809.3 ps at b68e4b7 on its path from the
+history macros through the SECDED decode to `chunk_o`, and 596 ps of that was
+the clock insertion delay that the ideal-clock budgets leave out. The copier
+now registers its output chunk (one cycle of latency, same throughput) and
+writes each completed history word a cycle later, and it is floorplanned at
+20% utilization, because its 64 macros and their halos alone fill the core at
+30%. At 2e994fd it routes globally without overflow and misses setup by 5.5 ps
+at WC on three macro read addresses, whose paths from `tok_i` carry hold
+buffers for the 80 ps minimum input delay against the macros' clock insertion
+delay. Its detailed routing rose from 8.3 GB at 10% to 16.2 GB at 20% of the
+first pass and was stopped, because the machine could not hold it. That was the
+second attempt of this design, so the copier is listed as a miss.
+
+The selection failed hold by 10 ps at 78ba76a on a bare wire from
+`out_ctl_i[130]` to `grp_o[173]`, which the flow's hold repair left without a
+buffer. It passes since the feedthroughs are buffered. The read channel failed
+its first attempt in the clock tree stage on hold buffers in a macro channel
+without rows, and passes with the 10 um halo. The command processor at `Queues
+1 Tags 2` (30,816 cells, 8,209 hold buffers) was stopped twice by the operating
+system in detailed routing, at 11.3 GB, while other jobs ran. Its blocks are
+laid out instead. Their dies are sized for their ports in `syn/config.mk`,
+because the dispatch block's 3,274 port bits did not fit the pin places of a
+die at 30% utilization.
+
+The detailed routing of the dispatch block, the reduced table and the header
+parse was started again from their global routes, because the first start of
+each was stopped with the session that ran it.
 
 ## Known issues
 
@@ -334,7 +330,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure is the 2 um of the RAM rule (next row) |
 | RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
-| Layout (`make pnr`) | check not complete | Laid out and passing `make pnr-check`: `abz_cksum` (again at dcac9f2, after its split), `abz_verify` and `abz_integrity` at full size, the write engine at its reduced size (`DecompWrite 0 RecordWrite 0`) and the tree builder's distance build (`abz_huff_build`, `Symbols 30 NumRd 3`), each with one RAM macro. The command processor's completion block (`abz_cmd_cpl`, ten macros) passes as a block with the default port budget, and the encoder's packer (`abz_enc_pack`, six macros) with port budgets from the whole-engine timing. The match finder's selection (`abz_lz_select`, full) passes with its budgets at c7927eb. The decoder's bit source and framing parser (`abz_inf_src`, `abz_inf_frame`, full) and the token buffer's history block (`abz_tok_hist`, full, 16 macros) pass with their budgets at c7927eb. Not passing: the history copier (`abz_inf_copy`, 64 macros, next row), whose detailed routing needs more memory than the shared machine has. The command processor at `Queues 1 Tags 2` (30,816 cells, ten macros) has no finished layout, because its detailed routing was stopped for lack of memory on the shared machine. The read engine has no setting under about 33,000 cells, so its blocks are laid out alone; its read channel (`abz_dma_rd_chan`, full) fails in the clock tree stage on 78 hold buffers that could not be placed in a macro channel without rows, which the 10 um macro halo is meant to remove, and its list walker (`abz_dma_sg_walk`) has not been laid out. The literal/length build (33,550 cells at 32 symbols), the match finder, the decoder's header parse (`ClLanes 1`, 24,787 cells, layout not finished), table build (no valid size under 39,772 cells) and distance table (31,892 cells, not run), the token buffer's two rings (160 and 192 macros, or flops at the smallest setting, where the token buffer has 361,896 cells) and the encoder's other blocks have no layout. The layouts made before the 10 um halo are not of the current flow settings (verification document, Layout results) |
+| Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch and register blocks, which did not get the machine's memory in time. The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
