@@ -2713,55 +2713,37 @@ its 232.4 um of edge give 2,360 pin places for 3,274 port bits. The fetch block
 way, so ``syn/config.mk`` sets the utilization of these three blocks to 13%, 8%
 and 20%. That gives the dispatch block a die of about 87 um and about 3,500 pin
 places. The figures of the other two were chosen from their cell counts, with
-some margin, because they have not been synthesized alone. The fetch and
-register blocks have not been laid out, and the second layout of the dispatch
-block has no result yet.
+some margin, because they have not been synthesized alone. The second layout of the dispatch block passes (table above). The fetch and
+register blocks have not been laid out.
 
-The other units have not been laid out. Their smallest figures are from
-synthesis:
+Blocks without a layout, with their figures from synthesis:
 
-* The command processor's completion block ``abz_cmd_cpl`` holds all ten
-  macros in 11,024 cells and was laid out alone with the default port budget
-  (table above). Its run time is the sum of the stages of two runs, because
-  the first stopped at the hold buffer limit. The command processor has
-  34,684 cells at ``Queues 2 Tags 4`` (commit 2e768ba).
-* The encoder has no setting under 35,000 cells. Its blocks ``abz_enc_pack``
-  and ``abz_enc_ctrl`` are laid out at their full size (table above).
-  ``abz_enc_pipe`` has 38,749 cells with its budgets at c7927eb, as at
-  c3bcc7b, and has not been laid out. A run of that size is expected to peak
-  near 15 GB, which the shared machine did not have free beside the other
-  layouts in time.
-* The match finder's hash (``abz_lz_hash``, 18,631 cells) has its budgets but
-  was not laid out, for lack of time.
-* The literal/length build of the tree builder has 165,605 cells, 33,550
-  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2) and 23,939 at 16
-  symbols (commit c7927eb). Its layout at 16 symbols (``make pnr
-  PNR_TOP=abz_huff_build PNR_PARAMS="Symbols 16 NumRd 2" PNR_CORES=2``) waited
-  for memory on the shared machine and has no result yet. It keeps the default
-  port budget, as the distance build does, because it is not a module of its
-  own in the engine netlist.
-* The match finder, the decoder and the token buffer stay above 130,000 cells
-  at their smallest parameter settings (Synthesis results). The blocks of the
-  decoder and the token buffer that have been laid out are given above.
-
-* The encoder has no setting under 35,000 cells. Its block ``abz_enc_pack``
-  is laid out at its full size (table above), and ``abz_enc_pipe`` had 38,749
-  cells at c3bcc7b.
-* The literal/length build of the tree builder has 165,605 cells, and 33,550
-  at 32 symbols (``Symbols 32 NumRd 2``, commit dcac9f2).
-* The decoder and the token buffer stay above 130,000 cells at their smallest
-  parameter settings (Synthesis results), and none of their blocks has been
-  laid out.
-* The match finder stays above 130,000 cells too, so its blocks are laid out
-  apart (table above). Its window ``abz_lz_window`` has 55,972 cells and 64
+* The command processor's fetch block (11,002 cells) and register block
+  (11,236 cells) and its queues (1,881 cells each). The completion block
+  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
+  with the default port budget (table above). Its run time is the sum of the
+  stages of two runs, because the first stopped at the hold buffer limit.
+* The encoder's pipeline ``abz_enc_pipe``, 38,749 cells with its budgets at
+  c7927eb, as at c3bcc7b. A run of that size is expected to peak near 15 GB,
+  which the shared machine did not have free beside the other layouts in time.
+  The packer and the sequencer are laid out (table above).
+* The literal/length build of the tree builder: 165,605 cells, 33,550 at 32
+  symbols (``Symbols 32 NumRd 2``, commit dcac9f2) and 23,939 at 16 symbols
+  (commit c7927eb). Its layout at 16 symbols (``make pnr PNR_TOP=abz_huff_build
+  PNR_PARAMS="Symbols 16 NumRd 2" PNR_CORES=2``) waited for memory on the
+  shared machine and was not started. It would keep the default port budget,
+  as the distance build does, because it is not a module of its own in the
+  engine netlist.
+* The match finder's window ``abz_lz_window``: 55,972 cells and 64
   ``fakeregfile_64x64`` at ``WindowSize 2048`` (``make synth
   SYN_TOP=abz_lz_window SYN_PARAMS="WindowSize 2048"``, RTL of c7927eb). Of the
   49,662 cells before buffering, 28,350 are the address, compare and length
   logic of its top module, 11,168 the 32 SECDED decoders of the eight window
   copies and 10,144 their 32 RAM wrappers. Only their address widths follow
-  ``WindowSize``, so no setting brings the window near the size of the other
-  laid-out blocks, and it has no layout. No smaller ``WindowSize`` was
-  synthesized.
+  ``WindowSize``, so no setting is expected to bring the window near the size
+  of the other laid-out blocks. No smaller ``WindowSize`` was synthesized.
+* The decoder's table build and distance table, and the token buffer's rings
+  (above).
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
