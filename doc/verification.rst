@@ -1375,7 +1375,7 @@ Results
 ~~~~~~~
 
 The figures below come from ``make test`` followed by ``make coverage`` in ``.ci/run`` at
-commit 78ba76a, over the 69 runs of the regression (seven unit testbenches, 59 top-level runs and
+commit e49da63, over the 76 runs of the regression (seven unit testbenches, 66 top-level runs and
 three runs of the macro build), all of which passed. The macro models under ``rtl/prim/asap7``
 are not scored.
 
@@ -1412,8 +1412,8 @@ are not scored.
      - 338 / 340 (99.4%)
      - met
    * - inflate
-     - 1359 / 1359 (100.0%)
-     - 437 / 442 (98.9%)
+     - 1385 / 1385 (100.0%)
+     - 452 / 458 (98.7%)
      - met
    * - integrity
      - 18 / 18 (100.0%)
@@ -1436,8 +1436,8 @@ are not scored.
      - 28 / 28 (100.0%)
      - met
    * - total
-     - 5333 / 5356 (99.6%)
-     - 1845 / 1868 (98.8%)
+     - 5359 / 5382 (99.6%)
+     - 1860 / 1884 (98.7%)
      -
 
 ``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
@@ -1516,9 +1516,10 @@ reason), or if a row did not run.
      - The line is in a simulation-only checker of the write engine, and the extra loop pass
        writes an array element that does not exist
 
-The last full ``make mutants`` (commit 78ba76a, in ``.ci/run`` on six cores of a shared
-machine) killed 35 rows, proved 4 equivalent and waived 1, in 595 s. No row survived or failed
-to run. The run before it (35d5f4a, two cores) took 1,971 s, with M21 still waived.
+The last full ``make mutants`` (commit e49da63, in ``.ci/run`` on six cores of a machine
+that ran two layouts beside it) killed 35 rows, proved 4 equivalent and waived 1, in 963 s. No
+row survived or failed to run. The run at 78ba76a took 595 s on a less busy machine, and the
+run at 35d5f4a (two cores) 1,971 s, with M21 still waived.
 
 Synthesis and layout
 --------------------

@@ -118,7 +118,7 @@ testbench or a unit synthesis.
 | Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
-| RTL line and branch coverage, all tests | 99.6% and 98.8%, and 22 of 22 cover points | 90% | `make coverage` |
+| RTL line and branch coverage, all tests | 99.6% and 98.7%, and 22 of 22 cover points | 90% | `make coverage` |
 | Mutants killed, proved equivalent or waived | 35 killed, 4 proved equivalent with eqy, 1 waived of 40 | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
@@ -333,7 +333,7 @@ here as KNOWN and does not fail on it.
 | Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch and register blocks, which did not get the machine's memory in time. The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
-| CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. On the six cores of this machine, beside a small layout and an Icarus run, `.ci/run` on a clean clone of 78ba76a took 1,343 s (lint 15 s, test 501 s, elab 52 s, coverage 3 s, formal 175 s, mutants 595 s), 69 tests passed |
+| CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. Since then seven `fuzz` seeds were added. On the six cores of this machine, beside two layouts, `.ci/run` on a clean clone of e49da63 took 1,775 s (lint 12 s, test 584 s, elab 51 s, coverage 4 s, formal 158 s, mutants 963 s), 76 tests passed |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
