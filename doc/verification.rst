@@ -2393,6 +2393,12 @@ picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
      - +1,454.0, +1,771.9
      - +72.7, +12.1
      - 35.0 min, 7.0 GB
+   * - ``abz_cmd_regs``, block of ``abz_cmd``, full, sub-block budgets, die at 20% utilization, commit c7927eb
+     - 15,332, no macro
+     - 16,503 of 16,503 nets, 0
+     - +1,023.4, +1,402.8
+     - +23.0, +10.1
+     - 23.6 min, 5.7 GB
    * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets (``make pnr PNR_TOP=abz_tok_hist PNR_CORES=2``), commit c7927eb
      - 28,664 with 16 macros
      - 29,569 of 29,569 nets, 0
@@ -2714,13 +2720,15 @@ its 232.4 um of edge give 2,360 pin places for 3,274 port bits. The fetch block
 way, so ``syn/config.mk`` sets the utilization of these three blocks to 13%, 8%
 and 20%. That gives the dispatch block a die of about 87 um and about 3,500 pin
 places. The figures of the other two were chosen from their cell counts, with
-some margin, because they have not been synthesized alone. The second layout of the dispatch block passes (table above). The fetch and
-register blocks have not been laid out.
+some margin, because they have not been synthesized alone. The second layout of the dispatch block and the layout of the register block
+pass (table above). The layout of the fetch block at 8% utilization was started
+last, peaked at 11 GB in its first routing pass (3,897 violations) and was
+stopped there at the end of the session.
 
 Blocks without a layout, with their figures from synthesis:
 
-* The command processor's fetch block (11,002 cells) and register block
-  (11,236 cells) and its queues (1,881 cells each). The completion block
+* The command processor's fetch block (11,002 cells in the engine run) and its
+  queues (1,881 cells each). The completion block
   ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
   with the default port budget (table above). Its run time is the sum of the
   stages of two runs, because the first stopped at the hold buffer limit.

@@ -251,6 +251,7 @@ the parameters of its top module, as given in the first column.
 | `abz_cmd_dispatch`, block of `abz_cmd`, full, sub-block budgets | 8,825 after synthesis | 0 | not placed, 3,274 port bits for 2,360 pin places | not reached | not reached | c7927eb | fails |
 | `abz_cmd_dispatch`, block of `abz_cmd`, full, sub-block budgets, die at 13% utilization | 13,939 | 0 | 16,501 of 16,501, 0 | +814.5, +1,618.6 | +47.8, +23.7 | c7927eb | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`), sub-block budgets | 20,111 | 4 | 20,433 of 20,433, 0 | +1,454.0, +1,771.9 | +72.7, +12.1 | c7927eb | passes |
+| `abz_cmd_regs`, block of `abz_cmd`, full, sub-block budgets, die at 20% utilization | 15,332 | 0 | 16,503 of 16,503, 0 | +1,023.4, +1,402.8 | +23.0, +10.1 | c7927eb | passes |
 | `abz_tok_hist`, block of `abz_tok_buf`, full, sub-block budgets | 28,664 | 16 | 29,569 of 29,569, 0 | +1,061.3, +1,574.2 | +86.3, +13.6 | c7927eb | passes |
 | `abz_inf_hdr`, block of `abz_inf_dec`, reduced (`ClLanes 1`), sub-block budgets | 24,740 | 0 | 24,716 of 24,716, 0 | +591.8, +739.1 | +51.9, +35.2 | c7927eb | passes |
 
@@ -275,7 +276,7 @@ state of each unit:
 | `abz_cksum`, `abz_verify`, `abz_integrity` | whole, full size | | |
 | `abz_dma_wr` | whole, `DecompWrite 0 RecordWrite 0` | | |
 | `abz_dma_rd` | read channel, list walker | | the arbiter (256 cells) |
-| `abz_cmd` | completion block (default budget), dispatch block | whole at `Queues 1 Tags 2`, stopped twice in detailed routing for memory (+635.4 ps at WC after global routing) | fetch block (11,002 cells), register block (11,236), queues (1,881 each) |
+| `abz_cmd` | completion block (default budget), dispatch block, register block | whole at `Queues 1 Tags 2`, stopped twice in detailed routing for memory (+635.4 ps at WC after global routing) | fetch block (11,002 cells, its layout at 8% utilization was stopped in detailed routing at the end of the session), queues (1,881 each) |
 | `abz_lz_match` | selection, hash, table at `TableRows 128 TableBanks 4` | | window (55,972 cells at `WindowSize 2048`, 64 macros), unpacker (3,531), output queue (4,440), own logic (7,025) |
 | `abz_tok_buf` | history block | | raw and match rings (160 and 192 macros) |
 | `abz_huff_tree` | distance build (`Symbols 30 NumRd 3`) | | literal/length build (23,939 cells at `Symbols 16 NumRd 2`), code-length build, header and code pass |
@@ -287,7 +288,7 @@ were not laid out for one of two reasons. The table build has 39,772 cells at
 its smallest valid setting, the window 55,972 cells at `WindowSize 2048`, most
 of it logic that does not shrink with the window, and the rings hold 160 and
 192 macros, two and a half to three times the copier's. The others (the literal/length build, the encoder's pipeline, the distance table
-and the command processor's fetch and register blocks) were sized or
+and the command processor's fetch block) were sized or
 floorplanned for layout but did not get the memory of the shared machine in
 time, because two or three layouts of up to 10.5 GB each held it.
 
@@ -330,7 +331,7 @@ here as KNOWN and does not fail on it.
 | Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure is the 2 um of the RAM rule (next row) |
 | RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
-| Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch and register blocks, which did not get the machine's memory in time. The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
+| Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch block, which did not get the machine's memory in time (the fetch block's layout was started last and stopped in detailed routing). The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. Since then seven `fuzz` seeds were added. On the six cores of this machine, beside two layouts, `.ci/run` on a clean clone of e49da63 took 1,775 s (lint 12 s, test 584 s, elab 51 s, coverage 4 s, formal 158 s, mutants 963 s), 76 tests passed |
