@@ -45,23 +45,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The copier's 64 macros take about 68,000 um2 with their halos, more than the core at 30%, so
-# its core is made larger to leave routing channels between the macro columns
-ifeq ($(DESIGN_NAME),abz_inf_copy)
-export CORE_UTILIZATION ?= 20
-endif
-# Size the die of the pin-bound command blocks for their ports, because at 30% the dispatch
-# block has 2,360 pin places for its 3,274 port bits
-ifeq ($(DESIGN_NAME),abz_cmd_dispatch)
-export CORE_UTILIZATION ?= 13
-endif
-ifeq ($(DESIGN_NAME),abz_cmd_fetch)
-export CORE_UTILIZATION ?= 8
-endif
-ifeq ($(DESIGN_NAME),abz_cmd_regs)
-export CORE_UTILIZATION ?= 20
-endif
-export CORE_UTILIZATION ?= 30
+# Core utilization (percent) of the blocks that do not fit the default. The copier's 64 macros
+# take about 68,000 um2 with their halos, more than the core at 30%, so its core leaves routing
+# channels between the macro columns. The dies of the pin-bound command blocks are sized for
+# their ports, because at 30% the dispatch block has 2,360 pin places for its 3,274 port bits.
+UTILIZATION_abz_inf_copy     = 20
+UTILIZATION_abz_cmd_dispatch = 13
+UTILIZATION_abz_cmd_fetch    = 8
+UTILIZATION_abz_cmd_regs     = 20
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),30)
 export PLACE_DENSITY ?= 0.60
 
 # Macro channels
