@@ -2002,8 +2002,11 @@ command processor's blocks, the encoder's control and pipeline, the match
 finder's table and window, the token buffer's history block and the decoder's
 blocks. Loading and timing the engine took under 2 min, and each block a few
 seconds more. These budgets are given only in ``syn/constraint.sdc``, each with
-the pin outside the block that sets it. Each block's combinational paths are
-listed there with their delay in synthesis against the time their budgets leave.
+the pin outside the block that sets it. The target prints each block's section
+of that file in ``budgets.log``, and it was copied from there. The section lists
+the block's combinational paths with their delay in synthesis against the time
+their budgets leave. ``syn/budget_ports.tcl`` times these paths on the block's
+netlist with zero port delays.
 The tightest are in the decoder's distance table, from ``window_i`` to
 ``step_o`` (1,123 of 1,690 ps) and to ``rank_o`` (621 of 1,190 ps). A port that
 meets only the engine's own ports or a constant (``r_data_i`` of the read

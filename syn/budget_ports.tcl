@@ -32,3 +32,25 @@ foreach port [get_ports *] {
 }
 close $out
 puts "budget: $bits port bits of $::env(BUDGET_MODULE) in $::env(BUDGET_MAP)"
+
+# Time the register-free paths from each input group to each output group, with zero port delays
+create_clock -name clk_i -period 3000 [get_ports clk_i]
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_i 0 $inputs
+set_output_delay -clock clk_i 0 [all_outputs]
+array set through {}
+foreach path [find_timing_paths -from $inputs -to [all_outputs] -path_delay max \
+                -group_path_count 100000 -endpoint_path_count 50 -unique_paths_to_endpoint] {
+  set from [lindex [split [get_full_name [get_property $path startpoint]] {[}] 0]
+  set to [lindex [split [get_full_name [get_property $path endpoint]] {[}] 0]
+  set delay [expr {3000 - [get_property $path slack]}]
+  if {![info exists through($from,$to)] || $delay > $through($from,$to)} {
+    set through($from,$to) $delay
+  }
+}
+set out [open [file rootname $::env(BUDGET_MAP)].thru w]
+foreach key [lsort [array names through]] {
+  puts $out [concat [split $key ,] [format %.0f $through($key)]]
+}
+close $out
+puts "budget: [array size through] combinational port pairs in [file rootname $::env(BUDGET_MAP)].thru"

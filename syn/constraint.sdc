@@ -26,6 +26,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # arrival at WC and the earliest at BC where the group is driven outside the block. An output
 # delay leaves the earliest setup required time at WC and the latest hold required time of either
 # corner. Each is rounded to 10 ps against the block. A port not named keeps the default budget.
+# The sections of the blocks from the run at 76618b8 are copied as make synth-budgets prints them
+# in budgets.log, with their combinational paths timed by syn/budget_ports.tcl.
 proc set_port_budget {name max min} {
   set ports [get_ports $name]
   if {[get_property [lindex $ports 0] direction] eq "input"} {
@@ -235,7 +237,7 @@ switch [current_design] {
     # rec_fail_o: earliest required rec_fail_o[5] at u_cmd.g_queue[5].g_present.u_queue/_3004_
     set_port_budget rec_fail_o 330 50
     # rec_fail_slot_o: earliest required rec_fail_slot_o[15] at
-    # u_cmd.g_queue[2].g_present.u_queue/_3027_
+    # u_cmd.g_queue[3].g_present.u_queue/_3027_
     set_port_budget rec_fail_slot_o 130 30
     # rec_mode_i: latest rec_mode_i[4] from u_cmd.g_queue[2].g_present.u_queue/_1928_
     set_port_budget rec_mode_i 190 50
@@ -381,8 +383,8 @@ switch [current_design] {
     # s_axil_araddr_i, s_axil_arready_o, s_axil_arvalid_i, s_axil_awaddr_i, s_axil_awready_o,
     # s_axil_awvalid_i, s_axil_bready_i, s_axil_bresp_o, s_axil_bvalid_o, s_axil_rdata_o,
     # s_axil_rready_i, s_axil_rresp_o, s_axil_rvalid_o, s_axil_wdata_i, s_axil_wready_o,
-    # s_axil_wstrb_i, s_axil_wvalid_i meet only engine ports or constants, so the default
-    # budget stays
+    # s_axil_wstrb_i, s_axil_wvalid_i meet only engine ports or constants, so the default budget
+    # stays
     # Combinational paths, each with its delay in synthesis and the time its budgets leave:
     # q_stat_i to reg_evt_o 303 of 1790 ps
   }

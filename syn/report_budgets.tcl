@@ -79,6 +79,54 @@ proc group_of {bit} {
   return [lindex [split $bit {[}] 0]
 }
 
+# Wrap a comment into lines of at most 100 characters
+proc comment_lines {text} {
+  set lines [list]
+  set line "    #"
+  foreach word [split $text] {
+    if {[string length "$line $word"] > 100} {
+      lappend lines $line
+      set line "    #"
+    }
+    append line " $word"
+  }
+  lappend lines $line
+  return $lines
+}
+
+# Print the block's section of syn/constraint.sdc. A combinational path is given with its delay
+# from budget_ports.tcl and the time its two budgets leave, a port without a budget counting
+# the default of 1,000 ps.
+proc print_section {block section untimed delays through_file} {
+  array set delay $delays
+  puts "\n== constraint.sdc section of $block"
+  puts "  $block \{"
+  foreach line $section {
+    puts $line
+  }
+  if {[llength $untimed] == 1} {
+    puts [join [comment_lines "$untimed meets only engine ports or constants, so the default budget stays"] \n]
+  } elseif {[llength $untimed] > 1} {
+    puts [join [comment_lines "[join $untimed {, }] meet only engine ports or constants, so the default budget stays"] \n]
+  }
+  set paths [list]
+  set through [open $through_file]
+  while {[gets $through line] >= 0} {
+    lassign $line from to path_delay
+    set left [expr {int($::period)}]
+    foreach port [list $from $to] {
+      set left [expr {$left - ([info exists delay($port)] ? $delay($port) : 1000)}]
+    }
+    lappend paths "$from to $to $path_delay of $left ps"
+  }
+  close $through
+  if {[llength $paths] > 0} {
+    puts "    # Combinational paths, each with its delay in synthesis and the time its budgets leave:"
+    puts [join [comment_lines [join $paths {, }]] \n]
+  }
+  puts "  \}"
+}
+
 # Report each port group's worst figures at the block boundary
 foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
   set prefix "$path/"
@@ -154,10 +202,14 @@ foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
   puts "\n== port budgets of $block at $path ($::env(ABZ_BUDGET_RUN))"
   puts "| Port | Bits | Timed | Max | Min | Delay -max | Delay -min | Worst setup bit, pin |"
   puts "|---|---:|---:|---:|---:|---:|---:|---|"
+  set section [list]
+  set untimed [list]
+  array unset delay
   foreach group [lsort [array names group_direction]] {
     set direction $group_direction($group)
     if {![info exists worst($group,max)] || ![info exists worst($group,min)]} {
       puts "| `$group` | $count($group,bits) | $count($group,timed) | - | - | - | - | no path at the boundary |"
+      lappend untimed $group
       continue
     }
     lassign $worst($group,max) max bit name
@@ -173,7 +225,18 @@ foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
     }
     puts [format "| `%s` | %d | %d | %.1f | %.1f | %d | %d | %s, %s |" $group $count($group,bits) \
       $count($group,timed) $max $min $delay_max $delay_min $bit $name]
+
+    # Keep the SDC lines of the group, with the instance that sets its budget
+    set instance [file dirname $name]
+    if {$direction eq "input"} {
+      set section [concat $section [comment_lines "$group: latest $bit from $instance"]]
+    } else {
+      set section [concat $section [comment_lines "$group: earliest required $bit at $instance"]]
+    }
+    lappend section "    set_port_budget $group $delay_max $delay_min"
+    set delay($group) $delay_max
   }
+  print_section $block $section $untimed [array get delay] $::env(ABZ_BUDGET_MAPS)/$block.thru
   if {$missing > 0} {
     puts "budget: FAIL, $missing pins of $block not found under $path"
   }
