@@ -67,6 +67,9 @@ def main():
     if not re.search(r"^== end$", text, re.M):
         fail(f"{signoff} is incomplete")
 
+    insertion = number(text, r"^insertion delay WC, BC: (.+) ps$", signoff)
+    print(f"pnr-check: virtual clock latency WC, BC {insertion} ps")
+
     slack = section(text, "slack", signoff)
     for corner in CORNERS:
         for kind in ("setup", "hold"):
@@ -108,7 +111,8 @@ def main():
             fields = [float(field) for field in elapsed.split(":")]
             seconds += sum(value * 60**power for power, value in enumerate(reversed(fields)))
             peak_kb = max(peak_kb, int(peak))
-    print(f"pnr-check: flow time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.2f} GB")
+    # The flow logs peak memory in KiB, and every figure of the project is in GB (10^9 bytes)
+    print(f"pnr-check: flow time {seconds / 60:.1f} min, peak memory {peak_kb * 1024 / 1e9:.2f} GB")
 
     if failures:
         for item in failures:

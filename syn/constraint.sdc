@@ -11,12 +11,35 @@ set out_delay_min 50
 # Clock
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
+# Clock of the registers beyond the ports
+# They sit on the same balanced tree as the block's own registers, so the port delays refer to a
+# virtual clock whose source latency is the block's clock insertion delay, the latest figure for
+# setup and the earliest for hold. The same figure is the ideal latency of clk_i, which holds
+# until the flow propagates the clock after its clock tree stage. A design without a figure is
+# timed against an ideal clock at both ends. The sign-off report times each corner again with
+# its own figure.
+# Insertion delays in ps at WC and BC, the mean clock arrival at the register and macro clock
+# pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
+# commit it was measured at
+set insertion_delay [dict create]
+set design [current_design]
+set ::abz_insertion {0 0}
+if {[dict exists $insertion_delay $design]} {
+  set ::abz_insertion [dict get $insertion_delay $design]
+}
+lassign $::abz_insertion insertion_wc insertion_bc
+create_clock -name vclk_i -period $clk_period
+set_clock_latency -source -max $insertion_wc [get_clocks vclk_i]
+set_clock_latency -source -min $insertion_bc [get_clocks vclk_i]
+set_clock_latency -max $insertion_wc [get_clocks clk_i]
+set_clock_latency -min $insertion_bc [get_clocks clk_i]
+
 # Inputs and outputs
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_i -max $in_delay_max $data_inputs
-set_input_delay -clock clk_i -min $in_delay_min $data_inputs
-set_output_delay -clock clk_i -max $out_delay_max [all_outputs]
-set_output_delay -clock clk_i -min $out_delay_min [all_outputs]
+set_input_delay -clock vclk_i -max $in_delay_max $data_inputs
+set_input_delay -clock vclk_i -min $in_delay_min $data_inputs
+set_output_delay -clock vclk_i -max $out_delay_max [all_outputs]
+set_output_delay -clock vclk_i -min $out_delay_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # Sub-block budgets
@@ -31,11 +54,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 proc set_port_budget {name max min} {
   set ports [get_ports $name]
   if {[get_property [lindex $ports 0] direction] eq "input"} {
-    set_input_delay -clock clk_i -max $max $ports
-    set_input_delay -clock clk_i -min $min $ports
+    set_input_delay -clock vclk_i -max $max $ports
+    set_input_delay -clock vclk_i -min $min $ports
   } else {
-    set_output_delay -clock clk_i -max $max $ports
-    set_output_delay -clock clk_i -min $min $ports
+    set_output_delay -clock vclk_i -max $max $ports
+    set_output_delay -clock vclk_i -min $min $ports
   }
 }
 

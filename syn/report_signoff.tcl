@@ -5,7 +5,10 @@ set stage 6_final
 if {[info exists ::env(SIGNOFF_STAGE)] && $::env(SIGNOFF_STAGE) ne ""} {
   set stage $::env(SIGNOFF_STAGE)
 }
-load_design $stage.odb $stage.sdc
+
+# Time the layout under the constraints of this tree, which may be newer than the layout
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/7_signoff.sdc
+load_design $stage.odb 7_signoff.sdc
 set_propagated_clock [all_clocks]
 
 # Read the extracted parasitics of a finished layout. An earlier stage is timed on estimates
@@ -29,6 +32,7 @@ if {$stage ne "6_final"} {
 set out [open $report w]
 puts $out "stage: $stage"
 puts $out "parasitics: $parasitics"
+puts $out "insertion delay WC, BC: [join $::abz_insertion {, }] ps"
 
 # Worst slack of one kind at one corner, or "none" without a constrained path
 proc worst_slack {corner delay} {
@@ -40,9 +44,10 @@ proc worst_slack {corner delay} {
   return [format %.1f [get_property [lindex $paths 0] slack]]
 }
 
-# Slack at each corner
+# Slack at each corner, with the virtual clock at that corner's insertion delay
 puts $out "\n== slack"
-foreach corner $::env(CORNERS) {
+foreach corner $::env(CORNERS) insertion $::abz_insertion {
+  set_clock_latency -source $insertion [get_clocks vclk_i]
   puts $out [format "%s setup %s" $corner [worst_slack $corner max]]
   puts $out [format "%s hold %s" $corner [worst_slack $corner min]]
 }

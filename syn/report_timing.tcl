@@ -107,11 +107,11 @@ proc unit_cells {prefix} {
 # Report the worst register path ending in each unit
 proc worst_path {prefix corner delay} {
   if {$prefix eq ""} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group {clk_i vclk_i} \
       -group_path_count 1]
   } else {
     set ends [unit_cells $prefix]
-    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group clk_i \
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group {clk_i vclk_i} \
       -to $ends -group_path_count 1]
   }
   if {[llength $paths] == 0} {
@@ -147,7 +147,7 @@ puts "\n== worst setup path by unit (WC)"
 puts [join $worst_paths "\n"]
 
 puts "\n== ten worst setup paths (WC), one per endpoint"
-foreach path [find_timing_paths -path_delay max -corner WC -path_group clk_i -group_path_count 10 \
+foreach path [find_timing_paths -path_delay max -corner WC -path_group {clk_i vclk_i} -group_path_count 10 \
   -endpoint_path_count 1] {
   puts [format "%9.1f  %s -> %s" [get_property $path slack] [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
@@ -162,16 +162,16 @@ foreach {label prefix} {
   set block_cells [unit_cells $prefix]
   if {[llength $block_cells] > 0} {
     puts "\n== worst setup path through $label (WC)"
-    report_checks -path_delay max -corner WC -path_group clk_i -through $block_cells -digits 1
+    report_checks -path_delay max -corner WC -path_group {clk_i vclk_i} -through $block_cells -digits 1
   }
 }
 elapsed "timed units"
 
 puts "\n== worst setup path in detail (WC)"
-report_checks -path_delay max -corner WC -path_group clk_i -fields {fanout cap slew} -digits 1
+report_checks -path_delay max -corner WC -path_group {clk_i vclk_i} -fields {fanout cap slew} -digits 1
 
 puts "\n== worst hold path (BC)"
-report_checks -path_delay min -corner BC -path_group clk_i -digits 1
+report_checks -path_delay min -corner BC -path_group {clk_i vclk_i} -digits 1
 
 # Reset recovery is listed apart, because the reset net is unbuffered until placement
 puts "\n== worst reset recovery (WC), unbuffered reset net"

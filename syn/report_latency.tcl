@@ -1,0 +1,35 @@
+# Clock insertion delay of a block
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 4_cts.odb 4_cts.sdc
+set_propagated_clock [all_clocks]
+estimate_parasitics -placement
+
+# Take the mean rising clock arrival over the register and macro clock pins at each corner
+set pins [all_registers -clock_pins]
+if {[llength $pins] == 0} {
+  puts "latency: FAIL, no register clock pins"
+  exit 1
+}
+set figures [list]
+foreach corner $::env(CORNERS) {
+  set sum 0.0
+  set count 0
+  foreach pin $pins {
+    with_output_to_variable text {report_arrival -scene $corner $pin}
+    if {![regexp {\(clk_i \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late]} {
+      puts "latency: FAIL, no clock arrival at [get_full_name $pin]"
+      exit 1
+    }
+    set sum [expr {$sum + $late}]
+    incr count
+  }
+  set mean [expr {round($sum / $count)}]
+  puts [format "latency: %s %d ps over %d clock pins" $corner $mean $count]
+  lappend figures $mean
+}
+
+# Print the line for syn/constraint.sdc
+set commit [exec git -C [file dirname [info script]] rev-parse --short HEAD]
+puts "latency: sdc line for make pnr-latency at $commit"
+puts "dict set insertion_delay $::env(DESIGN_NAME) {$figures}"
