@@ -361,10 +361,10 @@ module abz_inf_copy
 
   // Read the two words under the source of the item entering the writer
   always_comb begin
-    rd_word   = (advance && item_valid && tok_valid_i) ? item.src_addr[HistAddrW-1:3]
-                                                       : b_q.src_addr[HistAddrW-1:3];
-    rd_hist   = (advance && item_valid && tok_valid_i) ? item.copy && item.from_hist
-                                                       : b_valid_q && b_q.copy && b_q.from_hist;
+    logic take;
+    take      = advance && item_valid && tok_valid_i;
+    rd_word   = take ? item.src_addr[HistAddrW-1:3] : b_q.src_addr[HistAddrW-1:3];
+    rd_hist   = take ? item.copy && item.from_hist : b_valid_q && b_q.copy && b_q.from_hist;
     // The word after an odd word sits one row further down the even bank
     rd_row[0] = rd_word[WordAddrW-1:1] + RowW'(rd_word[0]);
     rd_row[1] = rd_word[WordAddrW-1:1];
@@ -438,12 +438,15 @@ module abz_inf_copy
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))
   `ABZ_ASSERT(CopyReadNotPending_A,
-              rd_hist |-> !(hist_wr_q != '0 && (rd_word == wr_word_q || rd_word + 1'b1 == wr_word_q)) &&
-                          !(hist_wr != '0 && (rd_word == wr_word || rd_word + 1'b1 == wr_word)))
+              rd_hist |->
+                  !(hist_wr_q != '0 && (rd_word == wr_word_q || rd_word + 1'b1 == wr_word_q)) &&
+                  !(hist_wr != '0 && (rd_word == wr_word || rd_word + 1'b1 == wr_word)))
   `ABZ_STATIC_ASSERT(HistBytesPow2_A, HistBytes == 2 ** $clog2(HistBytes))
   `ABZ_ASSERT(
       CopyHistBehind_A,
-      b_valid_q && b_q.copy && b_q.from_hist |-> HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) || b_q.dst_addr == b_q.src_addr)
+      b_valid_q && b_q.copy && b_q.from_hist |->
+          HistAddrW'(b_q.dst_addr - b_q.src_addr) > HistAddrW'(RecentBytes) ||
+          b_q.dst_addr == b_q.src_addr)
   `ABZ_ASSERT(CopyOutAccepted_A, out_push |-> out_room)
   `ABZ_ASSERT(CopyQuietSilent_A, b_valid_q && b_quiet |-> !needs_out)
 
