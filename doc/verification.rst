@@ -1702,7 +1702,33 @@ Each delay is rounded to 10 ps on the side that leaves the block less time. A
 negative minimum output delay is a hold requirement at the port, which the
 layout's hold repair has to meet. The figures are those of synthesis, with
 ideal clocks and before placement, and the worst bit sets the figure of its
-whole group. The budgets below came from the engine run at b672a3b. The run took
+whole group.
+
+The registers beyond the ports of a block sit on the same balanced clock tree
+as the block's own registers, so the port delays refer to a virtual clock,
+``vclk_i``, whose source latency is the block's own clock insertion delay.
+Against an ideal outside clock, the clock tree stage would meet each input's
+minimum delay by adding hold buffers for the whole insertion delay. The
+insertion delay is the mean rising clock arrival over the block's register
+and macro clock pins after its clock tree stage, one figure at WC and one at
+BC. You measure it with a layout run that stops after that stage::
+
+   make pnr-latency PNR_TOP=<block> PNR_PARAMS="<parameters>"
+
+The target prints the line to add to the insertion table of
+``syn/constraint.sdc``, which records the commit it was measured at. A later
+``make pnr`` starts again from synthesis, because the constraints are then newer
+than its netlist. During the flow, OpenSTA takes the WC figure for setup and the
+BC figure for hold, because an SDC latency cannot differ by corner, and
+``clk_i`` carries the same figures as ideal latency until the flow propagates
+it. The sign-off report (``make pnr`` and ``make pnr-report``) times each corner
+again with that corner's own figure for both checks, under the constraint file
+of the tree it runs in. Units laid out at their ports with the default budget
+use the same model. A design without a line in the table, such as the whole
+engine in ``make synth``, keeps both clocks ideal. The budget figures are those
+of the whole-engine timing and do not depend on the insertion delay.
+
+The budgets below came from the engine run at b672a3b. The run took
 4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to load and time the engine.
 The later changes to the decompressor's checksum input register and table-build
 sort lie outside these boundaries. The registered checksum input can only
@@ -2232,8 +2258,8 @@ far above what a layout run can take, because most of their logic does not
 scale with the parameters. In the match finder these are the eight window
 copies with their SECDED decoders, the eight compare lanes, the 40-group output
 FIFO and about 58,000 cells of row-valid flags. In the token buffer they are
-the 57,344 bits of literal counters, which stay in flops because each counter
-RAM (256 by 14 bits) is under the wrappers' 4,096-bit macro limit. Commit
+the 57,344 bits of literal counters in 16 ``fakeregfile_64x64``, one for each
+bank and lane, whose number does not follow the ring depth. Commit
 0b79e09 differs from the shipped match finder only in the form of the hash
 multiply, which was taken back because it gave the same cell count.
 

@@ -2,7 +2,7 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 4_cts.odb 4_cts.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk_i]
 estimate_parasitics -placement
 
 # Take the mean rising clock arrival over the register and macro clock pins at each corner
@@ -16,7 +16,7 @@ foreach corner $::env(CORNERS) {
   set sum 0.0
   set count 0
   foreach pin $pins {
-    with_output_to_variable text {report_arrival -scene $corner $pin}
+    with_output_to_variable text [list report_arrival -scene $corner [get_full_name $pin]]
     if {![regexp {\(clk_i \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late]} {
       puts "latency: FAIL, no clock arrival at [get_full_name $pin]"
       exit 1

@@ -9,7 +9,7 @@ if {[info exists ::env(SIGNOFF_STAGE)] && $::env(SIGNOFF_STAGE) ne ""} {
 # Time the layout under the constraints of this tree, which may be newer than the layout
 file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/7_signoff.sdc
 load_design $stage.odb 7_signoff.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk_i]
 
 # Read the extracted parasitics of a finished layout. An earlier stage is timed on estimates
 # only to give the best figures of a run that did not finish.
