@@ -1721,9 +1721,13 @@ The target prints the line to add to the insertion table of
 than its netlist. During the flow, OpenSTA takes the WC figure for setup and the
 BC figure for hold, because an SDC latency cannot differ by corner, and
 ``clk_i`` carries the same figures as ideal latency until the flow propagates
-it. The sign-off report (``make pnr`` and ``make pnr-report``) times each corner
-again with that corner's own figure for both checks, under the constraint file
-of the tree it runs in. Units laid out at their ports with the default budget
+it. Input hold at WC and input setup at BC are thus timed against the other
+corner's figure, which is pessimistic by the difference of the two figures, so
+the hold repair of the flow adds buffers on short input paths that the WC
+figure would not need. Output hold at WC and output setup at BC are optimistic
+by the same difference during the flow. The sign-off report (``make pnr`` and
+``make pnr-report``) therefore times each corner again with that corner's own
+figure for both checks, under the constraint file of the tree it runs in. Units laid out at their ports with the default budget
 use the same model. A design without a line in the table, such as the whole
 engine in ``make synth``, keeps both clocks ideal. The budget figures are those
 of the whole-engine timing and do not depend on the insertion delay.
