@@ -22,10 +22,10 @@ module abz_fifo_ram #(
   localparam int unsigned DataW = $bits(T);
   localparam int unsigned RamDepth = (Depth > 3) ? Depth - 2 : 0;
   localparam bit RamInMacros =
-      (RamDepth > 0) && abz_ram_pkg::in_macros(abz_ram_pkg::KindRf128x64, DataW, RamDepth);
+      (RamDepth > 0) && abz_ram_pkg::fifo_in_macros(DataW, RamDepth, Depth);
 
-  // Fall back to the flop FIFO where the wrapper would keep the RAM part in flops anyway. The
-  // two agree at the ports cycle by cycle.
+  // Fall back to the flop FIFO where the rule keeps the RAM part in flops. The two agree at the
+  // ports cycle by cycle.
   if (!RamInMacros) begin : g_flops
     abz_fifo #(
         .T    (T),
@@ -137,9 +137,12 @@ module abz_fifo_ram #(
       end
     end
 
+    // Place the RAM part in macros even where it alone would fit in flops, because the flop FIFO
+    // would then hold more than 4,096 bits
     abz_ram_1r1w #(
-        .Width(DataW),
-        .Depth(RamDepth)
+        .Width     (DataW),
+        .Depth     (RamDepth),
+        .MacrosOnly(1'b1)
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

@@ -1,11 +1,12 @@
 // Two-port RAM wrapper
 
 module abz_ram_1r1w #(
-    parameter  int unsigned Width     = 32,
-    parameter  int unsigned Depth     = 1024,
-    parameter  bit          FlopsOnly = 1'b0,
-    parameter  bit          HoldData  = 1'b1,
-    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width      = 32,
+    parameter  int unsigned Depth      = 1024,
+    parameter  bit          FlopsOnly  = 1'b0,
+    parameter  bit          MacrosOnly = 1'b0,
+    parameter  bit          HoldData   = 1'b1,
+    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -37,7 +38,7 @@ module abz_ram_1r1w #(
   localparam bit MacrosAllowed = 1'b0;
 `endif
   localparam bit UseMacro = MacrosAllowed && !FlopsOnly &&
-      abz_ram_pkg::in_macros(abz_ram_pkg::KindRf128x64, Width, Depth);
+      (MacrosOnly || abz_ram_pkg::in_macros(abz_ram_pkg::KindRf128x64, Width, Depth));
 
   if (UseMacro) begin : g_macro
     localparam int unsigned MacroDepth = abz_ram_pkg::KindDepth[Kind];

@@ -62,4 +62,11 @@ package abz_ram_pkg;
             flop_area(width, depth)) || ((width * depth) > MaxFlopBits);
   endfunction
 
+  // Decide whether a RAM FIFO keeps its RAM part in macros. Its flop form holds every entry in
+  // flops, so it is used only where the whole FIFO stays within MaxFlopBits.
+  function automatic bit fifo_in_macros(int unsigned width, int unsigned ram_depth,
+                                        int unsigned depth);
+    return in_macros(KindRf128x64, width, ram_depth) || ((width * depth) > MaxFlopBits);
+  endfunction
+
 endpackage
