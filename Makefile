@@ -38,7 +38,7 @@ TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$
 MACRO_TESTS  := smoke:1 ecc:16 random:18
 MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv -MAKEFLAGS OPT_FAST=-O1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-all test-unit test-top test-top-macro perf \
+.PHONY: all lint lint-verilator lint-slang lint-halo elab test test-all test-unit test-top test-top-macro perf \
         corpus formal coverage \
         coverage-report mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
@@ -47,7 +47,7 @@ all: lint test elab formal
 
 # Lint the shipped build with both front ends
 lint:
-	@$(TIMED) lint $(MAKE) --no-print-directory lint-verilator lint-slang
+	@$(TIMED) lint $(MAKE) --no-print-directory lint-verilator lint-slang lint-halo
 
 lint-verilator:
 	@echo "== lint: verilator -Wall on $(TOP_F)"
@@ -56,6 +56,15 @@ lint-verilator:
 lint-slang:
 	@echo "== lint: slang on $(TOP_F)"
 	$(SLANG) -Irtl/include -f $(TOP_F) --top $(TOP) -q
+
+# Check that the RAM rule counts the floorplan's macro halo
+lint-halo:
+	@echo "== lint: macro halo of rtl/prim/abz_ram_pkg.sv against syn/config.mk"
+	@rule=$$(sed -n 's/.*MacroHalo[XY] = \([0-9]*\);/\1/p' rtl/prim/abz_ram_pkg.sv | xargs); \
+	  floorplan=$$(awk '$$2 == "MACRO_PLACE_HALO" { print $$4 * 100, $$5 * 100 }' syn/config.mk); \
+	  echo "RAM rule x y: $$rule, MACRO_PLACE_HALO x y: $$floorplan"; \
+	  [ -n "$$rule" ] && [ "$$rule" = "$$floorplan" ] || \
+	  { echo "lint: the RAM rule halo differs from MACRO_PLACE_HALO or was not found"; exit 1; }
 
 # Elaborate in Yosys and reject latches, loops and bad drivers
 elab:

@@ -8,9 +8,10 @@ package abz_ram_pkg;
   localparam int unsigned FlopBitArea = 80;
   localparam int unsigned MaxFlopBits = 4096;
 
-  // Halo in 0.01 um on every side of a macro, as MACRO_PLACE_HALO of syn/config.mk had it when
-  // the rule was measured. The floorplan now keeps 10 um at the pin sides, which is not counted.
-  localparam int unsigned MacroHalo = 200;
+  // Halo in 0.01 um at the pin sides (x) and at the other sides (y) of a macro. These must match
+  // MACRO_PLACE_HALO of syn/config.mk, and make lint fails when they differ.
+  localparam int unsigned MacroHaloX = 1000;
+  localparam int unsigned MacroHaloY = 200;
 
   // Macro kinds with their shapes and LEF sizes in 0.01 um. The one-port RAM wrapper may use
   // every kind, the two-port wrapper only the register files.
@@ -30,7 +31,7 @@ package abz_ram_pkg;
 
   // Footprint of one macro with its halo in 0.01 um2
   function automatic int unsigned macro_area(kind_t kind);
-    return ((KindSizeX[kind] + 2 * MacroHalo) * (KindSizeY[kind] + 2 * MacroHalo) + 50) / 100;
+    return ((KindSizeX[kind] + 2 * MacroHaloX) * (KindSizeY[kind] + 2 * MacroHaloY) + 50) / 100;
   endfunction
 
   // Tile one macro kind over an array

@@ -9,7 +9,7 @@ module tb_prim_macro;
   always #5 clk_i = ~clk_i;
 
   // Flop and RAM FIFOs compared cycle by cycle
-  localparam int unsigned Pairs = 7;
+  localparam int unsigned Pairs = 8;
   logic [Pairs-1:0] pair_done;
   int               pair_errors[Pairs];
 
@@ -77,8 +77,19 @@ module tb_prim_macro;
       .errors_o(pair_errors[6])
   );
 
+  // The RAM part alone would stay in flops, but the whole FIFO holds more than 4,096 bits
+  tb_fifo_pair #(
+      .Width(271),
+      .Depth(16)
+  ) u_pair_16x271 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (pair_done[7]),
+      .errors_o(pair_errors[7])
+  );
+
   // Wrappers compared with a reference and a flop twin
-  localparam int unsigned Rams = 43;
+  localparam int unsigned Rams = 45;
   logic [Rams-1:0] ram_done;
   int              ram_errors[Rams];
 
@@ -195,7 +206,7 @@ module tb_prim_macro;
       .Wrapper    ("1r1w"),
       .Width      (256),
       .Depth      (8),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1r1w_256x8 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -268,7 +279,7 @@ module tb_prim_macro;
       .Wrapper    ("1r1w"),
       .Width      (20),
       .Depth      (20),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1r1w_20x20 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -336,13 +347,12 @@ module tb_prim_macro;
       .errors_o(ram_errors[20])
   );
 
-  // Tree-builder shapes near the break-even point, and the literal counters without a hold
-  // register
+  // Tree-builder shapes, and the literal counters without a hold register
   tb_ram_check #(
       .Wrapper    ("1r1w"),
       .Width      (9),
       .Depth      (72),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1r1w_9x72 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -354,7 +364,7 @@ module tb_prim_macro;
       .Wrapper    ("1r1w"),
       .Width      (10),
       .Depth      (143),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1r1w_10x143 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -366,7 +376,7 @@ module tb_prim_macro;
       .Wrapper    ("1r1w"),
       .Width      (17),
       .Depth      (36),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1r1w_17x36 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -385,6 +395,31 @@ module tb_prim_macro;
       .rst_ni  (rst_ni),
       .done_o  (ram_done[42]),
       .errors_o(ram_errors[42])
+  );
+
+  // Shapes of the engine nearest the break-even point, on either side
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (23),
+      .Depth      (30),
+      .ExpectMacro(1'b1)
+  ) u_1r1w_23x30 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[43]),
+      .errors_o(ram_errors[43])
+  );
+
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (40),
+      .Depth      (16),
+      .ExpectMacro(1'b0)
+  ) u_1r1w_40x16 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[44]),
+      .errors_o(ram_errors[44])
   );
 
   // One-port shapes
@@ -524,7 +559,7 @@ module tb_prim_macro;
       .Wrapper    ("1rw"),
       .Width      (256),
       .Depth      (8),
-      .ExpectMacro(1'b1)
+      .ExpectMacro(1'b0)
   ) u_1rw_256x8 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
