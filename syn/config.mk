@@ -62,6 +62,8 @@ export PLACE_DENSITY ?= 0.60
 # so a pin column keeps 6 um free for its routes (a 2 um halo put two columns of 150 pins in
 # 4 um), and the 8 um of rows in the middle hold the drivers and hold buffers of a pin column
 # that faces the back of the next macro (a 6 um halo left such a channel without rows).
+# The RAM rule of rtl/prim/abz_ram_pkg.sv counts the same halo, and make lint fails when the
+# two differ.
 export MACRO_PLACE_HALO = 10 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
