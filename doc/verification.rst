@@ -1540,13 +1540,13 @@ with or without the macros. Its two figures are measured:
   and ``SYN_PARAMS="Width 64 Depth 64 FlopsOnly 1"`` gave 23,567 cells and
   3,271.9 um2 (0.799 um2 a bit). The shapes 288 x 6 and 46 x 32 gave 0.800
   and 0.783 um2 a bit.
-* A macro costs its LEF size grown by 2 um on every side, the
-  ``MACRO_PLACE_HALO`` of ``syn/config.mk`` when the rule was set. A
-  ``fakeregfile_32x46`` thus takes 10.08 x 20.80 um instead of 6.08 x 16.80 um.
-  The floorplan has since widened the halo at the pin sides to 10 um (Macros in
-  the floorplan), which the rule does not count, so it favours macros more than
-  the layouts do. The arrays near the break-even point have not been checked
-  again with the wider halo.
+* A macro costs its LEF size grown by the halo that the floorplan keeps around
+  it (Macros in the floorplan). ``MACRO_PLACE_HALO`` of ``syn/config.mk`` sets
+  that halo to 10 um at the left and right sides, one of which carries the pin
+  column, and to 2 um at the top and bottom. A ``fakeregfile_32x46`` thus takes
+  26.08 x 20.80 um instead of 6.08 x 16.80 um. ``make lint`` fails when
+  ``MacroHaloX`` and ``MacroHaloY`` of ``abz_ram_pkg`` (in 0.01 um) differ from
+  ``MACRO_PLACE_HALO``.
 
 An instance that sets ``FlopsOnly`` stays in flops and carries its reason in a
 comment, and so does every other array of storage left in flops. A RAM FIFO
@@ -1554,6 +1554,9 @@ comment, and so does every other array of storage left in flops. A RAM FIFO
 two-port wrapper. Where the rule would keep that RAM part in flops, the RAM
 FIFO is built as the flop FIFO (``abz_fifo``) instead, which behaves the same
 at its ports in every cycle, so no instance chooses between the two by depth.
+This fallback is not taken when the flop FIFO would hold more than 4,096 bits.
+The RAM part then stays in macros (``MacrosOnly`` of the two-port wrapper),
+as in the encoder's beat FIFO (16 x 271 bits).
 The flow refuses an array of more than 4,096 bits in flops
 (``SYNTH_MEMORY_MAX_BITS``). Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module larger than
 1,000 NAND2 equivalents is kept apart, so technology mapping runs on each

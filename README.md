@@ -217,6 +217,71 @@ and `abz_inflate` kept their RTL storage and were not run again alone. The
 decoder's arrays stay in flops, each with its reason at the array, because they
 are read or written at several places per cycle.
 
+The RAM rule now counts the halo that the floorplan keeps around each macro,
+10 um at its left and right sides and 2 um at its top and bottom (verification
+document, Synthesis and layout). A `fakeregfile_32x46` then costs 542.5 um2
+instead of 209.7 um2, and a `fakeregfile_128x64` 1,066.3 um2 instead of
+464.7 um2. The arrays in the table below move from macros to flops, which takes
+54 of the 935 macros out of the engine. Every other instance keeps its mapping
+and its macro kind. The engine was not synthesized again, so the unit table
+above still counts these macros, as do the layouts of the distance build, the
+completion block, the reduced write engine, the reduced command processor and
+the SG walker.
+
+The table gives `make synth SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width <w> Depth
+<d>"` with `SYN_CORES=2`, before at 2b4c847 and after at d73f2eb and 15b777d,
+which have the same RTL. The track FIFOs were run within their channel (`make
+synth SYN_TOP=abz_dma_wr_chan`), because the change builds them as flop FIFOs
+instead of through the wrapper. The footprint counts the floorplan's halo in
+both columns.
+
+| Array | Shape, instances | Cells before, after | Area before, after (um2) | Macros before, after | Footprint before, after (um2) |
+|---|---|---:|---:|---:|---:|
+| Literal/length order arrays of the tree builder | 9 x 72, 2 | 42, 3,910 | 287.5, 523.0 | 1, 0 | 1,078.6, 523.0 |
+| Literal/length rank arrays of the tree builder | 10 x 143, 2 | 84, 8,488 | 572.5, 1,137.1 | 2, 0 | 2,154.8, 1,137.1 |
+| Literal/length node banks of the tree builder | 17 x 36, 4 | 77, 3,746 | 245.9, 498.9 | 1, 0 | 924.1, 498.9 |
+| Distance rank array of the tree builder | 10 x 30, 1 | 47, 1,746 | 109.3, 243.7 | 1, 0 | 569.4, 243.7 |
+| Datapath result RAMs of the completion block | 104 x 16, 2 | 463, 9,636 | 377.4, 1,299.4 | 3, 0 | 1,757.6, 1,299.4 |
+| Job RAM of the completion block | 65 x 16, 1 | 289, 6,082 | 247.9, 818.3 | 2, 0 | 1,168.0, 818.3 |
+| Write result RAMs of the completion block | 40 x 16, 2 | 178, 3,759 | 128.9, 507.2 | 1, 0 | 589.0, 507.2 |
+| Data buffers of the descriptor and SG list reads | 256 x 8, 5 | 1,120, 11,192 | 782.1, 1,631.9 | 6, 0 | 3,542.4, 1,631.9 |
+| Track FIFOs of the write engine, whole channel | 22 x 16, 3 | 25,130, 26,751 | 3,258.7, 3,356.7 | 1, 0 | 3,718.8, 3,356.7 |
+
+Over the 22 instances this adds 127,443 cells and 10,460.6 um2 of synthesis
+area, and it saves 17,241.3 um2 of footprint. The synthesis slack of each run
+after the change is at least +981.3 ps.
+
+Three arrays lie nearest the break-even point under the new rule. The RAM part
+of the read engine's info FIFOs (23 x 30) stays in one `fakeregfile_32x46`,
+which the rule counts at 542.5 um2 against 552.0 um2 in flops. Its run gives
+103 cells, 117.7 um2 and a 577.8 um2 footprint under both rules. The write
+result RAMs of the completion block (40 x 16, in the table) move to flops,
+counted at 512.0 um2 against 542.5 um2. The RAM part of the encoder's beat FIFO
+(271 x 14) would also move to flops (3,035.2 um2 against 3,254.8 um2 for six
+macros), but the flop FIFO that
+replaces it would hold 16 x 271 = 4,336 bits, and `make synth
+SYN_TOP=abz_enc_pack` with the new halo alone stopped at the flow's memory
+check. A RAM FIFO therefore keeps its RAM part in macros wherever its flop form
+would hold more than 4,096 bits. `abz_enc_pack` then gives the same figures
+before and after (18,592 cells, 2,911.5 um2, 6 macros, +1,361.7 ps).
+
+After the change `make test-top-macro` passed `smoke`, `ecc` and `random`. The
+unit tests `prim`, `prim_macro`, `huff_tree`, `lz_match`, `inflate` and
+`formal_sva`, the 66 runs of `make test-top`, the 23 tasks of `make formal`,
+`make lint` and `make elab` passed too. `make coverage` and `make mutants` were
+not run. `make perf` printed the same lines at 2b4c847 and at 15b777d, because
+the flop build differs only in the track FIFOs, whose two forms agree in every
+cycle. Two of its figures differ from the table of measured results, which was
+taken on an older tree.
+
+| Figure (`make perf`) | Measured results table | 2b4c847 and 15b777d |
+|---|---|---|
+| Compressor, 32 jobs of 64 KiB over 8 queues (B/cycle) | text 7.53, binary 7.55, literal-heavy 7.24, random 7.81 | 7.525, 7.545, 7.240, 7.805 |
+| Compressor, one 64 KiB job alone (B/cycle) | 3.66 to 4.44 | 3.662 to 4.444 |
+| 4 KiB compress job (cycles) | 2,197, 2,228, 2,388 | 2,197, 2,228, 2,388 |
+| Decompressor, every level 6 stream of the corpus (B/cycle) | 3.377 (whole 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | 3.378 (3.649, 2.722, 2.359) |
+| Verified compress jobs | 3.58 B/cycle, 3,039 cycles for a 4 KiB job | 3.582 B/cycle, 3,041 cycles |
+
 ### Layout
 
 Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC`, and the last column
@@ -329,8 +394,7 @@ here as KNOWN and does not fail on it.
 | Item | Kind | Status and reason |
 |---|---|---|
 | Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
-| Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the measured rule (1,382.0 um2 for the six RAM beats in flops against 1,467.6 um2 for seven `fakeregfile_32x46` with halo), and the four-entry output FIFOs would keep all but two entries in flops. The halo figure is the 2 um of the RAM rule (next row) |
-| RAM rule halo | check not complete | The wrapper rule (`rtl/prim/abz_ram_pkg.sv`) counts a 2 um halo around each macro, while `syn/config.mk` now keeps 10 um at the pin sides and 2 um at the others. The arrays near the break-even point were not checked again with the wider halo, because that changes the RTL rule |
+| Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops |
 | Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch block, which did not get the machine's memory in time (the fetch block's layout was started last and stopped in detailed routing). The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
