@@ -8,9 +8,10 @@ package abz_ram_pkg;
   localparam int unsigned FlopBitArea = 80;
   localparam int unsigned MaxFlopBits = 4096;
 
-  // Halo in 0.01 um on every side of a macro, as MACRO_PLACE_HALO of syn/config.mk had it when
-  // the rule was measured. The floorplan now keeps 10 um at the pin sides, which is not counted.
-  localparam int unsigned MacroHalo = 200;
+  // Halo in 0.01 um at the pin sides (x) and at the other sides (y) of a macro. These must match
+  // MACRO_PLACE_HALO of syn/config.mk, and make lint fails when they differ.
+  localparam int unsigned MacroHaloX = 1000;
+  localparam int unsigned MacroHaloY = 200;
 
   // Macro kinds with their shapes and LEF sizes in 0.01 um. The one-port RAM wrapper may use
   // every kind, the two-port wrapper only the register files.
@@ -30,7 +31,7 @@ package abz_ram_pkg;
 
   // Footprint of one macro with its halo in 0.01 um2
   function automatic int unsigned macro_area(kind_t kind);
-    return ((KindSizeX[kind] + 2 * MacroHalo) * (KindSizeY[kind] + 2 * MacroHalo) + 50) / 100;
+    return ((KindSizeX[kind] + 2 * MacroHaloX) * (KindSizeY[kind] + 2 * MacroHaloY) + 50) / 100;
   endfunction
 
   // Tile one macro kind over an array
@@ -60,6 +61,13 @@ package abz_ram_pkg;
   function automatic bit in_macros(int unsigned first, int unsigned width, int unsigned depth);
     return (tile_area(kind_t'(cheapest_kind(first, width, depth)), width, depth) <
             flop_area(width, depth)) || ((width * depth) > MaxFlopBits);
+  endfunction
+
+  // Decide whether a RAM FIFO keeps its RAM part in macros. Its flop form holds every entry in
+  // flops, so it is used only where the whole FIFO stays within MaxFlopBits.
+  function automatic bit fifo_in_macros(int unsigned width, int unsigned ram_depth,
+                                        int unsigned depth);
+    return in_macros(KindRf128x64, width, ram_depth) || ((width * depth) > MaxFlopBits);
   endfunction
 
 endpackage
