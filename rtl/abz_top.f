@@ -27,6 +27,7 @@ rtl/lz_match/abz_lz_outq.sv
 rtl/lz_match/abz_lz_select.sv
 rtl/lz_match/abz_lz_table.sv
 rtl/lz_match/abz_lz_unpack.sv
+rtl/lz_match/abz_lz_window_lane.sv
 rtl/lz_match/abz_lz_window.sv
 rtl/tok_buf/abz_tok_buf.sv
 rtl/tok_buf/abz_tok_hist.sv

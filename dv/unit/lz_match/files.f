@@ -12,6 +12,7 @@ rtl/lz_match/abz_lz_match_pkg.sv
 rtl/lz_match/abz_lz_unpack.sv
 rtl/lz_match/abz_lz_hash.sv
 rtl/lz_match/abz_lz_table.sv
+rtl/lz_match/abz_lz_window_lane.sv
 rtl/lz_match/abz_lz_window.sv
 rtl/lz_match/abz_lz_select.sv
 rtl/lz_match/abz_lz_outq.sv
