@@ -269,6 +269,69 @@ relative to that word.
 A group leaves about 10 cycles after its last source byte arrives, plus the time that an open
 match holds it in the output queue.
 
+Window lanes
+~~~~~~~~~~~~
+
+The window (``abz_lz_window``) contains eight instances of ``abz_lz_window_lane``, one per lane.
+Each lane holds its own window copy in four banks and compares its candidate with the group and its
+successor. The window forms the read address of every lane, with lane 0 taking the continuation
+when one is scheduled. It also writes each group into all eight copies, sets the byte limit of
+each compare and registers the results. A lane registers its read for the compare stage, and its
+result and ECC flags are combinational outputs of that stage, which the window registers.
+
+The lane takes ``WindowSize`` from the window and its position in the group as ``Lane`` (0 to 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Port
+     - Direction
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock and asynchronous reset
+   * - ``adv_i``
+     - in
+     - Pipeline advance. The copy is read and the read is registered only when it is asserted
+   * - ``read_valid_i``
+     - in
+     - The lane has a candidate or a continuation to compare
+   * - ``read_addr_i``
+     - in
+     - Window byte address of the first candidate byte, ``log2(WindowSize)`` bits
+   * - ``read_row_next_i``
+     - in
+     - Bank row after the row of ``read_addr_i``, read by the banks below the first word's bank
+   * - ``read_distance_i``
+     - in
+     - Candidate distance, which also marks the words to take from the pipeline
+   * - ``write_i``
+     - in
+     - Write the group into the copy
+   * - ``write_slot_i``
+     - in
+     - Window word of the group written
+   * - ``write_group_i``
+     - in
+     - Bytes of the group written, which are also the successor of the compared group
+   * - ``inject_i``
+     - in
+     - Armed ECC injection (``ecc_inj_t``), applied in the bank that is written
+   * - ``compare_group_i``
+     - in
+     - Bytes of the compared group
+   * - ``limit_i``
+     - in
+     - Bytes that the compare may cover, from the block or job end and the continuation
+   * - ``result_o``
+     - out
+     - Candidate length, distance, window address after the compare and its next bank row
+       (``lane_len_t``)
+   * - ``corrected_o``, ``uncorrectable_o``
+     - out
+     - ECC result of a word that holds a compared byte
+
 Errors and ECC
 ~~~~~~~~~~~~~~
 

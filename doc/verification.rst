@@ -2746,14 +2746,29 @@ Blocks without a layout, with their figures from synthesis:
   shared machine and was not started. It would keep the default port budget,
   as the distance build does, because it is not a module of its own in the
   engine netlist.
-* The match finder's window ``abz_lz_window``: 55,972 cells and 64
-  ``fakeregfile_64x64`` at ``WindowSize 2048`` (``make synth
-  SYN_TOP=abz_lz_window SYN_PARAMS="WindowSize 2048"``, RTL of c7927eb). Of the
-  49,662 cells before buffering, 28,350 are the address, compare and length
-  logic of its top module, 11,168 the 32 SECDED decoders of the eight window
-  copies and 10,144 their 32 RAM wrappers. Only their address widths follow
-  ``WindowSize``, so no setting is expected to bring the window near the size
-  of the other laid-out blocks. No smaller ``WindowSize`` was synthesized.
+* The match finder's window ``abz_lz_window``, whose eight lanes are instances
+  of ``abz_lz_window_lane``, each with one window copy and its compare. The
+  window has 57,228 cells and 64 ``fakeregfile_64x64`` at ``WindowSize 2048``
+  (``make synth SYN_TOP=abz_lz_window SYN_PARAMS="WindowSize 2048"``, commit
+  ef93ea8), against 55,972 at c7927eb, where the lanes were part of the
+  window's own logic. Of the 50,553 cells before buffering, 3,346 are the
+  window's own address, limit and result logic, 26,471 the compare logic of
+  the eight lanes, 10,592 the 32 SECDED decoders and 10,144 the 32 RAM
+  wrappers. At its smallest valid size (``SYN_PARAMS="WindowSize 64"``) the
+  window has 77,399 cells, because every copy stays in flops. Synthesis merged
+  the identical flops of the eight copies into one set while they were in one
+  module, which gave 60,492 cells on the RTL of 2b4c847. At the engine's size
+  (no ``SYN_PARAMS``) it has 79,313 cells and 256 ``fakeregfile_128x64``,
+  against 75,349 at 2b4c847. The worst setup slack at WC after buffering is
+  +1,136.0 ps at ``WindowSize 2048`` and at ``WindowSize 64`` and +1,125.7 ps
+  at the engine's size (+1,132.3, +1,131.9 and +1,109.2 ps at 2b4c847). A lane
+  alone (``make synth SYN_TOP=abz_lz_window_lane``, lane 0) has 8,596 cells
+  and 32 macros at the engine's size and 9,223 cells at ``WindowSize 64``, so
+  the lane, not the window, is the block to lay out. Its result is
+  combinational from its compare-stage register, and its ports have no budget
+  of their own yet. With the default budgets its worst setup slack is +12.5 ps
+  at the engine's size and +371.3 ps at ``WindowSize 64``, on the path from
+  ``write_group_i`` to ``result_o``. No lane was laid out.
 * The decoder's table build and distance table, and the token buffer's rings
   (above).
 
