@@ -1374,8 +1374,8 @@ each entry must be checked again when its file changes.
 Results
 ~~~~~~~
 
-The figures below come from ``make test`` followed by ``make coverage`` in ``.ci/run`` at
-commit e49da63, over the 76 runs of the regression (seven unit testbenches, 66 top-level runs and
+The figures below come from ``make coverage`` at commit ef93ea8, which ran the whole regression
+first, over the 76 runs of the regression (seven unit testbenches, 66 top-level runs and
 three runs of the macro build), all of which passed. The macro models under ``rtl/prim/asap7``
 are not scored.
 
@@ -1421,7 +1421,7 @@ are not scored.
      - met
    * - lz_match
      - 577 / 577 (100.0%)
-     - 208 / 208 (100.0%)
+     - 214 / 214 (100.0%)
      - met
    * - prim
      - 176 / 176 (100.0%)
@@ -1437,7 +1437,7 @@ are not scored.
      - met
    * - total
      - 5359 / 5382 (99.6%)
-     - 1860 / 1884 (98.7%)
+     - 1866 / 1890 (98.7%)
      -
 
 ``gaps.txt`` names every line and arm that was not hit. The largest gaps are in the command
