@@ -115,9 +115,9 @@ testbench or a unit synthesis.
 | 4 KiB compress job, doorbell to record | text 2,197, full alphabet 2,228, full alphabet with an 8-entry SG source 2,388 cycles | at most 3,000 | `make perf` (`perf_latency`) |
 | Tree build, full alphabet (286 + 30 symbols) | 1,100 cycles (Fibonacci-like counts), 1,035 (random counts) | at most 1,500 | `make test-huff_tree` (unit) |
 | Compressed size over the corpus against zlib level 1 | 1.033 times | at most 1.10 | `make test-model` (model) |
-| Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | at least 2.5 | `make perf` (`perf_decompress`) |
+| Decompressor, every zlib level 6 stream of the corpus | 3.378 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 2,240 of 2,240 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
-| Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,039 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
+| Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,041 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
 | RTL line and branch coverage, all tests | 99.6% and 98.7%, and 22 of 22 cover points | 90% | `make coverage` |
 | Mutants killed, proved equivalent or waived | 35 killed, 4 proved equivalent with eqy, 1 waived of 40 | every row killed or proved, at most 2 waived | `make mutants` |
 
@@ -271,16 +271,7 @@ unit tests `prim`, `prim_macro`, `huff_tree`, `lz_match`, `inflate` and
 `make lint` and `make elab` passed too. `make coverage` and `make mutants` were
 not run. `make perf` printed the same lines at 2b4c847 and at 15b777d, because
 the flop build differs only in the track FIFOs, whose two forms agree in every
-cycle. Two of its figures differ from the table of measured results, which was
-taken on an older tree.
-
-| Figure (`make perf`) | Measured results table | 2b4c847 and 15b777d |
-|---|---|---|
-| Compressor, 32 jobs of 64 KiB over 8 queues (B/cycle) | text 7.53, binary 7.55, literal-heavy 7.24, random 7.81 | 7.525, 7.545, 7.240, 7.805 |
-| Compressor, one 64 KiB job alone (B/cycle) | 3.66 to 4.44 | 3.662 to 4.444 |
-| 4 KiB compress job (cycles) | 2,197, 2,228, 2,388 | 2,197, 2,228, 2,388 |
-| Decompressor, every level 6 stream of the corpus (B/cycle) | 3.377 (whole 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) | 3.378 (3.649, 2.722, 2.359) |
-| Verified compress jobs | 3.58 B/cycle, 3,039 cycles for a 4 KiB job | 3.582 B/cycle, 3,041 cycles |
+cycle. The table of measured results gives the figures of that run.
 
 ### Layout
 
@@ -402,6 +393,6 @@ here as KNOWN and does not fail on it.
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
-| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
+| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
