@@ -26,6 +26,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_inf_src {133 82}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
+# abz_lz_unpack: make pnr-latency at ed74be6
+dict set insertion_delay abz_lz_unpack {155 86}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
