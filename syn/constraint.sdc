@@ -22,6 +22,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_cmd_queue: make pnr-latency at 4305f70
+dict set insertion_delay abz_cmd_queue {127 68}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
 # abz_lz_select: make pnr-latency at c35c2c0
