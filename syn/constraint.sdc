@@ -26,6 +26,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_cmd_queue {127 68}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
+# abz_lz_hash: make pnr-latency at bb8fab3
+dict set insertion_delay abz_lz_hash {123 80}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_unpack: make pnr-latency at ed74be6
