@@ -22,6 +22,16 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_cmd_queue: make pnr-latency at 4305f70
+dict set insertion_delay abz_cmd_queue {127 68}
+# abz_inf_src: make pnr-latency at 0186a47
+dict set insertion_delay abz_inf_src {133 82}
+# abz_lz_hash: make pnr-latency at bb8fab3
+dict set insertion_delay abz_lz_hash {123 80}
+# abz_lz_select: make pnr-latency at c35c2c0
+dict set insertion_delay abz_lz_select {136 76}
+# abz_lz_unpack: make pnr-latency at ed74be6
+dict set insertion_delay abz_lz_unpack {155 86}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
