@@ -22,6 +22,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_inf_dtab: make pnr-latency at 2b4c847
+dict set insertion_delay abz_inf_dtab {160 104}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
