@@ -24,6 +24,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delay [dict create]
 # abz_cmd_queue: make pnr-latency at 4305f70
 dict set insertion_delay abz_cmd_queue {127 68}
+# abz_inf_dtab: make pnr-latency at 2b4c847
+dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_frame {88 48}
 # abz_inf_src: make pnr-latency at 0186a47
