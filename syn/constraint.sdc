@@ -24,6 +24,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delay [dict create]
 # abz_cmd_queue: make pnr-latency at 4305f70
 dict set insertion_delay abz_cmd_queue {127 68}
+# abz_enc_pack: make pnr-latency at 39edd83
+dict set insertion_delay abz_enc_pack {283 186}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency at 2b4c847
