@@ -22,6 +22,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_cksum: make pnr-latency at c572e05
+dict set insertion_delay abz_cksum {115 75}
 # abz_integrity: make pnr-latency at 0186a47
 dict set insertion_delay abz_integrity {123 67}
 set design [current_design]
