@@ -26,6 +26,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_cksum {115 75}
 # abz_integrity: make pnr-latency at 0186a47
 dict set insertion_delay abz_integrity {123 67}
+# abz_rr_arb at N 7: make pnr-latency at e8d7e19
+dict set insertion_delay abz_rr_arb {50 25}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
