@@ -24,6 +24,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delay [dict create]
 # abz_cksum: make pnr-latency at c572e05
 dict set insertion_delay abz_cksum {115 75}
+# abz_enc_ctrl: make pnr-latency at 71971bd
+dict set insertion_delay abz_enc_ctrl {215 136}
 # abz_huff_hdr: make pnr-latency at bd095d9
 dict set insertion_delay abz_huff_hdr {148 93}
 # abz_integrity: make pnr-latency at 0186a47
