@@ -22,22 +22,32 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_cksum: make pnr-latency at c572e05
+dict set insertion_delay abz_cksum {115 75}
 # abz_cmd_queue: make pnr-latency at 4305f70
 dict set insertion_delay abz_cmd_queue {127 68}
+# abz_enc_ctrl: make pnr-latency at 71971bd
+dict set insertion_delay abz_enc_ctrl {215 136}
 # abz_enc_pack: make pnr-latency at 39edd83
 dict set insertion_delay abz_enc_pack {283 186}
+# abz_huff_hdr: make pnr-latency at bd095d9
+dict set insertion_delay abz_huff_hdr {148 93}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_frame {88 48}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
+# abz_integrity: make pnr-latency at 0186a47
+dict set insertion_delay abz_integrity {123 67}
 # abz_lz_hash: make pnr-latency at bb8fab3
 dict set insertion_delay abz_lz_hash {123 80}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_unpack: make pnr-latency at ed74be6
 dict set insertion_delay abz_lz_unpack {155 86}
+# abz_rr_arb at N 7: make pnr-latency at e8d7e19
+dict set insertion_delay abz_rr_arb {50 25}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
