@@ -27,10 +27,12 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - Two code banks, each with its own tables, header, sizes and full flag.
        The tree builder writes only a bank whose flag is clear and otherwise
        waits, holding its histogram bank and so the front end.
-     - ``long_short`` (one 64 KiB job followed by six 4 KiB jobs, every output
-       compared with the reference model); ``huff_tree`` unit testbench (a
-       bank held full); bank-flag assertions in the tree builder and the
-       encoder
+     - ``bank_wait`` (a job of a 64 KiB and a 4 KiB block followed by six
+       4 KiB jobs, so that the next job's tree waits while both banks are
+       full, every output compared with the reference model);
+       ``long_short`` (one 64 KiB job followed by six 4 KiB jobs);
+       ``huff_tree`` unit testbench (a bank held full); bank-flag assertions
+       in the tree builder and the encoder
    * - DR-02
      - A verify job fails on its first source beat. Nothing ends its verify
        stream, the decompressor waits for it forever, and every later
@@ -65,7 +67,9 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        error writes them in order. Disabling the queue discards them and
        reports the count.
      - ``queue_errors`` (SLVERR on a record write, cleared with
-       ``Q_ERR_CLEAR``)
+       ``Q_ERR_CLEAR``); ``record_parked`` (the record of slot 1 fails after
+       two no-operation jobs behind it have completed, slots 2 to 4 stay
+       unwritten until the clear and are then written in order)
    * - DR-05
      - The engine is reset alone with reads outstanding while the interconnect
        keeps running. A stale read beat is taken as a new descriptor.
@@ -96,7 +100,9 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        symbol-order pass two symbols a cycle, and the header assembled after
        the code-length tree from a symbol buffer.
      - ``huff_tree`` unit testbench (1,100 cycles for a full alphabet);
-       ``perf_latency`` (4 KiB full-alphabet job with an SG-list source)
+       ``perf_alphabet`` (4 KiB jobs with 285 literal/length symbols, the
+       most a 4 KiB job can use, with plain buffers and an 8-entry SG
+       source); ``perf_latency`` (4 KiB jobs with 275 symbols)
    * - DR-08
      - One 64 KiB job runs at about 3.6 bytes a cycle because filling and
        draining the pipeline costs about 10,000 cycles.
@@ -111,11 +117,13 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - The distance is decoded at every offset it can start at while the table
        read is in flight, leaving the RAM, one add, a select and a shift in
        the loop.
-     - Synthesis timing of the decoder at 3 ns at a reduced size (``make
+     - Synthesis timing of the decoder at 3 ns and full size: ``make synth``
+       of the whole engine at 76618b8 (+342.1 ps, the decoder's worst path
+       in the header parse and none of the decode loop among its ten worst)
+       and ``make synth SYN_TOP=abz_inf_dec`` at 6da666b (+227.8 ps), which
+       has the RTL of the head. An earlier run at a reduced size (``make
        synth SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2
-       SortLanes 2 ClLanes 1"``): +179.7 ps, and no path of the loop is among
-       the ten worst. The full size has not finished synthesis on this machine
-       (listed in the known issues)
+       SortLanes 2 ClLanes 1"``) gave +179.7 ps
    * - DR-10
      - At one token a cycle with 650 header and table cycles a block, 4 KiB
        level-6 streams decode at under 2.5 bytes a cycle.
@@ -156,7 +164,10 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - The bit is set only when the enable is clear, no dispatched job or
        record write remains, no AXI transaction is outstanding and none can
        start.
-     - ``reset_quiesce``
+     - ``reset_quiesce``; ``quiesce_mid_job`` (``CTRL.ENABLE`` cleared
+       between a compress job's last source beat and its first output write,
+       plain and verified, and the job's record must be in memory when
+       ``QUIESCENT`` first reads 1, with no AXI beat after it)
    * - R2-3
      - Job-relative hash positions are 16 bits. In a job over 64 KiB a stale
        entry 65,536 bytes back gives a candidate at distance 0, which has no
@@ -165,7 +176,9 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - Candidate distance is the 16-bit difference and 0 is never a candidate,
        in both the RTL and the reference model.
      - ``lz_match`` unit testbench (repeat at exactly 65,536 bytes in a
-       104 KiB job); ``sizes`` (100 KiB jobs)
+       104 KiB job); ``match_wrap`` (the same job at the top level, in raw
+       and zlib framing, where the model meets row entries exactly 65,536
+       bytes back); ``sizes`` (100 KiB jobs)
    * - R2-4
      - The asynchronous reset is released without a synchronizer, so flops
        can leave reset in different cycles and start in an illegal state.
@@ -184,8 +197,10 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - No change. The token buffer takes no group until the clear has ended,
        as before the counters moved into RAM, and an assertion checks that no
        counter request arrives during the clear.
-     - ``reset_traffic`` (first-cycle access after reset); the
-       ``NoRequestInInit_A`` assertion of the counters
+     - ``reset_first_group`` (a compress job whose first source read comes
+       within 150 cycles of the reset release, three times); ``reset_traffic``
+       (first-cycle access after reset); the ``NoRequestInInit_A``
+       assertion of the counters
    * - R3-2
      - A count reads a counter RAM word in the cycle that the previous count of
        the same row writes it back. The RAM returns the old word, so one of

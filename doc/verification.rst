@@ -738,6 +738,41 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        two verify jobs (raw and zlib) run alone. Both must complete with
        ``VERIFY``. The same jobs then pass beside decompress jobs once the force
        is released
+   * - ``record_parked``
+     - Five jobs on queue 0 with SLVERR on the record write of slot 1 and a
+       150-cycle memory. Two no-operation jobs behind the failing job are
+       dispatched, and so complete, before the error response arrives, which
+       the test confirms from ``Q_SQ_HEAD``. Queue 0 must report
+       ``CQE_WRITE`` for slot 1 with ``BUSY`` set and leave slots 2 to 4
+       unwritten while queue 1 finishes. After ``Q_ERR_CLEAR`` the failed
+       record and the parked ones are written in order, and the queue runs
+       two more jobs
+   * - ``quiesce_mid_job``
+     - A 24,000-byte compress job, plain and then verified, whose
+       ``CTRL.ENABLE`` is cleared once its last source beat has been read and
+       before any output is written. When ``STATUS.QUIESCENT`` first reads 1
+       the job's record must be in memory and the memory model idle, and no
+       AXI beat may follow for 3,000 cycles. The engine is then reset alone
+       and brought up again
+   * - ``reset_first_group``
+     - A 4 KiB compress job right after reset, with a 4-cycle memory and the
+       descriptor written before the engine is enabled, so that the first
+       source read comes 85 cycles after the reset release and the first
+       group reaches the literal counters during their 256-cycle clear. The
+       test fails if that read comes more than 150 cycles after the release.
+       It runs after power-on and after two resets at a random phase, each
+       job against the model
+   * - ``match_wrap``
+     - A 105,536-byte job whose last 40,000 bytes repeat its first bytes
+       exactly 65,536 bytes back, in raw and zlib framing. The model must meet
+       hash rows whose entry lies exactly 65,536 bytes back (a 16-bit
+       difference of 0), and the engine's stream must equal the model's
+   * - ``bank_wait``
+     - A literal-heavy job of 64 KiB plus 4 KiB, so that its short second
+       block takes the other code bank, followed by six 4 KiB jobs on another
+       queue, every output against the model. The long job's last output
+       write must come at least 3,000 cycles after the first short job's last
+       source beat, which leaves the tree of that job waiting for a code bank
 
 Corner cases
 ^^^^^^^^^^^^
@@ -816,6 +851,14 @@ target of their own.
      - Compressor input bytes per cycle over 8 jobs of 64 KiB of text, one per
        queue, without and with verify (both reported)
      - None
+   * - ``perf_alphabet``
+     - Cycles from doorbell to record for a 4 KiB job whose block uses 285
+       literal/length symbols, with plain buffers and with an 8-entry SG
+       source. A 3-byte match occurs only at the end of a block that is cut
+       inside a job, so a 4 KiB job can use at most 285 symbols. The data is
+       drawn again until the model confirms the count. The full-alphabet data
+       of ``perf_latency`` uses 275
+     - At most 3,000
 
 Decompressor cycles of a 4 KiB job
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -88,6 +88,10 @@ class abz_mem_model;
   bit keep_reads = 0;
   rd_request_t read_requests[$];
   longint unsigned failed_beat_cycle[longint unsigned];
+  longint unsigned read_beat_cycle[longint unsigned];
+
+  // Cycles of the error responses taken on the B channel
+  longint unsigned failed_resp_cycle[$];
 
   // Traffic in flight
   rd_burst_t rd_q[1 << AxiIdW][$];
@@ -482,6 +486,7 @@ class abz_mem_model;
     if (vif.rresp != RespOkay) begin
       failed_beat_cycle[(rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32] = now();
     end
+    if (keep_reads) read_beat_cycle[(rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32] = now();
 
     rd_q[r_id][0].beat++;
     r_locked = 1;
@@ -498,6 +503,7 @@ class abz_mem_model;
       rule_error("B handshake without a response on offer");
       return;
     end
+    if (vif.bresp != RespOkay) failed_resp_cycle.push_back(now());
     void'(b_q[b_id].pop_front());
     b_busy = 0;
   endfunction

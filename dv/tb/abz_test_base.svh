@@ -144,6 +144,36 @@ class abz_test;
     end
   endfunction
 
+  // Literal/length symbols and distance codes that the model's stream of the data uses
+  function bit model_symbols(const ref bytes_t plain, output int unsigned ll_count, output int unsigned dist_count);
+`ifndef ABZ_TB_NO_MODEL
+    bytes_t stream;
+    bit ll_used[286];
+    bit dist_used[30];
+    void'(env.sb.model_stream(plain, FrameRaw, stream));
+    foreach (ll_used[i]) ll_used[i] = 0;
+    foreach (dist_used[i]) dist_used[i] = 0;
+    ll_used[256] = 1;
+    foreach (env.sb.model.toks[i]) begin
+      if (env.sb.model.toks[i].len == 0) begin
+        ll_used[plain[env.sb.model.toks[i].pos]] = 1;
+      end else begin
+        ll_used[257+abz_model_pkg::abz_len_index(env.sb.model.toks[i].len)] = 1;
+        dist_used[abz_model_pkg::abz_dist_code(env.sb.model.toks[i].distance)] = 1;
+      end
+    end
+    ll_count = 0;
+    dist_count = 0;
+    foreach (ll_used[i]) ll_count += ll_used[i];
+    foreach (dist_used[i]) dist_count += dist_used[i];
+    return 1;
+`else
+    ll_count = 0;
+    dist_count = 0;
+    return 0;
+`endif
+  endfunction
+
   // Print one measured figure with its conditions
   function void figure(string what, real value, string unit, string target, bit met, string conditions);
     string verdict;

@@ -77,6 +77,7 @@ class abz_test_perf_latency extends abz_test;
     bring_up(8'h03);
     data(abz_data::DataText, 4096, text);
     data(abz_data::DataAlphabet, 4096, alphabet);
+    report_symbols("4 KiB full alphabet", alphabet);
     measure("4 KiB text, plain buffers", text, 0, 0, 1);
     measure("4 KiB full alphabet, plain buffers", alphabet, 0, 0, 1);
     measure("4 KiB full alphabet, 8-entry SG source", alphabet, 1, 0, 1);
@@ -111,6 +112,15 @@ class abz_test_perf_latency extends abz_test;
     figure($sformatf("4 KiB decompress behind a 64 KiB%s compress", abz_pick(verify, " verified", "")),
            real'(cycles), "cycles", "-", 1'b1, "150-cycle memory, no backpressure, doorbell to record write");
   endtask
+
+  function void report_symbols(string what, const ref bytes_t plain);
+    int unsigned ll_count;
+    int unsigned dist_count;
+    if (model_symbols(plain, ll_count, dist_count)) begin
+      abz_info($sformatf("perf_latency: %s, %0d of 286 literal/length symbols and %0d of 30 distance codes used",
+                         what, ll_count, dist_count));
+    end
+  endfunction
 
   task measure(string what, const ref bytes_t plain, input bit src_sg, input bit verify, input bit target);
     abz_job jobs[$];
@@ -196,6 +206,145 @@ class abz_test_perf_decompress extends abz_test;
   endtask
 endclass
 
+// Latency of 4 KiB jobs that use every literal/length symbol one block allows
+class abz_test_perf_alphabet extends abz_test;
+  function new();
+    super.new("perf_alphabet");
+  endfunction
+
+  // A single block never holds a 3-byte match, so 285 of the 286 symbols is the most
+  localparam int unsigned FullSymbols = 285;
+  localparam int unsigned Attempts = 30;
+
+  // One length from each length code from 4 to 258, in the middle of the code's range
+  int unsigned lengths[28] = '{258, 243, 211, 179, 147, 123, 107, 91, 75, 63, 55, 47, 39, 33, 29, 25, 21,
+                               18, 16, 14, 12, 10, 9, 8, 7, 6, 5, 4};
+
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+  } span_t;
+
+  span_t fresh[$];
+  int unsigned pos;
+
+  virtual function void configure();
+    env.mem.latency = 150;
+    env.mem.set_backpressure(100);
+    env.axil.max_delay = 0;
+  endfunction
+
+  // Random bytes that no earlier part of the job holds
+  function void add_fresh(ref bytes_t plain, input int unsigned count);
+    span_t span;
+    span.lo = pos;
+    for (int i = 0; i < count && pos < plain.size(); i++) plain[pos++] = rng.byte_val();
+    span.hi = pos;
+    if (span.hi > span.lo) fresh.push_back(span);
+  endfunction
+
+  // Copy count bytes from distance back, then a byte that ends the match
+  function void add_copy(ref bytes_t plain, input int unsigned distance, input int unsigned count);
+    byte unsigned stop;
+    for (int i = 0; i < count; i++) begin
+      plain[pos] = plain[pos-distance];
+      pos++;
+    end
+    do stop = rng.byte_val(); while (stop == plain[pos-distance]);
+    plain[pos++] = stop;
+  endfunction
+
+  function bit in_fresh(int unsigned lo, int unsigned hi);
+    foreach (fresh[i]) if (lo >= fresh[i].lo && hi <= fresh[i].hi) return 1;
+    return 0;
+  endfunction
+
+  function void build(ref bytes_t plain);
+    int unsigned chain;
+    plain = new[4096];
+    fresh.delete();
+    pos = 0;
+
+    // Every byte value once, in random order
+    for (int i = 0; i < 256; i++) plain[i] = byte'(i);
+    for (int i = 255; i > 0; i--) begin
+      int unsigned j;
+      byte unsigned swap;
+      j = rng.range(0, i);
+      swap = plain[i];
+      plain[i] = plain[j];
+      plain[j] = swap;
+    end
+    pos = 256;
+    fresh.push_back('{0, 256});
+
+    // Each length code once, every copy a shorter prefix of the one before
+    chain = pos;
+    add_fresh(plain, 258);
+    foreach (lengths[i]) begin
+      int unsigned from;
+      from = chain;
+      add_fresh(plain, rng.range(0, 40));
+      chain = pos;
+      add_copy(plain, pos - from, lengths[i]);
+    end
+
+    // Short copies from fresh bytes far back, for the wide distance codes
+    for (int code = 14; code < 24; code++) begin
+      for (int tries = 0; tries < 50; tries++) begin
+        int unsigned distance;
+        distance = rng.range(abz_model_pkg::DistBase[code], abz_model_pkg::DistBase[code+1] - 1);
+        if (distance > pos || !in_fresh(pos - distance, pos - distance + 7)) continue;
+        add_copy(plain, distance, 6);
+        add_fresh(plain, rng.range(2, 12));
+        break;
+      end
+    end
+
+    // Runs and short periods for distances 1 to 4
+    for (int period = 1; period <= 4; period++) begin
+      add_fresh(plain, period);
+      add_copy(plain, period, 12);
+      add_fresh(plain, 4);
+    end
+    add_fresh(plain, plain.size() - pos);
+  endfunction
+
+  virtual task run();
+    bytes_t plain;
+    int unsigned ll_count;
+    int unsigned dist_count;
+    bit found;
+    bring_up(8'h03);
+
+    // Draw the data until the model's block holds every symbol it can
+    found = 0;
+    for (int attempt = 0; attempt < Attempts && !found; attempt++) begin
+      build(plain);
+      if (!model_symbols(plain, ll_count, dist_count)) break;
+      abz_info($sformatf("perf_alphabet: attempt %0d, %0d of 286 literal/length symbols and %0d distance codes",
+                         attempt, ll_count, dist_count));
+      found = ll_count == FullSymbols && env.sb.model.blocks.size() == 1 &&
+              env.sb.model.blocks[0].kind == abz_model_pkg::BlockDynamic;
+    end
+    if (!found) abz_error($sformatf("no attempt gave a dynamic block with %0d literal/length symbols", FullSymbols));
+
+    measure($sformatf("4 KiB, %0d symbols, plain buffers", FullSymbols), plain, 0);
+    measure($sformatf("4 KiB, %0d symbols, 8-entry SG source", FullSymbols), plain, 1);
+  endtask
+
+  task measure(string what, const ref bytes_t plain, input bit src_sg);
+    abz_job jobs[$];
+    longint unsigned cycles;
+    jobs.push_back(compress_job(0, plain, FrameRaw, src_sg, 0, 8));
+    env.wait_cycles(300);
+    run_jobs(jobs, what);
+    cycles = jobs[0].done_cycle - jobs[0].submit_cycle;
+    figure(what, real'(cycles), "cycles", "<= 3000", cycles <= 3000,
+           "150-cycle memory, no backpressure, doorbell to record write");
+  endtask
+endclass
+
 // Test by name
 function automatic abz_test abz_make_test(string name);
   abz_test_smoke smoke;
@@ -229,6 +378,12 @@ function automatic abz_test abz_make_test(string name);
   abz_test_random_long random_long;
   abz_test_sg_walk sg_walk;
   abz_test_replay replay;
+  abz_test_record_parked record_parked;
+  abz_test_quiesce_mid_job quiesce_mid_job;
+  abz_test_reset_first_group reset_first_group;
+  abz_test_match_wrap match_wrap;
+  abz_test_bank_wait bank_wait;
+  abz_test_perf_alphabet perf_alphabet;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -264,6 +419,12 @@ function automatic abz_test abz_make_test(string name);
     "random_long": begin random_long = new(); return random_long; end
     "sg_walk": begin sg_walk = new(); return sg_walk; end
     "replay": begin replay = new(); return replay; end
+    "record_parked": begin record_parked = new(); return record_parked; end
+    "quiesce_mid_job": begin quiesce_mid_job = new(); return quiesce_mid_job; end
+    "reset_first_group": begin reset_first_group = new(); return reset_first_group; end
+    "match_wrap": begin match_wrap = new(); return match_wrap; end
+    "bank_wait": begin bank_wait = new(); return bank_wait; end
+    "perf_alphabet": begin perf_alphabet = new(); return perf_alphabet; end
     default: return null;
   endcase
 endfunction

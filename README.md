@@ -112,7 +112,7 @@ testbench or a unit synthesis.
 |---|---|---|---|
 | Compressor, 32 jobs of 64 KiB over 8 queues, doorbell to last record | text 7.53, binary 7.55, literal-heavy 7.24, random 7.81 B/cycle | at least 7 | `make perf` (`perf_compress_*`) |
 | Compressor, one 64 KiB job alone | 3.66 to 4.44 B/cycle | reported | `make perf` (`perf_compress_*`) |
-| 4 KiB compress job, doorbell to record | text 2,197, full alphabet 2,228, full alphabet with an 8-entry SG source 2,388 cycles | at most 3,000 | `make perf` (`perf_latency`) |
+| 4 KiB compress job, doorbell to record | text 2,197, 275 literal/length symbols 2,228 (2,388 with an 8-entry SG source), 285 symbols 2,410 (2,568 with an 8-entry SG source) cycles | at most 3,000 | `make perf` (`perf_latency`, `perf_alphabet`) |
 | Tree build, full alphabet (286 + 30 symbols) | 1,100 cycles (Fibonacci-like counts), 1,035 (random counts) | at most 1,500 | `make test-huff_tree` (unit) |
 | Compressed size over the corpus against zlib level 1 | 1.033 times | at most 1.10 | `make test-model` (model) |
 | Decompressor, every zlib level 6 stream of the corpus | 3.378 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
@@ -394,5 +394,5 @@ here as KNOWN and does not fail on it.
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
-| Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,957 cycles behind a 64 KiB verified job against 1,808 behind a plain one) |
+| Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
