@@ -867,8 +867,9 @@ The decompressor testbench counts the cycles of every corpus job, from job
 acceptance to completion, by the state of the decoder. It runs one job at a
 time with no backpressure and offers the source as soon as the job. The table
 gives the mean over the 24 pieces of 4 KiB in the corpus, compressed by zlib
-at level 6 with zlib framing, as printed by ``make test-inflate`` (seed 1). A
-piece takes 1,727 cycles, which is 2.37 output bytes per cycle.
+at level 6 with zlib framing, as printed by ``make test-inflate`` (seed 1) with
+the history copier's registered output. A piece takes 1,728 cycles, which is
+2.37 output bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -888,15 +889,15 @@ piece takes 1,727 cycles, which is 2.37 output bytes per cycle.
      - 10.0%
    * - Decode, one token a cycle
      - 1,336
-     - 77.4%
+     - 77.3%
    * - Decode, secondary table reads
      - 9
      - 0.5%
    * - Decode, token FIFO full while the copier expands a long match
      - 140
      - 8.1%
-   * - Trailer, source drain, copier and completion
-     - 15
+   * - End of block, trailer, source drain, copier and completion
+     - 16
      - 0.9%
 
 A piece yields about three output bytes per token, because a short stream
@@ -906,13 +907,13 @@ parsing and table build take 13% of a piece against 2% of a whole file.
 At the top level, ``perf_decompress`` (``make perf``) submits the same pieces
 over the eight queues with a 150-cycle memory and measures 2.36 bytes per
 cycle, 1,736 cycles a piece. Descriptor fetch, source latency and the record
-write add only 9 cycles a job on average, because they overlap the job before.
+write add only 8 cycles a job on average, because they overlap the job before.
 
 The next job cannot start its header or table build much earlier than it does.
 The decoder takes the next job in the cycle after it has sent the end record
 of the current one, so the copier drains the current job while the next
 header is read. What remains after the last token of a job is the trailer,
-the source drain and the completion, about 15 cycles, which is under 1% of a
+the source drain and the completion, about 16 cycles, which is under 1% of a
 piece. A shorter table build would pay more. Filling 16 primary entries a
 cycle instead of 8 would save 64 cycles a block (about 4% of a piece), but it
 needs twice the table write ports and was not made.
