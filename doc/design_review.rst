@@ -145,7 +145,7 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - minor
      - The ratio is measured with the reference model on the corpus before the
        match rules are final, and the rules change, not the target, on a miss.
-     - ``model`` unit testbench (1.034 times zlib level 1 over the corpus)
+     - ``model`` unit testbench (1.033 times zlib level 1 over the corpus)
    * - R2-1
      - Software disables a queue with a job still in the compressor, frees its
        buffers and rings and enables it again. The job then writes into freed

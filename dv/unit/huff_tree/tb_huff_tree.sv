@@ -873,6 +873,14 @@ module tb_huff_tree;
         // Run the flat and soak cases last, so every earlier case keeps its random draws
         drive(flat_case(), 1'b0);
         drive(soak_case(), 1'b0);
+
+        // One distance code right after all 30, so 29 ranks of the last block go unused
+        drive(flat_case(), 1'b0);
+        c           = blank("one distance code after all 30");
+        c.ll[65]    = 20;
+        c.ll[260]   = 6;
+        c.dists[7]  = 6;
+        drive(c, 1'b0);
         repeat (20) @(posedge clk_i);
       end
       begin
