@@ -757,8 +757,8 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
    * - ``reset_first_group``
      - A 4 KiB compress job right after reset, with a 4-cycle memory and the
        descriptor written before the engine is enabled, so that the first
-       source read comes 85 cycles after the reset release and the first
-       group reaches the literal counters during their 256-cycle clear. The
+       source read comes 85 cycles after the reset release, well inside the
+       256 cycles in which the token buffer clears its literal counters. The
        test fails if that read comes more than 150 cycles after the release.
        It runs after power-on and after two resets at a random phase, each
        job against the model
