@@ -774,6 +774,18 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        write must come at least 3,000 cycles after the first short job's last
        source beat, which leaves the tree of that job waiting for a code bank
 
+A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
+functional tests from ``smoke`` to ``match_wrap`` in the order of the test list
+(without ``corpus``, ``fuzz_wide`` and ``random_long``) at seeds 2000 to 2039,
+``random_long`` at 3000 to 3039 and 3100 to 3139, ``random`` at 4000 to 4039,
+``fuzz_wide`` at the even seeds 100 to 138, ``bank_wait`` and ``perf_alphabet``
+at 2100 to 2139, every performance test and ``corpus`` at one more seed and
+four performance tests at ten more, and 23 entries of the test list with
+simulator seeds 5000 to 5022. Each ran as ``Vtb_top +verilator+rand+reset+2
++verilator+seed+<n> +TEST=<test> +SEED=<n>`` on a build with the flags of
+``make test-top``, two or three at a time, with the simulator seed equal to the
+test seed except in the last group. The RTL of c22da8f was not run on new seeds.
+
 Corner cases
 ^^^^^^^^^^^^
 
