@@ -127,14 +127,44 @@ same data.
 
 ### Synthesis
 
+The release candidate is commit 7dde25e. Its RTL takes the floorplan's macro
+halo in the RAM rule, builds the match finder's window from eight lane modules
+and is otherwise that of the earlier runs below. Every layout of the release
+table (Layout) is of RTL that is the same at this commit.
+
 `make synth` synthesizes the whole engine hierarchically at 3 ns on ASAP7 and
 times it at the slow corner after buffering nets to a fanout of 24. Every RAM
 wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
 for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
 slack is that of the worst path ending in it. The cells are counted after
-buffering. The table gives the run at 76618b8 beside the two runs before it.
-Yosys took 45 min at a peak of 5.9 GB, and the timing report 15 min, 10 min of
+buffering. At the release candidate, Yosys took 52 min at a peak of 5.9 GB and
+the timing report 14 min, 11 min of it buffering. No path fails: the worst
+setup slack is +362.2 ps at WC, on the header parse's path from the
+pending-symbol valid flag into the pending run count, and the worst hold slack
+before clock tree synthesis is +1.6 ps at BC.
+
+| Unit | Cells | Area (um2) | Macros | Slack (ps), 7dde25e |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 278,818 | 143,388.8 | 387 | +1,201.6 |
+| `abz_tok_buf` | 87,188 | 113,159.9 | 368 | +1,574.0 |
+| `abz_huff_tree` | 250,516 | 30,162.4 | 4 | +1,144.8 |
+| `abz_enc` | 95,172 | 21,553.4 | 40 | +1,336.3 |
+| `abz_deflate` (the four above and the checksum) | 723,178 | 309,717.8 | 799 | +1,144.8 |
+| `abz_inf_dec` | 216,825 | 26,796.9 | 8 | +362.2 |
+| `abz_inf_copy` | 23,185 | 20,611.6 | 64 | +1,326.4 |
+| `abz_inflate` (decoder, copier, checksum) | 253,478 | 49,131.0 | 72 | +362.2 |
+| `abz_dma_rd` | 175,938 | 26,042.0 | 10 | +955.3 |
+| `abz_dma_wr` | 85,431 | 10,682.9 | 0 | +1,365.2 |
+| `abz_cmd` | 91,206 | 11,589.9 | 0 | +1,057.8 |
+| `abz_verify` | 21,863 | 2,896.5 | 0 | +1,565.4 |
+| `abz_integrity` | 1,211 | 159.7 | 0 | +1,523.4 |
+| `abz_top` | 1,354,005 | 410,445.6 | 881 | +362.2 |
+
+The engine has 133,389 cells and 54 macros more than at 76618b8, most of them
+the arrays that the RAM rule now keeps in flops (below). The earlier runs
+follow. The table gives the run at 76618b8 beside the two runs before it. Yosys
+took 45 min at a peak of 5.9 GB there, and the timing report 15 min, 10 min of
 it buffering.
 
 The RTL of the head differs from 76618b8 in two units, which were synthesized
