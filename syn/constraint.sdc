@@ -22,6 +22,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
 # commit it was measured at
 set insertion_delay [dict create]
+# abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
+dict set insertion_delay abz_lz_table {293 194}
 set design [current_design]
 set ::abz_insertion {0 0}
 if {[dict exists $insertion_delay $design]} {
