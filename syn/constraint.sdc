@@ -44,6 +44,8 @@ dict set insertion_delay abz_integrity {123 67}
 dict set insertion_delay abz_lz_hash {123 80}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
+# abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
+dict set insertion_delay abz_lz_table {293 194}
 # abz_lz_unpack: make pnr-latency at ed74be6
 dict set insertion_delay abz_lz_unpack {155 86}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
