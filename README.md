@@ -91,7 +91,8 @@ testbench `dv/unit/prim_macro` checks every wrapper shape in use on the models.
 `SYN_PARAMS` and `PNR_PARAMS` set parameters of the top module for a reduced
 size. `make synth-budgets BUDGET_RUN=<results folder>` derives the port budgets
 of the sub-blocks that are laid out apart from their units from the buffered
-netlist of a whole-engine run.
+netlist of a whole-engine run, and `make pnr-latency PNR_TOP=<block>` measures
+a block's clock insertion delay for its ports.
 
 `make gate` runs `smoke` and `verify_errors` with the netlist of `make synth` in
 place of the RTL (`GATE_TOP=<unit>` for a unit), and releases reset from X on
@@ -305,11 +306,62 @@ cycle. The table of measured results gives the figures of that run.
 
 ### Layout
 
-Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC`, and the last column
-gives the result of `make pnr-check` on it. Cells are the placed cells without
-fill and tap cells, macros included. The commit names the tree that was laid
-out. A unit too large for one layout run is laid out at a reduced size through
-the parameters of its top module, as given in the first column.
+Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` under the
+`syn/config.mk` and `syn/constraint.sdc` of the tree named in the table, and
+the last column gives the result of `make pnr-check` on it. The ports of every
+block are timed against a virtual clock at the block's own clock insertion
+delay, one figure at WC and one at BC, which `make pnr-latency` measured after
+the block's clock tree stage and which its line in `syn/constraint.sdc` records
+(verification document, Sub-block budgets). The sign-off figures time each
+corner with its own figure. A block whose port groups have a budget section in
+`syn/constraint.sdc` carries the budgets of the whole-engine timing (engine);
+the others keep the default budget of a unit, a third of the cycle on each side
+(default). Cells are the placed cells without fill and tap cells, macros
+included. The RTL of every block below is the same at the release candidate
+7dde25e. The trees differ from it only in the RAM rule and the window lanes,
+which none of these blocks other than the packer and the table contains, and
+those two were laid out at or after the RAM rule change.
+
+| Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Check |
+|---|---|---:|---:|---|---|---|---|---|---|
+| `abz_integrity`, whole unit | default | 1,568 | 0 | 1,580 of 1,580, 0 | +1,650.6, +1,834.8 | +84.2, +37.6 | 123, 67 | c572e05 | passes |
+| `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
+| `abz_rr_arb`, `N 7`, arbiter of `abz_dma_rd` | default | 254 | 0 | 263 of 263, 0 | +505.8, +773.0 | +94.2, +81.3 | 50, 25 | bd095d9 | passes |
+| `abz_cmd_queue`, block of `abz_cmd` | default | 2,172 | 0 | 2,273 of 2,273, 0 | +757.1, +887.5 | +90.4, +40.8 | 127, 68 | bb8fab3 | passes |
+| `abz_lz_select`, block of `abz_lz_match` | engine | 4,790 | 0 | 5,219 of 5,219, 0 | +859.5, +1,574.5 | +81.1, +36.7 | 136, 76 | ed74be6 | passes |
+| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,720 | 0 | 16,814 of 16,814, 0 | +1,089.3, +1,713.5 | +86.7, +38.9 | 123, 80 | bae1003 | passes |
+| `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
+| `abz_lz_unpack`, block of `abz_lz_match` | default | 3,761 | 0 | 4,011 of 4,011, 0 | +1,098.0, +1,579.7 | +87.1, +39.4 | 155, 86 | 4305f70 | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
+| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
+| `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine | 4,480 | 0 | 4,728 of 4,728, 0 | +1,447.2, +1,711.3 | +103.3, +44.6 | 133, 82 | c35c2c0 | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,160 | 0 | 3,228 of 3,228, 0 | +502.5, +1,621.8 | +97.2, +43.3 | 88, 48 | 1a34074 | passes |
+| `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
+
+The distance table has no layout before this one. Its run took 64 min at a
+peak of 9.34 GB on three cores, and the other runs between 3 and 39 min at up
+to 7.74 GB.
+
+Not yet laid out under this flow, and so not in the table: the history copier,
+the decoder's table build and header parse, the match finder's window lanes
+and output queue, the token buffer's history block and rings, the tree
+builder's builds and code pass, the encoder's pipeline and tables, the read
+engine's channel and list walker, the write engine, the command processor's
+completion, dispatch, register and fetch blocks, `abz_verify`, and the own
+logic of every unit top. The blocks new to the table with a default budget
+(the arbiter, the queue, the unpacker and the tree header) have no budget
+section yet, because the sections come from `make synth-budgets` on an engine
+run and the run of the release candidate was not taken through it. The window
+lane (`abz_lz_window_lane`, 8,596 cells and 32 macros alone at the engine
+size) is the window's block for layout, because the window stays over 40,000
+cells at its smallest size (compression document, Window lanes).
+
+#### Earlier layouts
+
+These runs timed the ports against an ideal outside clock, before the
+insertion-delay model, and most are of older RTL. They are kept as a record
+and are not part of the release table.
 
 | Unit, size and parameters | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Commit | Check |
 |---|---:|---:|---|---|---|---|---|
@@ -355,7 +407,7 @@ A unit over 40,000 cells at its default size is laid out at a reduced size. One
 that stays over 40,000 cells at its smallest size, or whose reduced layout did
 not finish, is laid out as its blocks, each with the port budgets that the
 whole-engine timing leaves it (verification document, Sub-block budgets). The
-state of each unit:
+state of each unit after the earlier layouts:
 
 | Unit | Passing | Failing or not finished | Not laid out |
 |---|---|---|---|
@@ -414,11 +466,11 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Timing at 3 ns | met in synthesis, not after layout | The whole-engine run at 76618b8 has +342.1 ps at WC after buffering, with no failing path, and -0.1 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks. Only the units in the layout table have routed timing, and the history copier fails setup there |
+| Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops |
-| Layout (`make pnr`) | check not complete, misses listed | Every unit is laid out whole, at a reduced size or as blocks, but not every block has a passing layout (Layout, the table of units). Misses after two attempts: the history copier (next row), and the command processor whole at `Queues 1 Tags 2`, whose detailed routing the operating system stopped twice for memory (+635.4 ps at WC after global routing), so its blocks are laid out instead. Not laid out: the match finder's window (55,972 cells at `WindowSize 2048`), the decoder's table build (39,772 cells at its smallest valid size) and the token buffer's rings (160 and 192 macros), which stay out of reach of a layout run, and the literal/length build (`Symbols 16 NumRd 2`, 23,939 cells), the encoder's pipeline (38,749), the decoder's distance table (31,892) and the command processor's fetch block, which did not get the machine's memory in time (the fetch block's layout was started last and stopped in detailed routing). The smaller leftover blocks (queues, unpacker, output queue, the decoder's own logic, the code-length build, the tree header and code pass) were not laid out either. Rows before c7927eb were floorplanned with a narrower macro halo than the flow now uses |
+| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 14 blocks of the release candidate 7dde25e pass (Layout, the release table). The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and the match finder's window lanes), and four small blocks carry the default budget because their budget sections are not yet derived from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made until every block holds |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | At 2e994fd, with the output chunk and the history write-back registered and 20% utilization, global routing ends without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gives -5.5 and +832.3 ps of setup and +83.8 and +6.1 ps of hold at WC and BC, with the port budgets of the whole-engine timing. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The earlier runs failed setup on the path from the history read to `chunk_o` (-809.3 ps at b68e4b7, with congestion in global routing) and on the path from the history read to the write-back (-913.0 ps at 5024645), which are both registered now |
-| Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The head differs from 76618b8 in the history copier and the decoder (Synthesis), and the gate-level runs were not repeated on them. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
+| Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | measured at 35d5f4a, machine not idle | `.ci/run` on a clean clone of 35d5f4a with an empty HOME, under `taskset -c 0,1`, with every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower; an idle machine was not available. Since then the scatter-gather proofs (about 900 s of CPU) and 11 top-level runs (about 700 s of CPU) were added, and no 2-core run was made. Since then seven `fuzz` seeds were added. On the six cores of this machine, beside two layouts, `.ci/run` on a clean clone of e49da63 took 1,775 s (lint 12 s, test 584 s, elab 51 s, coverage 4 s, formal 158 s, mutants 963 s), 76 tests passed |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
