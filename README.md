@@ -162,8 +162,8 @@ before clock tree synthesis is +1.6 ps at BC.
 | `abz_integrity` | 1,211 | 159.7 | 0 | +1,523.4 |
 | `abz_top` | 1,354,005 | 410,445.6 | 881 | +362.2 |
 
-The engine has 133,389 cells and 54 macros more than at 76618b8, most of them
-the arrays that the RAM rule now keeps in flops (below). The earlier runs
+The engine has 133,389 cells more and 54 macros fewer than at 76618b8, most of
+them the arrays that the RAM rule now keeps in flops (below). The earlier runs
 follow. The table gives the run at 76618b8 beside the two runs before it. Yosys
 took 45 min at a peak of 5.9 GB there, and the timing report 15 min, 10 min of
 it buffering.
