@@ -20,7 +20,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # its own figure.
 # Insertion delays in ps at WC and BC, the mean clock arrival at the register and macro clock
 # pins after the clock tree stage of the block's own layout (make pnr-latency), each with the
-# commit it was measured at
+# commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
+# and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
 # abz_cksum: make pnr-latency at c572e05
 dict set insertion_delay abz_cksum {115 75}
@@ -51,9 +52,18 @@ dict set insertion_delay abz_lz_unpack {155 86}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
 dict set insertion_delay abz_rr_arb {50 25}
 set design [current_design]
+set variant $design
+if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
+  set variant "$design $::env(VERILOG_TOP_PARAMS)"
+}
+
+# Take the line of the block at its parameters, or else the line of its module
 set ::abz_insertion {0 0}
-if {[dict exists $insertion_delay $design]} {
-  set ::abz_insertion [dict get $insertion_delay $design]
+foreach key [list $variant $design] {
+  if {[dict exists $insertion_delay $key]} {
+    set ::abz_insertion [dict get $insertion_delay $key]
+    break
+  }
 }
 lassign $::abz_insertion insertion_wc insertion_bc
 create_clock -name vclk_i -period $clk_period

@@ -32,4 +32,8 @@ foreach corner $::env(CORNERS) {
 # Print the line for syn/constraint.sdc
 set commit [exec git -C [file dirname [info script]] rev-parse --short HEAD]
 puts "latency: sdc line for make pnr-latency at $commit"
-puts "dict set insertion_delay $::env(DESIGN_NAME) {$figures}"
+set key $::env(DESIGN_NAME)
+if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
+  set key "{$key $::env(VERILOG_TOP_PARAMS)}"
+}
+puts "dict set insertion_delay $key {$figures}"
