@@ -2107,25 +2107,10 @@ of the four blocks in the table above has a macro pin at its boundary.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-``make synth`` of ``abz_top`` ran at commits dec7b5b, b672a3b, f2a26cd and
-76618b8 on a machine shared with other work. Yosys took 45 to 73 min at a peak
-of 5.9 to 6.0 GB for about 1.10 million cells, and the timing report 15 to 29
-min, most of it buffering. The report keeps its buffered netlist, so ``make
-synth-report SYN_REUSE=1`` prints it again in about 5 min. The README gives
-cells, area, macros and slack of every unit from the last three runs.
-
-At dec7b5b the engine failed by 12.5 ps on two paths from the copier's history
-read into the decompressor's CRC-32 register, which is registered since. At
-b672a3b every path met 3 ns, with +35.9 ps on the table build's sort. At
-f2a26cd the same sort path failed by 119.1 ps (total -85.7 ns over its
-endpoints), after a change that formed only the in-range mask of each sort
-step a cycle ahead. At 76618b8, where the lengths of each step are read a
-cycle ahead too, every path meets 3 ns. The worst path of the engine is then
-in the header parse (+342.1 ps), and the worst path into the sorted-symbol
-array has +399.5 ps. The header parse meets timing in all four runs.
-
-Earlier runs synthesized the units one by one, because the first whole-engine
-runs ran out of memory or time before hierarchical synthesis was used.
+The README gives the cells, area, macros and slack of every unit in the
+whole-engine run of the release candidate, and Earlier runs those of the runs
+before it. The timing report keeps its buffered netlist, so ``make
+synth-report SYN_REUSE=1`` prints it again in about 5 min.
 
 Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at the commits
 given, to size the layouts:
@@ -3095,6 +3080,708 @@ also holds the RTL of the rest of the engine, which is most of its memory.
 
 Earlier runs
 ~~~~~~~~~~~~
+
+The README gives the synthesis and layout figures of the release candidate,
+commit 7dde25e. The runs below came before it and are kept as a record. Each
+part names the flow and the commits of its runs. Synthesis results and Layout
+results give the block syntheses of the same period and the command, run time
+and peak memory of each layout.
+
+Whole-engine synthesis
+^^^^^^^^^^^^^^^^^^^^^^
+
+Before the first whole-engine runs the units were synthesized one by one,
+because those runs ran out of memory or time before hierarchical synthesis was
+used. ``make synth`` of ``abz_top`` then ran at commits dec7b5b, b672a3b,
+f2a26cd and 76618b8 on a machine shared with other work, with ideal clocks and
+the port budgets of ``syn/constraint.sdc``. The run at dec7b5b used the RAM
+rule before its first change (RAM rule changes), and the other three the rule
+of 3eebf32. Yosys took 45 to 73 min at a peak of 5.9 to 6.0 GB for about 1.10
+million cells, and the timing report 15 to 29 min, most of it buffering. At
+76618b8 Yosys took 45 min at a peak of 5.9 GB, and the timing report 15 min,
+10 min of it buffering.
+
+The table gives the cells, area and macros of the run at 76618b8 and the worst
+setup slack of each unit in the last three runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps), b672a3b
+     - Slack (ps), f2a26cd
+     - Slack (ps), 76618b8
+   * - ``abz_lz_match``
+     - 276,356
+     - 143,139
+     - 387
+     - +1,101.1
+     - +1,135.3
+     - +1,135.3
+   * - ``abz_tok_buf``
+     - 87,238
+     - 113,172
+     - 368
+     - +1,671.5
+     - +1,671.5
+     - +1,671.5
+   * - ``abz_huff_tree``
+     - 212,450
+     - 27,748
+     - 15
+     - +942.7
+     - +942.7
+     - +942.7
+   * - ``abz_enc``
+     - 93,805
+     - 21,429
+     - 40
+     - +1,345.3
+     - +1,345.3
+     - +1,345.3
+   * - ``abz_deflate`` (the four above and the checksum)
+     - 681,227
+     - 306,927
+     - 810
+     - +942.7
+     - +942.7
+     - +942.7
+   * - ``abz_inf_dec``
+     - 214,817
+     - 26,623
+     - 8
+     - +35.9
+     - -119.1
+     - +342.1
+   * - ``abz_inf_copy``
+     - 21,403
+     - 20,353
+     - 64
+     - +456.9
+     - +484.4
+     - +484.4
+   * - ``abz_inflate`` (decoder, copier, checksum)
+     - 249,020
+     - 48,619
+     - 72
+     - +35.9
+     - -119.1
+     - +342.1
+   * - ``abz_dma_rd``
+     - 125,101
+     - 21,770
+     - 40
+     - +1,017.4
+     - +1,017.4
+     - +861.1
+   * - ``abz_dma_wr``
+     - 80,646
+     - 10,391
+     - 3
+     - +1,325.8
+     - +1,325.8
+     - +1,325.8
+   * - ``abz_cmd``
+     - 60,357
+     - 8,422
+     - 10
+     - +1,229.0
+     - +1,282.9
+     - +1,282.9
+   * - ``abz_verify``
+     - 21,865
+     - 2,897
+     - 0
+     - +1,396.6
+     - +1,396.6
+     - +1,396.6
+   * - ``abz_integrity``
+     - 1,211
+     - 160
+     - 0
+     - +907.1
+     - +922.7
+     - +922.7
+   * - ``abz_top``
+     - 1,220,616
+     - 399,308
+     - 935
+     - +35.9
+     - -119.1
+     - +342.1
+
+At dec7b5b the engine failed by 12.5 ps on two paths from the copier's history
+read into the decompressor's CRC-32 register, which has been registered since.
+At b672a3b every path met 3 ns, with +35.9 ps on the table build's sort. At
+f2a26cd the same sort path failed by 119.1 ps (total -85.7 ns over its
+endpoints), after a change that formed only the in-range mask of each sort
+step a cycle ahead. The path ran from the table build's sort position through
+the 288-way length select and the rank prefix into its sorted-symbol array.
+From commit d7ed248 the table build reads the lengths of each sort step a
+cycle ahead too, which adds no cycle and takes the select off that path. The
+tree builder's node queue fix (3d1c5cc) changes one compare.
+
+At 76618b8 every path meets 3 ns. The worst path of the engine (+342.1 ps)
+runs in the header parse, from the pending-symbol valid flag into the pending
+run end. The worst path into the sorted-symbol array has +399.5 ps, and the
+worst path through the decoder's distance table +677.7 ps. The header parse
+meets timing in all four runs. An earlier run at a7d6132, with a single-cycle
+code-length decode, had -1,199.3 ps on the header parse. The worst hold slack
+of the run at 76618b8 before clock tree synthesis is -0.1 ps, at a
+register-file macro's write data, which layout repairs after clock tree
+synthesis.
+
+After 76618b8 the RTL changed in two units, which were synthesized alone with
+the same flow instead of in a new engine run. The history copier registers its
+output chunk and its history write-back (``make synth SYN_TOP=abz_inf_copy``
+at 2e994fd: 23,325 cells, +878.0 ps). The decoder holds a literal or length
+while the token FIFO is full before it takes an unused distance code
+(``make synth SYN_TOP=abz_inf_dec`` at 6da666b: 217,519 cells, 8 macros,
++227.8 ps, 14 min at 2.7 GB). The decoder's worst path is the header-parse
+path of the engine run at 76618b8, from the pending-symbol valid flag into the
+pending run end, and no path of the decode loop is among its ten worst.
+
+RAM rule changes
+^^^^^^^^^^^^^^^^
+
+The RAM rule (Synthesis and layout) was changed twice before the release
+candidate. At 3eebf32 it was changed to count 0.80 um2 a flop bit and a 2 um
+halo around each macro. The two engines whose arrays sit near the break-even
+point were run again, before at dec7b5b and after at 3eebf32, with
+``SYN_CORES=2``. Neither changes its mapping. The small differences come from
+the RAM FIFOs, which now fall back to the flop FIFO themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Area before (um2)
+     - Cells after
+     - Area after (um2)
+     - Macros
+     - Slack after (ps)
+   * - ``abz_dma_wr``
+     - 80,968
+     - 10,422.8
+     - 80,948
+     - 10,420.0
+     - 3
+     - +586.8
+   * - ``abz_dma_rd``
+     - 124,784
+     - 21,700.4
+     - 124,600
+     - 21,678.7
+     - 40
+     - +689.0
+
+Only the tree builder changes its mapping. In the literal/length build the odd
+and even order arrays (9 x 72) move from flops to one ``fakeregfile_128x64``
+each, and the rank arrays (10 x 143) and node banks (17 x 36) move to fewer,
+larger register files, as does the code array of the code pass (38 x 143).
+``abz_huff_tree`` (218,569 cells) is over the size of a unit run on this
+machine and was not run whole. Runs of the wrapper alone (``make synth
+SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width <w> Depth <d>"``, at dec7b5b and
+3eebf32) give the change instead. The footprint adds the LEF size and halo of
+each macro to the standard cells, because the synthesis area counts a macro at
+its Liberty area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array, instances
+     - Cells before, after
+     - Area before, after (um2)
+     - Macros before, after
+     - Footprint before, after (um2)
+   * - 9 x 72, 2
+     - 3,910, 42
+     - 523.0, 287.5
+     - 0, 1
+     - 523.0, 477.0
+   * - 10 x 143, 2
+     - 138, 84
+     - 528.2, 572.5
+     - 5, 2
+     - 1,164.4, 951.6
+   * - 17 x 36, 4
+     - 130, 77
+     - 221.1, 245.9
+     - 2, 1
+     - 475.6, 412.1
+   * - 38 x 143, 1
+     - 398, 275
+     - 563.2, 596.9
+     - 5, 2
+     - 1,199.4, 976.0
+
+Over the nine instances this is 8,179 cells and 11 macros fewer, 249.5 um2
+less synthesis area and 995 um2 less footprint.
+
+``abz_cksum`` (5,011 cells, +485.8 ps), ``abz_verify`` (22,142 cells,
++486.2 ps) and ``abz_inflate`` kept their RTL storage under the rule of
+3eebf32 and were not run again alone. The decoder's arrays stay in flops, each
+with its reason at the array, because they are read or written at several
+places per cycle.
+
+At d73f2eb the RAM rule was changed to count the halo that the floorplan keeps
+around each macro, 10 um at its left and right sides and 2 um at its top and
+bottom. A ``fakeregfile_32x46`` then costs 542.5 um2 instead of 209.7 um2, and
+a ``fakeregfile_128x64`` 1,066.3 um2 instead of 464.7 um2. The arrays in the
+table below move from macros to flops, which takes 54 of the 935 macros out of
+the engine. Every other instance keeps its mapping and its macro kind. The
+engine was not synthesized again before the release candidate, so the table of
+the run at 76618b8 above still counts these macros, as do the layouts of the
+distance build, the completion block, the reduced write engine, the reduced
+command processor and the SG walker (Layouts with ideal clocks).
+
+The table gives ``make synth SYN_TOP=abz_ram_1r1w SYN_PARAMS="Width <w>
+Depth <d>"`` with ``SYN_CORES=2``, before at 2b4c847 and after at d73f2eb and
+15b777d, which have the same RTL. The track FIFOs were run within their
+channel (``make synth SYN_TOP=abz_dma_wr_chan``), because the change builds
+them as flop FIFOs instead of through the wrapper. The footprint counts the
+floorplan's halo in both columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape, instances
+     - Cells before, after
+     - Area before, after (um2)
+     - Macros before, after
+     - Footprint before, after (um2)
+   * - Literal/length order arrays of the tree builder
+     - 9 x 72, 2
+     - 42, 3,910
+     - 287.5, 523.0
+     - 1, 0
+     - 1,078.6, 523.0
+   * - Literal/length rank arrays of the tree builder
+     - 10 x 143, 2
+     - 84, 8,488
+     - 572.5, 1,137.1
+     - 2, 0
+     - 2,154.8, 1,137.1
+   * - Literal/length node banks of the tree builder
+     - 17 x 36, 4
+     - 77, 3,746
+     - 245.9, 498.9
+     - 1, 0
+     - 924.1, 498.9
+   * - Distance rank array of the tree builder
+     - 10 x 30, 1
+     - 47, 1,746
+     - 109.3, 243.7
+     - 1, 0
+     - 569.4, 243.7
+   * - Datapath result RAMs of the completion block
+     - 104 x 16, 2
+     - 463, 9,636
+     - 377.4, 1,299.4
+     - 3, 0
+     - 1,757.6, 1,299.4
+   * - Job RAM of the completion block
+     - 65 x 16, 1
+     - 289, 6,082
+     - 247.9, 818.3
+     - 2, 0
+     - 1,168.0, 818.3
+   * - Write result RAMs of the completion block
+     - 40 x 16, 2
+     - 178, 3,759
+     - 128.9, 507.2
+     - 1, 0
+     - 589.0, 507.2
+   * - Data buffers of the descriptor and SG list reads
+     - 256 x 8, 5
+     - 1,120, 11,192
+     - 782.1, 1,631.9
+     - 6, 0
+     - 3,542.4, 1,631.9
+   * - Track FIFOs of the write engine, whole channel
+     - 22 x 16, 3
+     - 25,130, 26,751
+     - 3,258.7, 3,356.7
+     - 1, 0
+     - 3,718.8, 3,356.7
+
+Over the 22 instances this adds 127,443 cells and 10,460.6 um2 of synthesis
+area, and it saves 17,241.3 um2 of footprint. The synthesis slack of each run
+after the change is at least +981.3 ps.
+
+Three arrays lie nearest the break-even point under the rule of d73f2eb. The
+RAM part of the read engine's info FIFOs (23 x 30) stays in one
+``fakeregfile_32x46``, which the rule counts at 542.5 um2 against 552.0 um2 in
+flops. Its run gives 103 cells, 117.7 um2 and a 577.8 um2 footprint under both
+rules. The write result RAMs of the completion block (40 x 16, in the table)
+move to flops, counted at 512.0 um2 against 542.5 um2. The RAM part of the
+encoder's beat FIFO (271 x 14) would also move to flops (3,035.2 um2 against
+3,254.8 um2 for six macros), but the flop FIFO that replaces it would hold
+16 x 271 = 4,336 bits, and ``make synth SYN_TOP=abz_enc_pack`` with the new
+halo alone stopped at the flow's memory check. A RAM FIFO therefore keeps its
+RAM part in macros wherever its flop form would hold more than 4,096 bits.
+``abz_enc_pack`` then gives the same figures before and after (18,592 cells,
+2,911.5 um2, 6 macros, +1,361.7 ps).
+
+After the change ``make test-top-macro`` passed ``smoke``, ``ecc`` and
+``random``. The unit tests ``prim``, ``prim_macro``, ``huff_tree``,
+``lz_match``, ``inflate`` and ``formal_sva``, the 66 runs of ``make
+test-top``, the 23 tasks of ``make formal``, ``make lint`` and ``make elab``
+passed too. ``make coverage`` and ``make mutants`` were not run. ``make perf``
+printed the same lines at 2b4c847 and at 15b777d, because the flop build
+differs only in the track FIFOs, whose two forms agree in every cycle. The
+README's table of measured results gives the figures of that run.
+
+Layouts with ideal clocks
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These layouts timed the ports against an ideal outside clock, before the
+insertion-delay model of Sub-block budgets, and most are of RTL older than the
+release candidate. They are not part of the README's release table. Each ran
+``make pnr`` at 3 ns with ``CORNERS = WC BC`` under the ``syn/config.mk`` and
+``syn/constraint.sdc`` of the commit in the table, and the last column gives
+the result of ``make pnr-check``. Layout results gives the command, run time
+and peak memory of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, size and parameters
+     - Cells
+     - Macros
+     - Routed nets, DRC
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Commit
+     - Check
+   * - ``abz_cksum``, full, before the CRC-32 and Adler-32 split
+     - 4,727
+     - 0
+     - all, 0
+     - +408.9, +1,275.5
+     - +11.3, +46.9
+     - not recorded
+     - passes
+   * - ``abz_verify``, full
+     - 23,676
+     - 0
+     - all, 0
+     - +203.8, +610.1
+     - +41.8, +47.6
+     - 866d1f0
+     - passes
+   * - ``abz_integrity``, full
+     - 1,567
+     - 0
+     - all, 0
+     - +1,677.7, +1,849.7
+     - +1.3, +37.5
+     - 4bfac17
+     - passes
+   * - ``abz_dma_wr``, reduced (``DecompWrite 0 RecordWrite 0``)
+     - 29,047
+     - 1
+     - 29,357 of 29,357, 0
+     - +393.1, +719.6
+     - +54.4, +24.6
+     - dec7b5b
+     - passes
+   * - ``abz_huff_build``, distance build (``Symbols 30 NumRd 3``)
+     - 25,833
+     - 1
+     - 25,743 of 25,743, 0
+     - +693.5, +1,282.3
+     - +21.0, +15.2
+     - 2e768ba
+     - passes
+   * - ``abz_cmd_cpl``, block of ``abz_cmd``, full
+     - 16,228
+     - 10
+     - 17,439 of 17,439, 0
+     - +165.2, +598.3
+     - +40.4, +37.1
+     - 9f1755e
+     - passes
+   * - ``abz_cksum``, full
+     - 5,346
+     - 0
+     - 5,404 of 5,404, 0
+     - +540.5, +1,335.3
+     - +23.2, +45.5
+     - dcac9f2
+     - passes
+   * - ``abz_cmd``, reduced (``Queues 1 Tags 2``)
+     - 30,816 after synthesis
+     - 10
+     - detailed routing stopped
+     - +635.4 at WC after global routing
+     - none negative after global routing
+     - dcac9f2
+     - not reached
+   * - ``abz_dma_rd_chan``, block of ``abz_dma_rd``, full
+     - 14,427 at floorplan
+     - 5
+     - not routed
+     - not reached
+     - not reached
+     - dcac9f2
+     - fails
+   * - ``abz_enc_pack``, block of ``abz_enc``, full, sub-block budgets
+     - 18,201
+     - 6
+     - 18,741 of 18,741, 0
+     - +1,029.9, +1,444.1
+     - +50.0, +15.3
+     - 8caea1a
+     - passes
+   * - ``abz_inf_copy``, block of ``abz_inflate``, full, sub-block budgets
+     - 21,577 in synthesis
+     - 64
+     - stopped in global routing, congestion
+     - -809.3 at WC after global routing and its repair
+     - not measured
+     - b68e4b7
+     - fails setup
+   * - ``abz_inf_copy``, output registered, 20% utilization
+     - 33,633 after clock tree synthesis
+     - 64
+     - stopped after clock tree synthesis
+     - -913.0 at WC after clock tree synthesis and its repair
+     - not measured
+     - 5024645
+     - fails setup
+   * - ``abz_inf_copy``, output and write-back registered, 20% utilization
+     - 34,246 after global routing
+     - 64
+     - detailed routing stopped at 20% of its first pass (memory)
+     - -5.5, +832.3 after global routing
+     - +83.8, +6.1 after global routing
+     - 2e994fd
+     - not reached
+   * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets
+     - 4,518
+     - 0
+     - 4,947 of 4,947, 0
+     - +794.4, +1,589.9
+     - -9.9, -10.0
+     - 78ba76a
+     - fails hold
+   * - ``abz_lz_select``, block of ``abz_lz_match``, full, sub-block budgets, feedthroughs buffered
+     - 4,519
+     - 0
+     - 4,948 of 4,948, 0
+     - +792.3, +1,592.4
+     - +2.6, +1.4
+     - c7927eb
+     - passes
+   * - ``abz_enc_ctrl`` with ``abz_enc_fetch``, block of ``abz_enc``, full, sub-block budgets
+     - 17,954
+     - 0
+     - 18,392 of 18,392, 0
+     - +556.0, +1,730.9
+     - +23.7, +30.9
+     - c7927eb
+     - passes
+   * - ``abz_inf_src``, block of ``abz_inf_dec``, full, sub-block budgets
+     - 4,685
+     - 0
+     - 4,931 of 4,931, 0
+     - +1,329.4, +1,635.9
+     - +11.1, +22.1
+     - c7927eb
+     - passes
+   * - ``abz_inf_frame``, block of ``abz_inf_dec``, full, sub-block budgets
+     - 3,160
+     - 0
+     - 3,228 of 3,228, 0
+     - +595.7, +1,655.9
+     - +17.2, +29.8
+     - c7927eb
+     - passes
+   * - ``abz_lz_hash``, block of ``abz_lz_match``, full, sub-block budgets
+     - 16,714
+     - 0
+     - 16,808 of 16,808, 0
+     - +1,215.5, +1,784.4
+     - +31.5, +39.3
+     - c7927eb
+     - passes
+   * - ``abz_dma_rd_chan``, block of ``abz_dma_rd``, full, sub-block budgets, 10 um macro halo
+     - 19,133
+     - 5
+     - 19,656 of 19,656, 0
+     - +671.8, +1,293.5
+     - +80.7, +11.2
+     - c7927eb
+     - passes
+   * - ``abz_dma_sg_walk``, block of ``abz_dma_rd``, full, sub-block budgets
+     - 20,001
+     - 6
+     - 20,508 of 20,508, 0
+     - +701.7, +1,275.6
+     - +46.7, +20.7
+     - c7927eb
+     - passes
+   * - ``abz_cmd_dispatch``, block of ``abz_cmd``, full, sub-block budgets
+     - 8,825 after synthesis
+     - 0
+     - not placed, 3,274 port bits for 2,360 pin places
+     - not reached
+     - not reached
+     - c7927eb
+     - fails
+   * - ``abz_cmd_dispatch``, block of ``abz_cmd``, full, sub-block budgets, die at 13% utilization
+     - 13,939
+     - 0
+     - 16,501 of 16,501, 0
+     - +814.5, +1,618.6
+     - +47.8, +23.7
+     - c7927eb
+     - passes
+   * - ``abz_lz_table``, block of ``abz_lz_match``, reduced (``TableRows 128 TableBanks 4``), sub-block budgets
+     - 20,111
+     - 4
+     - 20,433 of 20,433, 0
+     - +1,454.0, +1,771.9
+     - +72.7, +12.1
+     - c7927eb
+     - passes
+   * - ``abz_cmd_regs``, block of ``abz_cmd``, full, sub-block budgets, die at 20% utilization
+     - 15,332
+     - 0
+     - 16,503 of 16,503, 0
+     - +1,023.4, +1,402.8
+     - +23.0, +10.1
+     - c7927eb
+     - passes
+   * - ``abz_tok_hist``, block of ``abz_tok_buf``, full, sub-block budgets
+     - 28,664
+     - 16
+     - 29,569 of 29,569, 0
+     - +1,061.3, +1,574.2
+     - +86.3, +13.6
+     - c7927eb
+     - passes
+   * - ``abz_inf_hdr``, block of ``abz_inf_dec``, reduced (``ClLanes 1``), sub-block budgets
+     - 24,740
+     - 0
+     - 24,716 of 24,716, 0
+     - +591.8, +739.1
+     - +51.9, +35.2
+     - c7927eb
+     - passes
+
+The rows before the write engine were checked before the layout check counted
+rows without a tap cell. The rows before c7927eb were floorplanned with a
+narrower macro halo than the 10 um of ``syn/config.mk`` (Macros in the
+floorplan). Commits 2e768ba and 9f1755e have the RTL of dec7b5b, and 8caea1a
+and b68e4b7 that of dcac9f2 and f2a26cd. The rows at c7927eb were laid out
+with the flow of that commit, whose ``syn/repair_buffers.tcl`` puts a buffer on
+every port-to-port feedthrough before the clock tree stage, and with the port
+budgets of the engine run at 76618b8. The later RTL changes of the ideal-clock
+flow, in the copier and in the decoder's own logic, touch none of these
+blocks.
+
+State of the units after these layouts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A unit over 40,000 cells at its default size is laid out at a reduced size.
+One that stays over 40,000 cells at its smallest size, or whose reduced layout
+did not finish, is laid out as its blocks, each with the port budgets that the
+whole-engine timing leaves it (Sub-block budgets). The table gives the state
+of each unit after the layouts with ideal clocks, before the insertion-delay
+model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Passing
+     - Failing or not finished
+     - Not laid out
+   * - ``abz_cksum``, ``abz_verify``, ``abz_integrity``
+     - whole, full size
+     -
+     -
+   * - ``abz_dma_wr``
+     - whole, ``DecompWrite 0 RecordWrite 0``
+     -
+     -
+   * - ``abz_dma_rd``
+     - read channel, list walker
+     -
+     - the arbiter (256 cells)
+   * - ``abz_cmd``
+     - completion block (default budget), dispatch block, register block
+     - whole at ``Queues 1 Tags 2``, stopped twice in detailed routing for memory (+635.4 ps at WC after global routing)
+     - fetch block (11,002 cells, its layout at 8% utilization was stopped in detailed routing), queues (1,881 each)
+   * - ``abz_lz_match``
+     - selection, hash, table at ``TableRows 128 TableBanks 4``
+     -
+     - window (55,972 cells at ``WindowSize 2048``, 64 macros), unpacker (3,531), output queue (4,440), own logic (7,025)
+   * - ``abz_tok_buf``
+     - history block
+     -
+     - raw and match rings (160 and 192 macros)
+   * - ``abz_huff_tree``
+     - distance build (``Symbols 30 NumRd 3``)
+     -
+     - literal/length build (23,939 cells at ``Symbols 16 NumRd 2``), code-length build, header and code pass
+   * - ``abz_enc``
+     - packer, sequencer with its fetch block
+     -
+     - pipeline (38,749 cells), lane and header tables
+   * - ``abz_inflate``
+     - decoder's bit source and framing parser, header parse at ``ClLanes 1``
+     - copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB)
+     - decoder's table build (39,772 cells at its smallest valid size), distance table (31,892) and own logic (12,907)
+
+Cell counts in the last column are from synthesis. The blocks in that column
+were not laid out for one of two reasons. The table build has 39,772 cells at
+its smallest valid setting, the window 55,972 cells at ``WindowSize 2048``,
+most of it logic that does not shrink with the window, and the rings hold 160
+and 192 macros, two and a half to three times the copier's. The others (the
+literal/length build, the encoder's pipeline, the distance table and the
+command processor's fetch block) were sized or floorplanned for layout but did
+not get the memory of the shared machine in time, because two or three
+layouts of up to 10.5 GB each held it.
+
+Several blocks were laid out more than once. The history copier missed setup
+by 809.3 ps at b68e4b7 on its path from the history macros through the SECDED
+decode to ``chunk_o``, and 596 ps of that was the clock insertion delay that
+the ideal-clock budgets leave out. The copier was then changed to register its
+output chunk (one cycle of latency, same throughput) and to write each
+completed history word a cycle later, and it is floorplanned at 20%
+utilization, because its 64 macros and their halos alone fill the core at
+30%. At 2e994fd it routes globally without overflow and misses setup by 5.5 ps
+at WC on three macro read addresses, whose paths from ``tok_i`` carry hold
+buffers for the 80 ps minimum input delay against the macros' clock insertion
+delay. Its detailed routing rose from 8.3 GB at 10% to 16.2 GB at 20% of the
+first pass and was stopped, because the machine could not hold it. That was
+the second attempt of this design, so the copier is listed as a miss.
+
+The selection failed hold by 10 ps at 78ba76a on a bare wire from
+``out_ctl_i[130]`` to ``grp_o[173]``, which the flow's hold repair left
+without a buffer. It passes at c7927eb, where the feedthroughs are buffered.
+The read channel failed its first attempt in the clock tree stage on hold
+buffers in a macro channel without rows, and passes with the 10 um halo. The
+command processor at ``Queues 1 Tags 2`` (30,816 cells, 8,209 hold buffers)
+was stopped twice by the operating system in detailed routing, at 11.3 GB,
+while other jobs ran. Its blocks are laid out instead. Their dies are sized
+for their ports in ``syn/config.mk``, because the dispatch block's 3,274 port
+bits did not fit the pin places of a die at 30% utilization.
+
+The detailed routing of the dispatch block, the reduced table and the header
+parse was started again from their global routes, because the first start of
+each was stopped before it finished.
+
+Gate-level runs of unit netlists
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The table lists the runs of ``make gate JOBS=2 GATE_TOP=<unit>
 GATE_NETLIST=<netlist>`` on the netlists of ``make synth SYN_TOP=<unit>`` at
