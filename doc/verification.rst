@@ -2800,7 +2800,7 @@ places. The figures of the other two were chosen from their cell counts, with
 some margin, because they have not been synthesized alone. The second layout of the dispatch block and the layout of the register block
 pass (table above). The layout of the fetch block at 8% utilization was started
 last, peaked at 11 GB in its first routing pass (3,897 violations) and was
-stopped there at the end of the session.
+stopped there.
 
 Blocks without a layout, with their figures from synthesis:
 
