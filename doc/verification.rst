@@ -2314,8 +2314,12 @@ multiply, which was taken back because it gave the same cell count.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row comes from one ``make pnr`` run with the command shown. Slack is in
-picoseconds at 3,000 ps. Cells are the placed cells without fill and tap cells.
+The layouts below came before the release candidate and timed the ports
+against an ideal outside clock. The README gives the layouts of the release
+candidate, and Earlier runs sums up these runs with the state of each unit
+after them. Each row comes from one ``make pnr`` run with the command shown.
+Slack is in picoseconds at 3,000 ps. Cells are the placed cells without fill
+and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -3090,16 +3094,15 @@ and peak memory of each layout.
 Whole-engine synthesis
 ^^^^^^^^^^^^^^^^^^^^^^
 
-Before the first whole-engine runs the units were synthesized one by one,
-because those runs ran out of memory or time before hierarchical synthesis was
-used. ``make synth`` of ``abz_top`` then ran at commits dec7b5b, b672a3b,
-f2a26cd and 76618b8 on a machine shared with other work, with ideal clocks and
-the port budgets of ``syn/constraint.sdc``. The run at dec7b5b used the RAM
-rule before its first change (RAM rule changes), and the other three the rule
-of 3eebf32. Yosys took 45 to 73 min at a peak of 5.9 to 6.0 GB for about 1.10
-million cells, and the timing report 15 to 29 min, most of it buffering. At
-76618b8 Yosys took 45 min at a peak of 5.9 GB, and the timing report 15 min,
-10 min of it buffering.
+Until hierarchical synthesis was used, the whole-engine runs ran out of memory
+or time, and the units were synthesized one by one. ``make synth`` of
+``abz_top`` then ran at commits dec7b5b, b672a3b, f2a26cd and 76618b8 on a
+machine shared with other work, with ideal clocks and the port budgets of
+``syn/constraint.sdc``. The run at dec7b5b used the RAM rule before its first
+change (RAM rule changes), and the other three the rule of 3eebf32. Yosys took
+45 to 73 min at a peak of 5.9 to 6.0 GB for about 1.10 million cells, and the
+timing report 15 to 29 min, most of it buffering. At 76618b8 Yosys took 45 min
+at a peak of 5.9 GB, and the timing report 15 min, 10 min of it buffering.
 
 The table gives the cells, area and macros of the run at 76618b8 and the worst
 setup slack of each unit in the last three runs:
