@@ -1,9 +1,24 @@
 # Clock insertion delay of a block
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 4_cts.odb 4_cts.sdc
+set stage 4_cts
+if {[info exists ::env(LATENCY_STAGE)] && $::env(LATENCY_STAGE) ne ""} {
+  set stage $::env(LATENCY_STAGE)
+}
+
+# Read the extracted parasitics of a finished layout, or else estimate them from placement
+load_design $stage.odb $stage.sdc
 set_propagated_clock [get_clocks clk_i]
-estimate_parasitics -placement
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {$stage eq "6_final"} {
+  if {![file exists $spef]} {
+    puts "latency: FAIL, no extracted parasitics at $spef"
+    exit 1
+  }
+  read_spef $spef
+} else {
+  estimate_parasitics -placement
+}
 
 # Take the mean rising clock arrival over the register and macro clock pins at each corner
 set pins [all_registers -clock_pins]
@@ -31,7 +46,11 @@ foreach corner $::env(CORNERS) {
 
 # Print the line for syn/constraint.sdc
 set commit [exec git -C [file dirname [info script]] rev-parse --short HEAD]
-puts "latency: sdc line for make pnr-latency at $commit"
+set source "make pnr-latency"
+if {$stage ne "4_cts"} {
+  set source "make pnr-latency LATENCY_STAGE=$stage"
+}
+puts "latency: sdc line for $source at $commit"
 set key $::env(DESIGN_NAME)
 if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
   set key "{$key $::env(VERILOG_TOP_PARAMS)}"
