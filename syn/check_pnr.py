@@ -77,7 +77,8 @@ def main():
             print(f"pnr-check: {corner} {kind} slack {value} ps")
             if value == "none":
                 failures.append(f"no constrained {kind} path at {corner}")
-            elif float(value) < 0:
+            elif value.startswith("-"):
+                # A slack rounded to -0.0 in the report is still negative
                 failures.append(f"negative {kind} slack at {corner} ({value} ps)")
 
     ports = section(text, "ports", signoff)
