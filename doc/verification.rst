@@ -1721,9 +1721,10 @@ had two, and ``make pnr-check`` fails on any segment without one.
 The Liberty files of the macros ask 50 ps of hold at the write pins in both
 corners. A write pin driven straight from a flop misses that by up to 41 ps,
 so the clock tree stage puts a chain of hold buffers in front of every such
-pin. The completion block of the command processor, with ten macros, needed
-3,516 hold buffers for 902 endpoints, beyond the stock limit of 20% of the
-instances, where the run stopped. ``syn/repair_buffers.tcl`` raises that limit
+pin. The completion block of the command processor, laid out when it still had
+ten macros, needed 3,516 hold buffers for 902 endpoints, beyond the stock limit
+of 20% of the instances, where the run stopped. Under the RAM rule its RAMs are
+in flops, and it has no macro. ``syn/repair_buffers.tcl`` raises that limit
 to 50% for the repair at the clock tree and global routing stages. Before the
 clock tree stage, the same script puts a buffer on every net that joins an
 input port straight to an output port, because the flow leaves such a net
@@ -2821,9 +2822,11 @@ Blocks without a layout, with their figures from synthesis:
 
 * The command processor's fetch block (11,002 cells in the engine run) and its
   queues (1,881 cells each). The completion block
-  ``abz_cmd_cpl`` holds all ten macros in 11,024 cells and was laid out alone
-  with the default port budget (table above). Its run time is the sum of the
-  stages of two runs, because the first stopped at the hold buffer limit.
+  ``abz_cmd_cpl`` held all ten macros of the command processor in 11,024 cells
+  in the engine run and was laid out alone with the default port budget (table
+  above). Under the RAM rule its RAMs are in flops, and it has no macro. Its
+  run time is the sum of the stages of two runs, because the first stopped at
+  the hold buffer limit.
 * The encoder's pipeline ``abz_enc_pipe``, 38,749 cells with its budgets at
   c7927eb, as at c3bcc7b. A run of that size is expected to peak near 15 GB,
   which the shared machine did not have free beside the other layouts in time.
