@@ -120,10 +120,11 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - Synthesis timing of the decoder at 3 ns and full size: ``make synth``
        of the whole engine at 76618b8 (+342.1 ps, the decoder's worst path
        in the header parse and none of the decode loop among its ten worst)
-       and ``make synth SYN_TOP=abz_inf_dec`` at 6da666b (+227.8 ps), which
-       has the RTL of the head. An earlier run at a reduced size (``make
-       synth SYN_TOP=abz_inflate SYN_PARAMS="HistBytes 4096 TabLanes 2
-       SortLanes 2 ClLanes 1"``) gave +179.7 ps
+       and ``make synth SYN_TOP=abz_inf_dec`` at 6da666b (+227.8 ps). The
+       decoder's own files have not changed since 6da666b, and the later RAM
+       rule change kept the mapping of its arrays. An earlier run at a
+       reduced size (``make synth SYN_TOP=abz_inflate SYN_PARAMS="HistBytes
+       4096 TabLanes 2 SortLanes 2 ClLanes 1"``) gave +179.7 ps
    * - DR-10
      - At one token a cycle with 650 header and table cycles a block, 4 KiB
        level-6 streams decode at under 2.5 bytes a cycle.
@@ -176,8 +177,8 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - Candidate distance is the 16-bit difference and 0 is never a candidate,
        in both the RTL and the reference model.
      - ``lz_match`` unit testbench (repeat at exactly 65,536 bytes in a
-       104 KiB job); ``match_wrap`` (the same job at the top level, in raw
-       and zlib framing, where the model meets row entries exactly 65,536
+       105,536-byte job); ``match_wrap`` (the same job at the top level, in
+       raw and zlib framing, where the model meets row entries exactly 65,536
        bytes back); ``sizes`` (100 KiB jobs)
    * - R2-4
      - The asynchronous reset is released without a synchronizer, so flops
@@ -237,6 +238,6 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - minor
      - The table build now takes its first limit step in its start cycle,
        which gives the cycle back.
-     - ``inflate`` unit testbench (block times identical, the last length
-       write meeting the table start); ``perf_decompress`` (cycle count
-       identical)
+     - ``inflate`` unit testbench (header and table cycles of the dynamic
+       blocks reported, and a failure if no table start meets the last length
+       write or one comes before it); ``perf_decompress`` (cycles reported)
