@@ -71,6 +71,13 @@ export MACRO_PLACE_HALO = 10 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
+# Hold margin
+# Hold repair at the clock tree and global routing stages works to this margin (ps) in blocks
+# where the routed parasitics left a hold violation after repair to zero. In the output queue
+# a macro write address missed by 4.5 ps at BC.
+HOLD_MARGIN_abz_lz_outq = 20
+export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(DESIGN_NAME)),0)
+
 # Hold buffers at the macro write pins (syn/repair_buffers.tcl)
 export PRE_CTS_TCL = $(ABZ_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ABZ_ROOT)/syn/repair_buffers.tcl
