@@ -45,8 +45,8 @@ dict set insertion_delay abz_inf_src {133 82}
 dict set insertion_delay abz_integrity {123 67}
 # abz_lz_hash: make pnr-latency at bb8fab3
 dict set insertion_delay abz_lz_hash {123 80}
-# abz_lz_outq: make pnr-latency at f4451a5
-dict set insertion_delay abz_lz_outq {224 149}
+# abz_lz_outq: make pnr-latency at 8d815a4
+dict set insertion_delay abz_lz_outq {232 149}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
