@@ -50,12 +50,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # channels between the macro columns. The dies of the pin-bound command blocks are sized for
 # their ports, because at 30% the dispatch block has 2,360 pin places for its 3,274 port bits.
 # A window lane is macro-bound like the copier, because its 32 macros take about 34,000 um2
-# with their halos and its core at 30% has 33,200 um2.
+# with their halos and its core at 30% has 33,200 um2. The encoder's literal table, laid out as
+# abz_ram_1r1w, has four macros that take 4,300 um2 with their halos in a core of 3,800 um2
+# at 30%, and 15% leaves room for them in two rows.
 UTILIZATION_abz_inf_copy     = 20
 UTILIZATION_abz_cmd_dispatch = 13
 UTILIZATION_abz_cmd_fetch    = 8
 UTILIZATION_abz_cmd_regs     = 20
 UTILIZATION_abz_lz_window_lane = 20
+UTILIZATION_abz_ram_1r1w = 15
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),30)
 export PLACE_DENSITY ?= 0.60
 
