@@ -57,8 +57,8 @@ dict set insertion_delay abz_lz_unpack {155 86}
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency at 7ed66ff
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
-# abz_ram_1r1w at Width 64 Depth 128: provisional
-dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {290 190}
+# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency at 381d799
+dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
 dict set insertion_delay abz_rr_arb {50 25}
 set design [current_design]
