@@ -77,8 +77,9 @@ export MACRO_ROWS_HALO_Y = 2
 # Hold margin
 # Hold repair at the clock tree and global routing stages works to this margin (ps) in blocks
 # where the routed parasitics left a hold violation after repair to zero. In the output queue
-# a macro write address missed by 4.5 ps at BC.
-HOLD_MARGIN_abz_lz_outq = 20
+# and in the code pass a macro write address missed at BC (by 4.5 ps and 0.01 ps).
+HOLD_MARGIN_abz_lz_outq  = 20
+HOLD_MARGIN_abz_huff_pass = 20
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(DESIGN_NAME)),0)
 
 # Hold buffers at the macro write pins (syn/repair_buffers.tcl)
