@@ -33,8 +33,8 @@ dict set insertion_delay abz_enc_ctrl {215 136}
 dict set insertion_delay abz_enc_pack {283 186}
 # abz_huff_hdr: make pnr-latency at bd095d9
 dict set insertion_delay abz_huff_hdr {148 93}
-# abz_huff_pass: make pnr-latency at 4132f20
-dict set insertion_delay abz_huff_pass {238 163}
+# abz_huff_pass: make pnr-latency at 7938fbb
+dict set insertion_delay abz_huff_pass {239 162}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency at 2b4c847
