@@ -33,6 +33,8 @@ dict set insertion_delay abz_enc_ctrl {215 136}
 dict set insertion_delay abz_enc_pack {283 186}
 # abz_huff_hdr: make pnr-latency at bd095d9
 dict set insertion_delay abz_huff_hdr {148 93}
+# abz_huff_pass: make pnr-latency at 7938fbb
+dict set insertion_delay abz_huff_pass {239 162}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency at 2b4c847
@@ -43,12 +45,20 @@ dict set insertion_delay abz_inf_src {133 82}
 dict set insertion_delay abz_integrity {123 67}
 # abz_lz_hash: make pnr-latency at bb8fab3
 dict set insertion_delay abz_lz_hash {123 80}
+# abz_lz_outq: make pnr-latency at 8d815a4
+dict set insertion_delay abz_lz_outq {232 149}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay abz_lz_table {293 194}
 # abz_lz_unpack: make pnr-latency at ed74be6
 dict set insertion_delay abz_lz_unpack {155 86}
+# abz_lz_window_lane: make pnr-latency at 27e96e0
+dict set insertion_delay abz_lz_window_lane {510 372}
+# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency at 7ed66ff
+dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
+# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency at 381d799
+dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
 dict set insertion_delay abz_rr_arb {50 25}
 set design [current_design]
