@@ -53,12 +53,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # with their halos and its core at 30% has 33,200 um2. The encoder's literal table, laid out as
 # abz_ram_1r1w, has four macros that take 4,300 um2 with their halos in a core of 3,800 um2
 # at 30%, and 15% leaves room for them in two rows.
-UTILIZATION_abz_inf_copy     = 20
-UTILIZATION_abz_cmd_dispatch = 13
-UTILIZATION_abz_cmd_fetch    = 8
-UTILIZATION_abz_cmd_regs     = 20
-UTILIZATION_abz_lz_window_lane = 20
-UTILIZATION_abz_ram_1r1w = 15
+UTILIZATION_abz_inf_copy              = 20
+UTILIZATION_abz_cmd_dispatch          = 13
+UTILIZATION_abz_cmd_fetch             = 8
+UTILIZATION_abz_cmd_regs              = 20
+UTILIZATION_abz_lz_window_lane        = 20
+UTILIZATION_abz_ram_1r1w              = 15
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),30)
 export PLACE_DENSITY ?= 0.60
 
@@ -78,8 +78,8 @@ export MACRO_ROWS_HALO_Y = 2
 # Hold repair at the clock tree and global routing stages works to this margin (ps) in blocks
 # where the routed parasitics left a hold violation after repair to zero. In the output queue
 # and in the code pass a macro write address missed at BC (by 4.5 ps and 0.01 ps).
-HOLD_MARGIN_abz_lz_outq  = 20
-HOLD_MARGIN_abz_huff_pass = 20
+HOLD_MARGIN_abz_lz_outq               = 20
+HOLD_MARGIN_abz_huff_pass             = 20
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(DESIGN_NAME)),0)
 
 # Hold buffers at the macro write pins (syn/repair_buffers.tcl)

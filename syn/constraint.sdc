@@ -50,7 +50,7 @@ dict set insertion_delay abz_lz_outq {232 149}
 # abz_lz_select: make pnr-latency at c35c2c0
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
-dict set insertion_delay abz_lz_table {293 194}
+dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
 # abz_lz_unpack: make pnr-latency at ed74be6
 dict set insertion_delay abz_lz_unpack {155 86}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
@@ -60,7 +60,7 @@ dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency at 381d799
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
-dict set insertion_delay abz_rr_arb {50 25}
+dict set insertion_delay {abz_rr_arb N 7} {50 25}
 set design [current_design]
 set variant $design
 if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
