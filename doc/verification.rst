@@ -205,7 +205,7 @@ build takes about 20 seconds and the run about 5.
 Results
 ~~~~~~~
 
-Measured with the match rules, tree rules and block rules as they stand:
+``make test-model`` at the release candidate gives:
 
 .. list-table::
    :header-rows: 1
@@ -220,13 +220,13 @@ Measured with the match rules, tree rules and block rules as they stand:
    * - Whole files
      - 27
      - 1,632,989
-     - 879,823
+     - 878,685
      - 850,576
-     - 1.034
+     - 1.033
    * - 64 KiB pieces
      - 5
      - 327,680
-     - 168,197
+     - 168,200
      - 160,662
      - 1.047
    * - 4 KiB pieces
@@ -236,7 +236,7 @@ Measured with the match rules, tree rules and block rules as they stand:
      - 43,045
      - 1.020
 
-By class, the whole files give 0.997 for text, 1.011 for source, 1.058 for binaries and 1.027
+By class, the whole files give 0.997 for text, 1.011 for source, 1.058 for binaries and 1.025
 for synthetic data. The requirement is at most 1.10 over the corpus. Every model stream inflated
 with zlib to its input and passed the checker and the token check. The largest block holds 16,379
 matches. With seed 1, 18 codes needed the length limit, and of the 400 corrupted zlib streams
@@ -1791,6 +1791,47 @@ figure for both checks, under the constraint file of the tree it runs in. Units 
 use the same model. A design without a line in the table, such as the whole
 engine in ``make synth``, keeps both clocks ideal. The budget figures are those
 of the whole-engine timing and do not depend on the insertion delay.
+
+The clock tree stage estimates the clock nets from placement, and that figure
+is later than the clock arrival of the routed layout. You measure the routed
+arrival of a finished layout on its extracted parasitics with the same target,
+which then runs no flow::
+
+   make pnr-latency PNR_TOP=<block> PNR_PARAMS="<parameters>" LATENCY_STAGE=6_final
+
+The routed arrival is the earlier one on every block measured both ways. The
+finished completion block gives the clock tree stage's figure again when its
+clock nets are estimated from placement, so the difference lies in that
+estimate and not in the tree. The fetch block's routed figure is of its first
+layout, the others of the layout in the README's table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Clock tree stage, WC and BC (ps)
+     - Routed, WC and BC (ps)
+   * - ``abz_lz_window_lane``
+     - 510, 372
+     - 323, 207
+   * - ``abz_cmd_cpl``
+     - 356, 246
+     - 249, 151
+   * - ``abz_cmd_fetch``
+     - 330, 228
+     - 233, 141
+   * - ``abz_huff_pass``
+     - 238, 163
+     - 186, 111
+   * - ``abz_lz_outq``
+     - 232, 149
+     - 188, 107
+
+The insertion table keeps the figure of the clock tree stage for every block,
+so the virtual clock of a block is late by this difference. Input setup and
+output hold are pessimistic by it, and input hold and output setup optimistic.
+The window lane and the completion block fail output hold under their lines
+for that reason (README, Layout).
 
 The budgets below came from the engine run at b672a3b. The run took
 4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to load and time the engine.
