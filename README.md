@@ -222,27 +222,28 @@ line as its flow figure.
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 1,132 | 1 | 1,271 of 1,271, 0 | +1,347.6, +1,692.9 | +107.1, +87.4 | 102, 62 | 381d799 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
-FETCHROW
+| `abz_cmd_fetch`, block of `abz_cmd` | engine | 15,841 | 0 | 16,627 of 16,627, 0 | +1,445.1, +1,658.7 | +1.3, -45.3 | 330, 228 | fbad627 | fails |
 
 The distance table has no layout before this one. Its run took 64 min at a
 peak of 9.34 GB on three cores, and the other runs of the first fourteen
 between 3 and 39 min at up to 7.74 GB. The window lane peaked at 16.45 GB in
 detailed routing, and the completion block took 58 min at 15.10 GB.
 
-Two blocks fail. The window lane misses setup by 55.0 ps on its combinational
+Three blocks fail. The window lane misses setup by 55.0 ps on its combinational
 path from `write_group_i` to `result_o`, the compare of the incoming group,
 because the default budget leaves a feedthrough 1,000 ps and the lane has no
 budget section of its own (the path has +12.5 ps in the lane's synthesis with
 the same budget, and it lies inside the window in the engine). It needed 20%
 utilization, because its 32 macros with their halos fill the core at 30%. The
-window lane and the completion block also miss output hold under their lines,
-by 55.6 and 52.1 ps at BC. Both ran the flow with a lower provisional figure,
-and under it their hold was +39.1 and +36.4 ps. Their lines are the clock tree
-stage's figure, which lies 107 and 187 ps above their routed clock arrival at
-WC (verification document, Sub-block budgets), so a second run with the line
-as its flow figure would add hold buffers on their outputs for a clock that
-the routed tree does not have. The completion block now holds its RAMs in
-flops and is over 40,000 cells.
+window lane and the completion and fetch blocks miss output hold under their
+lines, by 55.6, 52.1 and 45.3 ps at BC. They ran the flow with a lower
+provisional figure, and under it their hold was +39.1, +36.4 and +37.3 ps.
+Their lines are the clock tree stage's figure, which lies 97 to 187 ps above
+their routed clock arrival at WC (verification document, Sub-block budgets),
+so a second run with the line as its flow figure adds hold buffers on their
+outputs for a clock that the routed tree does not have. The second run of the
+fetch block was stopped in detailed routing for time. The completion block
+now holds its RAMs in flops and is over 40,000 cells.
 
 Not yet laid out under this flow, and so not in the table: the history copier,
 the decoder's table build and header parse, the token buffer's history block
@@ -274,7 +275,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 19 blocks of the release candidate 7dde25e pass and two fail (Layout, the release table). The window lane misses setup by 55.0 ps on its compare feedthrough under the default budget, which needs a budget section from `make synth-budgets` on an engine run. The window lane and the completion block miss output hold (-55.6 and -52.1 ps at BC) under insertion-delay lines that the clock tree stage puts 107 to 187 ps above the routed clock arrival. The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and, by its memory, the window lane), and the blocks with a default budget have no budget section from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
+| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 18 blocks of the release candidate 7dde25e pass and three fail (Layout, the release table). The window lane misses setup by 55.0 ps on its compare feedthrough under the default budget, which needs a budget section from `make synth-budgets` on an engine run. The window lane and the completion and fetch blocks miss output hold (-55.6, -52.1 and -45.3 ps at BC) under insertion-delay lines that the clock tree stage puts 97 to 187 ps above the routed clock arrival. The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and, by its memory, the window lane), and the blocks with a default budget have no budget section from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, beside one layout, `.ci/run` on a clean clone of 2f4c564 (the RTL of the release candidate) with an empty HOME took 1,242 s (lint 14 s, test 497 s, elab 53 s, coverage 4 s, formal 158 s, mutants 508 s), 82 tests passed. No 2-core run was made of the release candidate. The last one, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
