@@ -25,8 +25,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delay [dict create]
 # abz_cksum: make pnr-latency at c572e05
 dict set insertion_delay abz_cksum {115 75}
-# abz_cmd_cpl: provisional
-dict set insertion_delay abz_cmd_cpl {190 120}
+# abz_cmd_cpl: make pnr-latency at 84cc615
+dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: make pnr-latency at fbad627
 dict set insertion_delay abz_cmd_fetch {330 228}
 # abz_cmd_queue: make pnr-latency at 4305f70
