@@ -25,6 +25,10 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set insertion_delay [dict create]
 # abz_cksum: make pnr-latency at c572e05
 dict set insertion_delay abz_cksum {115 75}
+# abz_cmd_cpl: make pnr-latency at 84cc615
+dict set insertion_delay abz_cmd_cpl {356 246}
+# abz_cmd_fetch: make pnr-latency at fbad627
+dict set insertion_delay abz_cmd_fetch {330 228}
 # abz_cmd_queue: make pnr-latency at 4305f70
 dict set insertion_delay abz_cmd_queue {127 68}
 # abz_enc_ctrl: make pnr-latency at 71971bd
