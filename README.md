@@ -224,8 +224,8 @@ line as its flow figure.
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
 | `abz_cmd_fetch`, block of `abz_cmd` | engine | 15,841 | 0 | 16,627 of 16,627, 0 | +1,445.1, +1,658.7 | +1.3, -45.3 | 330, 228 | fbad627 | fails |
 
-The distance table has no layout before this one. Its run took 64 min at a
-peak of 9.34 GB on three cores, and the other runs of the first fourteen
+The decoder's distance table had no layout before this flow. Its run took
+64 min at a peak of 9.34 GB on three cores, and the other runs of the first fourteen
 between 3 and 39 min at up to 7.74 GB. The window lane peaked at 16.45 GB in
 detailed routing, and the completion block took 58 min at 15.10 GB.
 
