@@ -1,23 +1,19 @@
 # Clock insertion delay of a block
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] parasitics.tcl]
 set stage 4_cts
 if {[info exists ::env(LATENCY_STAGE)] && $::env(LATENCY_STAGE) ne ""} {
   set stage $::env(LATENCY_STAGE)
 }
 
-# Read the extracted parasitics of a finished layout, or else estimate them from placement
+# Fail a finished layout without its extracted parasitics
 load_design $stage.odb $stage.sdc
 set_propagated_clock [get_clocks clk_i]
-set spef $::env(RESULTS_DIR)/6_final.spef
-if {$stage eq "6_final"} {
-  if {![file exists $spef]} {
-    puts "latency: FAIL, no extracted parasitics at $spef"
-    exit 1
-  }
-  read_spef $spef
-} else {
-  estimate_parasitics -placement
+set parasitics [abz_read_parasitics $stage]
+if {$stage eq "6_final" && $parasitics ne "spef"} {
+  puts "latency: FAIL, no extracted parasitics at $::env(RESULTS_DIR)/6_final.spef"
+  exit 1
 }
 
 # Take the mean rising clock arrival over the register and macro clock pins at each corner

@@ -1,6 +1,7 @@
 # Sign-off report of a finished layout
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] parasitics.tcl]
 set stage 6_final
 if {[info exists ::env(SIGNOFF_STAGE)] && $::env(SIGNOFF_STAGE) ne ""} {
   set stage $::env(SIGNOFF_STAGE)
@@ -11,19 +12,8 @@ file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/7_signoff.sdc
 load_design $stage.odb 7_signoff.sdc
 set_propagated_clock [get_clocks clk_i]
 
-# Read the extracted parasitics of a finished layout. An earlier stage is timed on estimates
-# only to give the best figures of a run that did not finish.
-set spef $::env(RESULTS_DIR)/6_final.spef
-if {$stage eq "6_final" && [file exists $spef]} {
-  read_spef $spef
-  set parasitics "spef"
-} elseif {[string match 5_* $stage]} {
-  estimate_parasitics -global_routing
-  set parasitics "global route estimate"
-} else {
-  estimate_parasitics -placement
-  set parasitics "placement estimate"
-}
+# Time an earlier stage on estimates, only to give the best figures of a run that did not finish
+set parasitics [abz_read_parasitics $stage]
 
 set report $::env(REPORTS_DIR)/7_signoff.rpt
 if {$stage ne "6_final"} {
