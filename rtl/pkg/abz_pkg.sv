@@ -89,6 +89,11 @@ package abz_pkg;
   localparam int unsigned HistoryBytes = 32768;
   localparam int unsigned MaxDist = 32768;
 
+  // Preset dictionaries, longest per direction
+  localparam int unsigned CompDictMax = WindowBytes;
+  localparam int unsigned DecompDictMax = HistoryBytes;
+  localparam int unsigned DictLenW = $clog2(DecompDictMax + 1);
+
   // AXI IDs, reads
   typedef enum logic [AxiIdW-1:0] {
     RdIdSqe       = 4'd0,
@@ -97,7 +102,8 @@ package abz_pkg;
     RdIdCompSrcSg = 4'd3,
     RdIdCompDstSg = 4'd4,
     RdIdDecSrcSg  = 4'd5,
-    RdIdDecDstSg  = 4'd6
+    RdIdDecDstSg  = 4'd6,
+    RdIdDecDict   = 4'd7
   } rd_id_e;
 
   // AXI IDs, writes
@@ -142,6 +148,7 @@ package abz_pkg;
     ErrDstWrite      = 8'h12,
     ErrDstOverflow   = 8'h13,
     ErrSgShort       = 8'h14,
+    ErrDictRead      = 8'h15,
     // integrity
     ErrEccUncorr     = 8'h20,
     ErrParity        = 8'h21,
@@ -186,7 +193,8 @@ package abz_pkg;
 
   // Job descriptor flags
   typedef struct packed {
-    logic [4:0] reserved;
+    logic [3:0] reserved;
+    logic       dict;
     logic       verify;
     logic       dst_sg;
     logic       src_sg;
@@ -194,20 +202,22 @@ package abz_pkg;
 
   // Job descriptor, 64 bytes, byte 0 in the low bits
   typedef struct packed {
-    logic [191:0] reserved;
-    logic [15:0]  reserved_dst;
-    logic [15:0]  dst_sg_count;
-    len_t         dst_len;
-    addr_t        dst_addr;
-    logic [15:0]  reserved_src;
-    logic [15:0]  src_sg_count;
-    len_t         src_len;
-    addr_t        src_addr;
-    logic [31:0]  job_id;
-    logic [13:0]  reserved_ctl;
-    framing_e     framing;
-    desc_flags_t  flags;
-    opcode_e      opcode;
+    logic [95:0] reserved;
+    logic [31:0] dict_len;
+    addr_t       dict_addr;
+    logic [15:0] reserved_dst;
+    logic [15:0] dst_sg_count;
+    len_t        dst_len;
+    addr_t       dst_addr;
+    logic [15:0] reserved_src;
+    logic [15:0] src_sg_count;
+    len_t        src_len;
+    addr_t       src_addr;
+    logic [31:0] job_id;
+    logic [13:0] reserved_ctl;
+    framing_e    framing;
+    desc_flags_t flags;
+    opcode_e     opcode;
   } desc_t;
 
   // Scatter-gather entry, 16 bytes
@@ -266,20 +276,34 @@ package abz_pkg;
     len_t bytes_written;
   } wr_done_t;
 
+  // Preset dictionary of a job, a flat buffer; len 0 means none
+  typedef struct packed {
+    addr_t               addr;
+    logic [DictLenW-1:0] len;
+  } dict_ref_t;
+
+  // Compressor source with the dictionary read ahead of it
+  typedef struct packed {
+    buf_req_t  src;
+    dict_ref_t dict;
+  } csrc_req_t;
+
   // Compress job
   typedef struct packed {
-    tag_t     tag;
-    framing_e framing;
-    logic     verify;
-    len_t     src_len;
+    tag_t      tag;
+    framing_e  framing;
+    logic      verify;
+    len_t      src_len;
+    dict_ref_t dict;
   } cjob_t;
 
   // Decompress job
   typedef struct packed {
-    tag_t     tag;
-    framing_e framing;
-    len_t     src_len;
-    len_t     dst_len;
+    tag_t      tag;
+    framing_e  framing;
+    len_t      src_len;
+    len_t      dst_len;
+    dict_ref_t dict;
   } djob_t;
 
   // Datapath result for one job
