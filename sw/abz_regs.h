@@ -133,6 +133,11 @@
 #define ABZ_FLAG_SRC_SG       (1u << 0)
 #define ABZ_FLAG_DST_SG       (1u << 1)
 #define ABZ_FLAG_VERIFY       (1u << 2)
+#define ABZ_FLAG_DICT         (1u << 3)
+
+/* Preset dictionary lengths, 1 up to these */
+#define ABZ_COMP_DICT_MAX     16384u
+#define ABZ_DECOMP_DICT_MAX   32768u
 
 /* Framing */
 #define ABZ_FRAME_RAW         0u
@@ -148,6 +153,7 @@
 #define ABZ_ERR_DST_WRITE       0x12u
 #define ABZ_ERR_DST_OVERFLOW    0x13u
 #define ABZ_ERR_SG_SHORT        0x14u
+#define ABZ_ERR_DICT_READ       0x15u
 #define ABZ_ERR_ECC_UNCORR      0x20u
 #define ABZ_ERR_PARITY          0x21u
 #define ABZ_ERR_VERIFY          0x22u
@@ -187,7 +193,9 @@ typedef struct {
   uint32_t dst_len;
   uint16_t dst_sg_count;
   uint16_t reserved_dst;
-  uint32_t reserved[6];
+  uint64_t dict_addr;    /* used when ABZ_FLAG_DICT is set, else 0 */
+  uint32_t dict_len;
+  uint32_t reserved[3];
 } abz_desc_t;
 
 /* Scatter-gather entry, 16 bytes */

@@ -114,7 +114,7 @@ module abz_cmd_formal
   logic                      cjob_valid;
   cjob_t                     cjob;
   logic                      csrc_req_valid;
-  buf_req_t                  csrc_req;
+  csrc_req_t                 csrc_req;
   logic                      cdst_req_valid;
   buf_req_t                  cdst_req;
   logic                      cdone_valid;

@@ -41,7 +41,7 @@ module abz_cmd
     output cjob_t                             cjob_o,
     output logic                              csrc_req_valid_o,
     input  logic                              csrc_req_ready_i,
-    output buf_req_t                          csrc_req_o,
+    output csrc_req_t                         csrc_req_o,
     output logic                              cdst_req_valid_o,
     input  logic                              cdst_req_ready_i,
     output buf_req_t                          cdst_req_o,

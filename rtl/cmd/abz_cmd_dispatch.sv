@@ -24,7 +24,7 @@ module abz_cmd_dispatch
     output cjob_t                                   cjob_o,
     output logic                                    csrc_req_valid_o,
     input  logic                                    csrc_req_ready_i,
-    output buf_req_t                                csrc_req_o,
+    output csrc_req_t                               csrc_req_o,
     output logic                                    cdst_req_valid_o,
     input  logic                                    cdst_req_ready_i,
     output buf_req_t                                cdst_req_o,
@@ -79,7 +79,7 @@ module abz_cmd_dispatch
   logic                              csrc_valid_q;
   logic                              cdst_valid_q;
   cjob_t                             cjob_q;
-  buf_req_t                          csrc_q;
+  csrc_req_t                         csrc_q;
   buf_req_t                          cdst_q;
   logic                              djob_valid_q;
   logic                              dsrc_valid_q;
@@ -248,7 +248,10 @@ module abz_cmd_dispatch
         cjob_q.framing <= head.framing;
         cjob_q.verify <= head.verify;
         cjob_q.src_len <= head.src_len;
-        csrc_q <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
+        cjob_q.dict <= head.dict;
+        csrc_q.src <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg,
+                             head.src_sg_count);
+        csrc_q.dict <= head.dict;
         cdst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
 
@@ -260,6 +263,7 @@ module abz_cmd_dispatch
         djob_q.framing <= head.framing;
         djob_q.src_len <= head.src_len;
         djob_q.dst_len <= head.dst_len;
+        djob_q.dict <= head.dict;
         dsrc_q <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
         ddst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
@@ -295,6 +299,6 @@ module abz_cmd_dispatch
       fire |-> (class_gnt[ClassCompress] == (head.kind == KindCompress)) && (class_gnt[ClassDecompress] == (head.kind == KindDecompress)))
   `ABZ_ASSERT(
       SameTagAcrossRequests_A,
-      cjob_valid_q && csrc_valid_q && cdst_valid_q |-> cjob_q.tag == csrc_q.tag && csrc_q.tag == cdst_q.tag)
+      cjob_valid_q && csrc_valid_q && cdst_valid_q |-> cjob_q.tag == csrc_q.src.tag && csrc_q.src.tag == cdst_q.tag)
 
 endmodule

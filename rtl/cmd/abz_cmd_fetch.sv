@@ -59,6 +59,7 @@ module abz_cmd_fetch
   desc_t                       desc;
   logic                        fetch_err;
   logic                        opcode_ok;
+  logic                        dict_err;
   logic                        field_err;
   head_t                       decoded;
   head_t    [   NumQueues-1:0] head_q;
@@ -168,12 +169,20 @@ module abz_cmd_fetch
       || (sqe_i.nbytes != BeatCntW'(BeatBytes));
   assign opcode_ok = (desc.opcode == OpNop) || (desc.opcode == OpCompress)
       || (desc.opcode == OpDecompress);
-  assign field_err = (desc.framing == FrameRsvd) || (desc.flags.reserved != '0)
+  assign field_err = dict_err || (desc.framing == FrameRsvd) || (desc.flags.reserved != '0)
       || (desc.reserved_ctl != '0) || (desc.reserved_src != '0) || (desc.reserved_dst != '0)
       || (desc.reserved != '0) || (desc.flags.src_sg && desc.src_sg_count == '0)
       || (desc.flags.dst_sg && desc.dst_sg_count == '0)
       || (desc.flags.verify && desc.opcode != OpCompress);
 
+  // Dictionary fields
+  assign dict_err = desc.flags.dict
+      ? ((desc.opcode == OpNop) || (desc.framing == FrameGzip) || (desc.dict_len == '0)
+         || ((desc.opcode == OpCompress) && (desc.dict_len > 32'(CompDictMax)))
+         || ((desc.opcode == OpDecompress) && (desc.dict_len > 32'(DecompDictMax))))
+      : ((desc.dict_addr != '0) || (desc.dict_len != '0));
+
+  // Decode the head
   always_comb begin
     decoded              = '0;
     decoded.opcode       = desc.opcode;
@@ -188,6 +197,9 @@ module abz_cmd_fetch
     decoded.dst_addr     = desc.dst_addr;
     decoded.dst_len      = desc.dst_len;
     decoded.dst_sg_count = desc.dst_sg_count;
+    // A job that passes the checks without the flag has both dictionary fields zero
+    decoded.dict.addr    = desc.dict_addr;
+    decoded.dict.len     = DictLenW'(desc.dict_len);
     if (!opcode_ok) begin
       decoded.err  = ErrDescOpcode;
       decoded.kind = KindLocal;

@@ -134,6 +134,7 @@ package abz_cmd_pkg;
     addr_t               dst_addr;
     len_t                dst_len;
     logic [SgCountW-1:0] dst_sg_count;
+    dict_ref_t           dict;
   } head_t;
 
   // What happens to the records of a queue

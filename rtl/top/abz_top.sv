@@ -89,7 +89,7 @@ module abz_top
   cjob_t                           cjob;
   logic                            csrc_req_valid;
   logic                            csrc_req_ready;
-  buf_req_t                        csrc_req;
+  csrc_req_t                       csrc_req;
   logic                            cdst_req_valid;
   logic                            cdst_req_ready;
   buf_req_t                        cdst_req;
@@ -240,6 +240,11 @@ module abz_top
   logic     ddst_ext_ready;
   extent_t  ddst_ext;
 
+  // The read engine takes no dictionary yet
+  logic unused_csrc_dict;
+
+  assign unused_csrc_dict = ^csrc_req.dict;
+
   abz_dma_rd u_dma_rd (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -264,7 +269,7 @@ module abz_top
       .sqe_o            (sqe),
       .csrc_req_valid_i (csrc_req_valid),
       .csrc_req_ready_o (csrc_req_ready),
-      .csrc_req_i       (csrc_req),
+      .csrc_req_i       (csrc_req.src),
       .csrc_valid_o     (csrc_valid),
       .csrc_ready_i     (csrc_ready),
       .csrc_o           (csrc),

@@ -67,10 +67,11 @@ module abz_verify
 
   // Compress job as the verify path keeps it
   typedef struct packed {
-    logic     verify;
-    tag_t     tag;
-    framing_e framing;
-    len_t     src_len;
+    logic      verify;
+    tag_t      tag;
+    framing_e  framing;
+    len_t      src_len;
+    dict_ref_t dict;
   } job_info_t;
 
   // Compress jobs in compressor order
@@ -87,7 +88,8 @@ module abz_verify
           verify: cjob_i.verify,
           tag: cjob_i.tag,
           framing: cjob_i.framing,
-          src_len: cjob_i.src_len
+          src_len: cjob_i.src_len,
+          dict: cjob_i.dict
       };
   assign def_job_valid_o = cjob_valid_i && info_ready;
   assign def_job_o = cjob_i;
@@ -128,6 +130,7 @@ module abz_verify
   logic      [$clog2(StreamDepth+1)-1:0] stream_count;
   logic                                  first_q;
   logic                                  head_push;
+  job_info_t                             head_in;
   logic                                  head_ready;
   logic                                  head_valid;
   logic                                  head_pop;
@@ -145,6 +148,14 @@ module abz_verify
   assign stream_push     = def_out_valid_i && def_out_ready_o && tee_verify;
   assign head_push       = stream_push && first_q;
   assign info_pop        = def_out_valid_i && def_out_ready_o && def_out_i.last;
+
+  // A stream whose first word already carries the job's failure skips its dictionary read
+  always_comb begin
+    head_in = info;
+    if (def_out_i.err != ErrNone) begin
+      head_in.dict.len = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +189,7 @@ module abz_verify
       .rst_ni     (rst_ni),
       .in_valid_i (head_push),
       .in_ready_o (head_ready),
-      .in_data_i  (info),
+      .in_data_i  (head_in),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
@@ -208,6 +219,7 @@ module abz_verify
     verify_job.tag     = head.tag;
     verify_job.framing = head.framing;
     verify_job.dst_len = head.src_len;
+    verify_job.dict    = head.dict;
     inf_job_o          = pick_verify ? verify_job : djob_i;
   end
 
@@ -333,7 +345,8 @@ module abz_verify
   );
 
   // Compare the inflated result with the compressor's. A job that already failed keeps its
-  // own code, and an error of the inflate pass keeps the decompressor's code.
+  // own code, and an error of the inflate pass, a dictionary read error among them, keeps the
+  // decompressor's code.
   assign done_take        = inf_done_valid_i && inf_done_ready_o;
   assign inf_done_ready_o = done_verify ? (park_valid && result_ready) : ddone_ready_i;
   assign result_push      = inf_done_valid_i && done_verify && park_valid && result_ready;
@@ -402,6 +415,7 @@ module abz_verify
   `ABZ_ASSERT(InfDoneOwned_A, inf_done_valid_i |-> done_owner_valid)
   `ABZ_ASSERT(VerifyTagOrder_A, result_push |-> inf_done_i.tag == parked.tag)
   `ABZ_ASSERT(NoAdmitWhileOpen_A, admit |-> !src_open_q)
+  `ABZ_ASSERT(VerifyDictFits_A, head_valid |-> head.dict.len <= DictLenW'(CompDictMax))
   `ABZ_ASSERT(InfoBound_A, info_count <= 4'(JobDepth))
   `ABZ_ASSERT(StreamBound_A, head_count <= stream_count)
   `ABZ_ASSERT(OwnerBound_A, out_owner_count <= 3'(OwnerDepth) && done_owner_count <= 3'(OwnerDepth))
