@@ -34,6 +34,40 @@ the last group of the job, which holds the remaining 1 to 8 bytes. An empty job 
 no bytes. In the rules below ``n`` is the number of bytes in the job and ``b[p]`` is the byte at
 position ``p``.
 
+Dictionary groups
+~~~~~~~~~~~~~~~~~
+
+A job may have a preset dictionary of ``D`` bytes, 1 to 16,384. Its bytes reach the match finder
+as a stream of their own, ahead of the source (see the interface specification, section Preset
+dictionaries). The dictionary is aligned to its end. With ``P = (-D) mod 8`` and
+``G = (D + P) / 8``, it fills the ``G`` groups just before group 0, so that dictionary byte ``k``
+is at position ``k - D``. The first dictionary group starts with ``P`` pad lanes, positions
+``-D-P`` to ``-D-1``, which hold no byte. The last dictionary byte is therefore in lane 7, the data
+starts in lane 0 of group 0, and positions run on from the dictionary into the data with no gap.
+For example a 13-byte dictionary has three pad lanes and fills groups -2 and -1, and its first
+byte is at position -13.
+
+Dictionary groups pass through the match finder at one group a cycle, ahead of the job's data.
+Each is written to every window copy and is hashed, looked up and inserted by exactly the rules
+below, over the one sequence of dictionary and data bytes. Pad lanes are never hashed, never claim
+a bank and are never inserted. The rule that hashes ``p`` only if ``p + 4 <= n`` counts ``n`` in
+data bytes, so the last three dictionary positions hash with the first data bytes, and with an
+empty source they are not hashed. Positions are stored as ``p mod 65536`` like any other.
+
+Nothing else is done with a dictionary group. It is never selected and never emitted: it gives no
+token, no output group, no histogram count, no raw-ring byte, no block-cut byte and no checksum
+byte, so everything behind the match finder sees the groups of a job without a dictionary. No
+window word is used by a dictionary group. Matches start only at data positions, and a candidate
+may lie in the dictionary within the usual distance limit. No candidate ever lies before the
+dictionary's first byte, because the rows are emptied at the job's first dictionary group and pad
+lanes are never inserted. A dictionary job with an empty source still ends with one empty data
+group, as an empty job does.
+
+The match finder has an Adler-32 of its own at its input, fed with dictionary bytes only. Its
+result travels with the job, in job order, to the encoder, which writes it as DICTID in a zlib
+header (see `Framing`_). Priming takes ``G`` cycles of the front end, which overlap the back end
+of the job before it like any front-end work.
+
 Hashing
 ~~~~~~~
 
@@ -75,7 +109,7 @@ never candidates for each other.
 
 At the start of a job every row is empty. Rows written by an earlier job are never used. The
 row-valid flags are held in flops and are cleared in the cycle in which the first group of a job
-looks up its rows.
+looks up its rows. For a job with a dictionary that is its first dictionary group.
 
 Candidates
 ~~~~~~~~~~
@@ -349,6 +383,9 @@ are taken from the pipeline, and no window word is checked for them.
 
    * - Event
      - Action
+   * - Dictionary beat with ``err`` set (``ErrDictRead``)
+     - The job's only output group is an error group carrying ``ErrDictRead``. The job's source
+       stream that follows is taken and dropped, and no later error of the job replaces the code
    * - Source beat with ``err`` set
      - The bytes of that beat are dropped. The job ends with an error group (no bytes, no tokens,
        ``err`` from the beat, ``block_last`` and ``job_last``). The groups before it hold valid
@@ -980,12 +1017,18 @@ after the fill bits of the final block.
    * - zlib
      - ``68 05``: CM 8, CINFO 6 (a 16 KiB window), FLEVEL 0, no preset dictionary, FCHECK 5
      - Adler-32 of the source, most significant byte first (4 bytes)
+   * - zlib with a dictionary
+     - ``68 24``: as above with FDICT set and FCHECK 4, then DICTID, the Adler-32 of the
+       dictionary, most significant byte first (6 bytes in all)
+     - Adler-32 of the source, most significant byte first (4 bytes)
    * - gzip
      - ``1f 8b 08 00 00 00 00 00 04 ff``: CM 8, FLG 0, MTIME 0, XFL 4, OS 255
      - CRC-32 of the source, then the source length modulo 2\ :sup:`32`, each least significant
        byte first (8 bytes)
 
-The gzip header carries no optional fields, and the zlib header declares no preset dictionary.
+The gzip header carries no optional fields. A raw stream shows nothing of a dictionary, and gzip
+jobs never have one. An empty zlib job with a dictionary gives ``68 24``, DICTID, then
+``03 00 00 00 00 01``.
 
 Output words
 ~~~~~~~~~~~~
@@ -1082,9 +1125,11 @@ An empty job reports a CRC-32 of ``00000000`` and an Adler-32 of ``00000001``.
 Errors
 ~~~~~~
 
-A job fails on an error in its source stream, which the match finder passes on with its code, or
-on an uncorrectable ECC error in the window, the raw ring or the match ring (``ErrEccUncorr``).
-The first error of the job is the one reported. A corrected single-bit error does not fail the job.
+A job fails on an error in its dictionary or source stream, which the match finder passes on with
+its code, or on an uncorrectable ECC error in the window, the raw ring or the match ring
+(``ErrEccUncorr``). The first error of the job is the one reported, and a dictionary error is
+always the first, because the dictionary comes ahead of the source and primes nothing behind the
+match finder. A corrected single-bit error does not fail the job.
 A ring error counts only when the encoder reads the row. The raw ring rows of groups that lie
 wholly inside a match are never read, and the match ring rows of a block written as stored are
 never read, so an error there leaves the job good.

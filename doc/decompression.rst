@@ -35,7 +35,18 @@ asynchronous and active low.
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
      - ``djob_t``
-     - One job: tag, framing, source length, destination length
+     - One job: tag, framing, source length, destination length, dictionary
+       (``dict.len`` 0 when the job has none)
+   * - ``dict_req_valid_o``, ``dict_req_ready_i``, ``dict_req_o``
+     - out
+     - ``dict_ref_t``
+     - One dictionary read for each job with a dictionary, issued when the job
+       is taken, in job order
+   * - ``dict_valid_i``, ``dict_ready_o``, ``dict_i``
+     - in
+     - ``beat_t``
+     - Dictionary bytes of each request, exactly ``dict.len`` bytes, ending
+       with ``last``, whose ``err`` is ``ErrDictRead`` if a beat failed
    * - ``src_valid_i``, ``src_ready_o``, ``src_i``
      - in
      - ``beat_t``
@@ -120,9 +131,11 @@ in this order:
 #. the method in CMF bits 3:0 is 8 (``ErrZlibHeader``);
 #. the window size in CMF bits 7:4 is at most 7, which is a window of at most
    32 KiB (``ErrZlibHeader``);
-#. FDICT (FLG bit 5) is clear. A set FDICT is reported as ``ErrZlibDict``
-   after the four bytes of the dictionary identifier have been read, because
-   zlib's inflate reads them before it asks for the dictionary.
+#. FDICT (FLG bit 5) is clear, or the job has a dictionary whose Adler-32
+   equals the dictionary identifier DICTID, the four bytes after FLG, most
+   significant first. Otherwise ``ErrZlibDict`` is reported after the four
+   bytes of DICTID have been read, because zlib's inflate reads them before it
+   asks for the dictionary. See `Dictionaries`_.
 
 FLEVEL is not checked. After the final block the decoder skips to the next
 byte boundary and reads the Adler-32 of the output, most significant byte
@@ -166,6 +179,40 @@ The stream ends at the end of the first gzip member, or after the zlib
 trailer or the final block of a raw stream. Any bytes that follow are taken
 from the source and discarded without being examined, and bytes consumed
 tells you where the stream ended.
+
+Dictionaries
+------------
+
+A job with a dictionary (``job_i.dict.len`` of 1 to 32,768) has its dictionary
+read through ``dict_req_o`` when the decompressor takes the job, never earlier,
+and one job's dictionary at a time. Before the job's first output byte, the
+copier writes the whole dictionary into the history, 8 bytes a cycle or more,
+and a second Adler-32 unit computes the dictionary's checksum from the same
+beats. The load starts only when the previous job's last history write is
+done.
+
+The stream decides whether the dictionary is in force, as in zlib. For a raw
+stream it always is. For a zlib stream it is in force when FDICT is set and
+DICTID equals the dictionary's Adler-32. FDICT with a different DICTID, or with
+no dictionary in the job, fails with ``ErrZlibDict``. A zlib stream with FDICT
+clear is decoded with an empty history, and its dictionary is loaded but not
+used. gzip jobs never have a dictionary.
+
+Dictionary bytes count as history and never as output. The history pointer,
+the register of recent bytes and the distance check count them, but they are
+not sent on ``out_o``, not counted in bytes produced and not fed to the
+output checksums. With the dictionary in force, a distance is too far when it
+exceeds the bytes produced so far plus ``dict.len``. In every case it is too
+far when it exceeds 32,768.
+
+A dictionary stream that has started is always taken to its last beat. When a
+job fails before its dictionary has been loaded (a header error, a source
+error), the copier discards the rest of the dictionary before it ends the job,
+and the next job's load starts only after that beat. A dictionary beat with
+``ErrDictRead`` fails the job with that code, which takes precedence over any
+stream or source error of the same job. The job's source is then taken and
+discarded as after any error, and no output byte is sent, because the load
+ends before the first one.
 
 Blocks
 ------
@@ -299,7 +346,8 @@ message zlib's inflate gives for the same stream.
        has none or one code
      - ``ErrDistSym``
      - invalid distance code
-   * - Distance beyond the bytes produced so far in the job
+   * - Distance beyond the bytes produced so far in the job, plus
+       ``dict.len`` when a dictionary is in force, or beyond 32,768
      - ``ErrDistTooFar``
      - invalid distance too far back
    * - zlib Adler-32 or gzip CRC-32 trailer mismatch
@@ -412,8 +460,9 @@ After an error
 Once a job has failed, the decoder stops decoding, takes and discards the rest
 of the job's source up to the beat marked ``last``, and sends the end record
 of the job. The copier ends the output with a ``last`` beat carrying the error
-code, and ``done_o`` follows. The next job starts with empty state, so a
-failed job never affects the next one. The history is not cleared between
+code, and ``done_o`` follows. The copier also takes and discards the rest of
+the job's dictionary stream, if one is still arriving. The next job starts with
+empty state, so a failed job never affects the next one. The history is not cleared between
 jobs. The distance check keeps any job from reading another job's bytes.
 
 Verify streams
@@ -425,7 +474,10 @@ words of every verify job into a verify buffer, admits each verify stream to the
 decompressor as a job with the compress job's tag and framing and a ``dst_len``
 of its ``src_len``, and steers the decompressor's output and result by the kind
 of job that produced them. The inflated words of a verify job are taken and
-dropped, so they reach only the checksum unit. The interface specification
+dropped, so they reach only the checksum unit. A verify stream carries its
+compress job's dictionary to the decompressor, which reads it when it takes
+the stream, except that a stream whose first word already carries the job's
+failure has ``dict.len`` 0 and reads none. The interface specification
 (section Verify mode) gives the order and the outcome that you see.
 
 .. list-table::
@@ -437,14 +489,14 @@ dropped, so they reach only the checksum unit. The interface specification
      - Holds
    * - Compress jobs
      - 8
-     - Tag, framing, ``src_len`` and verify flag of each compress job, in
+     - Tag, framing, ``src_len``, dictionary and verify flag of each compress job, in
        compressor order, until its last output word has left
    * - Verify buffer
      - 8 words
      - Compressed words of verify jobs. When it is full the compressor is held
    * - Verify streams
      - 8
-     - Tag, framing and ``src_len`` of each verify stream whose first word is
+     - Tag, framing, ``src_len`` and dictionary of each verify stream whose first word is
        buffered and which the decompressor has not taken yet
    * - Owners
      - 4 jobs

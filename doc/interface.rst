@@ -367,6 +367,8 @@ compared with the compressor's:
    * - The compressor reported an error (for example ``SRC_READ`` or
        ``ECC_UNCORR``)
      - That error. No compare is made
+   * - A beat of the job's dictionary failed in the inflate pass
+     - ``DICT_READ``
    * - The inflate pass found a stream error, or an ECC or parity error in the
        decompressor's memories
      - The decompressor's code (0x30 to 0x44, ``ECC_UNCORR`` or ``PARITY``)
@@ -399,6 +401,84 @@ behind the verify job's own words, and the decompressor never holds the write of
 output that is not verified. The throughput and latency targets of the engine
 apply to jobs without verify. Verified figures are measured and reported beside
 them.
+
+A verify job with a dictionary is inflated with that dictionary. Its inflate
+pass reads the dictionary again, through the decompressor's own dictionary
+client, when the decompressor takes the verify stream. A verify stream whose
+first word already carries the job's failure skips this read. Every other
+verify stream reads its whole dictionary, whatever its last word says.
+
+Preset dictionaries
+~~~~~~~~~~~~~~~~~~~
+
+A preset dictionary is a block of bytes that both ends of a stream know
+beforehand. Matches refer to it as if it came just before the job's first
+byte, which helps small jobs whose data resembles known content. You give a
+job a dictionary by setting ``flags.dict`` and placing the dictionary in one
+flat buffer of ``dict_len`` bytes at ``dict_addr``. The buffer can have any
+byte alignment and is never an SG list. A compress job takes a dictionary of
+1 to 16,384 bytes (the compressor's window), and a decompress job one of 1 to
+32,768 bytes (the decompressor's history). gzip has no dictionary, and a job
+with ``dict`` set and gzip framing is rejected with ``DESC_FIELD``.
+
+The engine only reads the dictionary. It is not written to the destination
+and not counted in the record (see `Completion record`_).
+
+A compress job reads its dictionary through the compressor's source client,
+as one more extent ahead of the source, and primes the match finder with it.
+The compression specification (section Dictionary groups) gives the rules
+that fix its output. A zlib stream declares the dictionary: its header is
+``68 24`` (FDICT set, FCHECK recomputed) followed by DICTID, the Adler-32 of
+the dictionary, most significant byte first. The trailer is the Adler-32 of
+the data alone. A raw stream carries no sign of its dictionary, so you must
+give the same dictionary to whatever inflates it.
+
+A decompress job reads its dictionary when the decompressor takes the job,
+through a read client of its own, and loads it into the history before the
+job's first output byte. The dictionary's own Adler-32 is computed as it is
+loaded. Whether the dictionary is then used follows the stream, as in zlib's
+inflate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Stream
+     - Outcome
+   * - Raw
+     - The dictionary is used
+   * - zlib with FDICT set and DICTID equal to the dictionary's Adler-32
+     - The dictionary is used
+   * - zlib with FDICT set and any other DICTID
+     - ``ZLIB_DICT``
+   * - zlib with FDICT set and no dictionary in the descriptor
+     - ``ZLIB_DICT``
+   * - zlib with FDICT clear and a dictionary in the descriptor
+     - The dictionary is read but not used. The stream is decoded with an
+       empty history
+
+While a dictionary is used, a distance may reach back past the job's first
+output byte into the dictionary. It is too far (``DIST_TOO_FAR``) when it
+exceeds the bytes produced so far plus ``dict_len``, and in every case when
+it exceeds 32,768.
+
+An SLVERR or DECERR on any beat of a dictionary fails the job with
+``DICT_READ``. The job's other reads drain as after a source error, and it
+gets its one record. ``DICT_READ`` takes precedence over every other error
+that the datapath finds in the same job, stream errors included, so the
+record does not depend on memory timing. A decompress job that fails with
+``DICT_READ`` writes no output, because its dictionary is loaded completely
+before its first output byte.
+
+A dictionary costs time. Priming takes ``ceil(dict_len / 8)`` cycles of the
+compressor's front end, so a 4 KiB job with a 16 KiB dictionary spends 2,560
+front-end cycles where it spent 512. The priming of one job overlaps the back
+end of the job before it. A decompress job's dictionary is loaded at least 8
+bytes a cycle, starting when the previous job's last history write is done.
+The dictionary client always loses read arbitration to the compressor's
+source, so a load runs at about 5 bytes a cycle while the compressor streams
+and at the client's full rate otherwise. Jobs without a dictionary are not
+slowed by dictionary jobs of the other direction beyond that shared port.
 
 Interrupts and coalescing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,7 +925,11 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
      - Inflate the compressed output and compare its CRC-32 before the record is
        written (compress only). See `Verify mode`_
    * -
-     - 15:11
+     - 11
+     - ``flags.dict``
+     - The job has a preset dictionary at ``dict_addr``. See `Preset dictionaries`_
+   * -
+     - 15:12
      - ``flags.reserved``
      - Must be 0
    * - 2
@@ -892,8 +976,17 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
      - 319:304
      - ``reserved_dst``
      - Must be 0
-   * - 40 to 63
-     - 511:320
+   * - 40 to 47
+     - 383:320
+     - ``dict_addr``
+     - Dictionary buffer address (used when ``dict`` is set, else must be 0)
+   * - 48 to 51
+     - 415:384
+     - ``dict_len``
+     - Dictionary length in bytes: 1 to 16,384 for a compress job, 1 to 32,768
+       for a decompress job (used when ``dict`` is set, else must be 0)
+   * - 52 to 63
+     - 511:416
      - ``reserved``
      - Must be 0
 
@@ -1007,6 +1100,9 @@ The fields hold these values:
   decompressed data. The bytes of the source after the end of the stream are read
   but not counted.
 * For ``DST_OVERFLOW`` (0x13), ``bytes_produced`` equals ``dst_len``.
+* A dictionary is never counted. For a job with a dictionary,
+  ``bytes_consumed`` counts source bytes only, and ``bytes_produced`` and the
+  checksums cover the job's data alone, as for a job without one.
 * For a no-operation job or an invalid descriptor, ``bytes_consumed``,
   ``bytes_produced``, ``crc32`` and ``adler32`` are 0.
 * For other errors, ``bytes_consumed``, ``bytes_produced`` and the checksums tell
@@ -1036,7 +1132,10 @@ the datapath's code.
      - ``DESC_FIELD``
      - ``framing`` is 3, any reserved field of the descriptor is non-zero, an SG
        flag is set with a count of 0, or ``verify`` is set on a job that is not a
-       compress job. The job does not run. ``DESC_OPCODE`` takes precedence
+       compress job. For dictionaries: ``dict`` is set on a no-operation job or
+       with gzip framing, ``dict_len`` is 0 or over the limit of the job's
+       direction, or ``dict_addr`` or ``dict_len`` is non-zero with ``dict``
+       clear. The job does not run. ``DESC_OPCODE`` takes precedence
    * - 0x10
      - ``SRC_READ``
      - SLVERR or DECERR on a beat of source data
@@ -1053,6 +1152,11 @@ the datapath's code.
    * - 0x14
      - ``SG_SHORT``
      - An SG list ends before the job's length is reached
+   * - 0x15
+     - ``DICT_READ``
+     - SLVERR or DECERR on a beat of the job's dictionary. It takes precedence
+       over every other code of the datapath for the job, stream errors
+       included. See `Preset dictionaries`_
    * - 0x20
      - ``ECC_UNCORR``
      - A double-bit ECC error in a word used from the window, the raw ring, the
@@ -1110,6 +1214,19 @@ resource. Where it says that the order is free, a test must accept either outcom
    * - A verify stream and a decompress job become ready for the decompressor in
        the same cycle
      - The decompress job is taken first. See `Verify mode`_
+   * - A decompress job or verify stream with a dictionary is taken while the
+       dictionary of the job before it is still being read
+     - Its dictionary read starts only after the last beat of the earlier
+       dictionary, and its load only after the earlier job's last history
+       write. Dictionaries are read one job at a time, in the order in which
+       the decompressor takes its jobs, never at dispatch
+   * - A decompress job fails (for example ``BLOCK_TYPE``) while its
+       dictionary is still being read
+     - The rest of its dictionary is read and discarded before the job ends.
+       The next job's dictionary is never mixed with it
+   * - The compressor source and the dictionary client request a read in the
+       same cycle
+     - The compressor source wins. See `AXI4 manager port`_
    * - A verify job fails in the compressor while decompress jobs are queued
      - Its stream ends with the failed word, the decompressor discards it and
        takes the decompress jobs in their order. The verify job's record carries

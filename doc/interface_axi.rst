@@ -25,7 +25,7 @@ Each client uses exactly one ID, given below by the ``rd_id_e`` and
      - Job descriptors (64 bytes from a submission ring slot)
    * - 1
      - ``RdIdCompSrc``
-     - Compressor source data
+     - Compressor source data, and the dictionary of a compress job ahead of it
    * - 2
      - ``RdIdDecompSrc``
      - Decompressor source data
@@ -41,6 +41,9 @@ Each client uses exactly one ID, given below by the ``rd_id_e`` and
    * - 6
      - ``RdIdDecDstSg``
      - SG list of a decompressor destination
+   * - 7
+     - ``RdIdDecDict``
+     - Dictionary of a decompress job or of the inflate pass of a verify job
 
 .. list-table:: Write clients
    :header-rows: 1
@@ -87,9 +90,19 @@ R beats of one ID must come back in the order of their AR requests, as AXI
 requires. Beats of different IDs may be interleaved in any way. The engine
 expects ``RLAST`` on exactly the beat that ends the burst.
 
-Arbitration between read clients that are ready to issue is round-robin. The
-reads of one client are issued in the order of its byte stream. Reads of
-different clients have no defined order among themselves.
+Arbitration between read clients that are ready to issue is round-robin, with
+one exception: the decompressor's dictionary client is granted only in a cycle
+in which the compressor source client does not request. The dictionary client
+also has at most 8 bursts in flight, so the compressor source keeps what it
+needs for 8 bytes a cycle. The reads of one client are issued in the order of
+its byte stream. Reads of different clients have no defined order among
+themselves.
+
+The compressor source client reads the dictionary of a compress job as one
+more extent ahead of the job's source, and delivers it to the compressor as a
+stream of its own, packed from byte 0 and ending with a ``last`` beat, before
+the source stream. The dictionary client reads one dictionary at a time, in
+the order of its requests, and delivers each in the same form.
 
 .. list-table:: Data buffer per read client
    :header-rows: 1
@@ -100,6 +113,8 @@ different clients have no defined order among themselves.
      - 8 beats (256 bytes)
    * - Compressor source, decompressor source
      - 64 beats (2 KiB)
+   * - Decompressor dictionary
+     - 32 beats (1 KiB)
    * - Each SG list walker
      - 8 beats (256 bytes)
 
@@ -230,6 +245,14 @@ of the same client, are not affected.
        most 20 bursts of the job are requested after the failed beat is
        transferred, because only the data ahead of it in the client's 2 KiB
        buffer can drain first
+   * - Any R beat of a dictionary read
+     - ``ErrDictRead``
+     - The dictionary stream ends with a last beat carrying the code, and its
+       reads in flight are drained as for a source read. On the compressor
+       source client the job's source stream still follows the dictionary
+       stream and ends with its own last beat. Whether its bytes are read
+       first or the stream is cut short as after a source error is free, and
+       the compressor drops them either way
    * - Any R beat of a descriptor read
      - ``ErrSrcRead``
      - As for a source read, and the command processor puts the queue in its
