@@ -231,7 +231,8 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - No change. The record takes the datapath's error if it has one and the
        write client's error otherwise, and its byte counts from each writer's
        own word.
-     - ``axi_errors``, ``queue_errors``
+     - ``axi_errors`` (an output write answered with SLVERR while the
+       datapath reports the job good)
    * - R3-5
      - The registered "literal/length lengths known" flag starts the table
        build a cycle later, so every dynamic block takes one more cycle.
