@@ -106,6 +106,21 @@ def candidate_lines(folder):
                 yield str(path), number, code
 
 
+def changed_lines(folder, since):
+    """Return the (path, number) pairs that git shows as added or changed since a revision."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", folder], capture_output=True,
+                            text=True, check=True)
+    lines, path = set(), None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update((path, str(number)) for number in range(first, first + count))
+    return lines
+
+
 def mutate(code):
     """Apply the first operator that changes the line."""
     code = code.strip()
@@ -119,6 +134,8 @@ def mutate(code):
 
 def shuffled(items, seed):
     """Order items with shuf from a fixed random source."""
+    if not items:
+        return []
     source = Path("build/mutants/random_source")
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((str(seed) * 100000).encode())
@@ -169,6 +186,9 @@ def main():
     parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
     parser.add_argument("--per-unit", type=int, default=0, help="least number of rows in each unit")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--since", help="draw only from lines added or changed since this revision")
+    parser.add_argument("--test", action="append", default=[],
+                        help="unit=test, the catching test for this draw's rows of a unit")
     args = parser.parse_args()
 
     units = args.units.split(",")
@@ -183,12 +203,21 @@ def main():
     rows_before = [line.split("\t") for line in existing if line and not line.startswith("#")]
     drawn = {(row[2], row[3]) for row in rows_before}
 
+    tests = dict(item.split("=", 1) for item in args.test)
+    unknown = [unit for unit in tests if unit not in units]
+    if unknown:
+        sys.exit(f"draw: --test names units not drawn from: {', '.join(unknown)}")
+
     # Sort each candidate line not yet in the table into the control or the data pool
     control, data = [], []
     for unit in units:
         folder, test = UNITS[unit]
+        test = tests.get(unit, test)
+        changed = changed_lines(folder, args.since) if args.since else None
         for path, number, code in candidate_lines(folder):
             if (path, str(number)) in drawn:
+                continue
+            if changed is not None and (path, str(number)) not in changed:
                 continue
             entry = f"{unit}\t{path}\t{number}\t{test}"
             (control if CONTROL.search(code) else data).append(entry)
