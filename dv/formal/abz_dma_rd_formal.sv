@@ -31,6 +31,12 @@ module abz_dma_rd_formal
   localparam int unsigned FlightW = 6;
   localparam int unsigned PosW = AddrUsedW + 1;
   localparam int unsigned ProgressBound = 16;
+`ifdef FORMAL_DICT
+  // The decompressor's dictionary client takes the place of its source client
+  localparam logic [AxiIdW-1:0] SecondId = AxiIdW'(RdIdDecDict);
+`else
+  localparam logic [AxiIdW-1:0] SecondId = AxiIdW'(RdIdDecompSrc);
+`endif
 
   logic                      sqe_req_ready;
   logic                      sqe_valid;
@@ -60,12 +66,35 @@ module abz_dma_rd_formal
   logic     [NumClients-1:0] out_ready;
   beat_t    [NumClients-1:0] out;
   logic     [    AxiIdW-1:0] client_id       [NumClients];
+  csrc_req_t                 csrc_req;
+  dict_ref_t                 ddict_req;
+  logic                      dsrc_req_ready;
+  logic                      dsrc_valid;
+  beat_t                     dsrc_beat;
+  logic                      ddict_req_ready;
+  logic                      ddict_valid;
+  beat_t                     ddict_beat;
 
   assign req_valid    = {dsrc_req_valid_i, csrc_req_valid_i};
   assign req          = {dsrc_req_i, csrc_req_i};
   assign out_ready    = {dsrc_ready_i, csrc_ready_i};
   assign client_id[0] = AxiIdW'(RdIdCompSrc);
-  assign client_id[1] = AxiIdW'(RdIdDecompSrc);
+  assign client_id[1] = SecondId;
+
+  assign csrc_req.src = req[0];
+  assign csrc_req.dict = '0;
+  assign ddict_req.addr = req[1].addr;
+  assign ddict_req.len = DictLenW'(req[1].len);
+
+`ifdef FORMAL_DICT
+  assign req_ready[1] = ddict_req_ready;
+  assign out_valid[1] = ddict_valid;
+  assign out[1]       = ddict_beat;
+`else
+  assign req_ready[1] = dsrc_req_ready;
+  assign out_valid[1] = dsrc_valid;
+  assign out[1]       = dsrc_beat;
+`endif
 
   abz_dma_rd u_dut (
       .clk_i            (clk_i),
@@ -78,16 +107,22 @@ module abz_dma_rd_formal
       .sqe_o            (sqe_beat),
       .csrc_req_valid_i (req_valid[0]),
       .csrc_req_ready_o (req_ready[0]),
-      .csrc_req_i       (req[0]),
+      .csrc_req_i       (csrc_req),
       .csrc_valid_o     (out_valid[0]),
       .csrc_ready_i     (out_ready[0]),
       .csrc_o           (out[0]),
-      .dsrc_req_valid_i (req_valid[1]),
-      .dsrc_req_ready_o (req_ready[1]),
+      .dsrc_req_valid_i (req_valid[1] && (SecondId == AxiIdW'(RdIdDecompSrc))),
+      .dsrc_req_ready_o (dsrc_req_ready),
       .dsrc_req_i       (req[1]),
-      .dsrc_valid_o     (out_valid[1]),
+      .dsrc_valid_o     (dsrc_valid),
       .dsrc_ready_i     (out_ready[1]),
-      .dsrc_o           (out[1]),
+      .dsrc_o           (dsrc_beat),
+      .ddict_req_valid_i(req_valid[1] && (SecondId == AxiIdW'(RdIdDecDict))),
+      .ddict_req_ready_o(ddict_req_ready),
+      .ddict_req_i      (ddict_req),
+      .ddict_valid_o    (ddict_valid),
+      .ddict_ready_i    (out_ready[1]),
+      .ddict_o          (ddict_beat),
       .cdst_walk_valid_i(1'b0),
       .cdst_walk_ready_o(cdst_walk_ready),
       .cdst_walk_i      ('0),
@@ -188,14 +223,18 @@ module abz_dma_rd_formal
     end
   end
 
-  // Bursts in flight from AR handshake to RLAST
+  // Bursts in flight from AR handshake to RLAST, of all clients and of the second one
   logic [FlightW-1:0] in_flight_q;
+  logic [FlightW-1:0] second_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_flight_q <= '0;
+      in_flight_q     <= '0;
+      second_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + FlightW'(ar_take) - FlightW'(r_take && rlast);
+      in_flight_q     <= in_flight_q + FlightW'(ar_take) - FlightW'(r_take && rlast);
+      second_flight_q <= second_flight_q + FlightW'(ar_hit[1])
+                       - FlightW'(r_hit[1] && r_take && rlast);
     end
   end
 
@@ -216,7 +255,7 @@ module abz_dma_rd_formal
     abz_dma_rd_job_track #(
         .PosW    (PosW),
         .JobLenW (LenUsedW),
-        .Id      ((c == 0) ? AxiIdW'(RdIdCompSrc) : AxiIdW'(RdIdDecompSrc)),
+        .Id      ((c == 0) ? AxiIdW'(RdIdCompSrc) : SecondId),
         .MarkOnly(1'b1)
     ) u_track (
         .clk_i        (clk_i),
@@ -224,6 +263,9 @@ module abz_dma_rd_formal
         .req_take_i   (req_take[c]),
         .req_addr_i   (req[c].addr),
         .req_len_i    (req[c].len),
+        .req_dict_i   (1'b0),
+        .req_dict_addr_i('0),
+        .req_dict_len_i('0),
         .ar_take_i    (ar_hit[c]),
         .ar_addr_i    (araddr),
         .ar_len_i     (arlen),
@@ -378,6 +420,30 @@ module abz_dma_rd_formal
       assert (in_flight_q <= FlightW'(MaxRdOutstanding));
     end
   end
+`endif
+
+`ifdef FORMAL_DICT
+  // Check the dictionary client's own limit, and that a failed beat reports DICT_READ
+  always_comb begin
+    if (rst_ni) begin
+      assert (second_flight_q <= FlightW'(abz_dma_pkg::MaxDictRdOutstanding));
+    end
+    if (rst_ni && out_valid[1]) begin
+      assert ((out[1].err == ErrNone) || (out[1].err == ErrDictRead));
+    end
+  end
+
+`ifdef FORMAL_COVER
+  // Reach the limit, a failed dictionary and a whole one
+  always_comb begin
+    if (rst_ni) begin
+      cover (second_flight_q == FlightW'(abz_dma_pkg::MaxDictRdOutstanding));
+      cover (out_valid[1] && out[1].last && (out[1].err == ErrDictRead));
+      cover (out_valid[1] && out[1].last && (out[1].nbytes != '0) && (out[1].err == ErrNone)
+             && (open_jobs[1] == 2'd2));
+    end
+  end
+`endif
 `endif
 
 `ifdef FORMAL_DATA

@@ -15,6 +15,10 @@ module abz_dma_rd_job_track
     input  logic                req_take_i,
     input  addr_t               req_addr_i,
     input  len_t                req_len_i,
+    // dictionary read as a job of its own ahead of the request's buffer
+    input  logic                req_dict_i,
+    input  addr_t               req_dict_addr_i,
+    input  len_t                req_dict_len_i,
     // read bursts of the client's ID
     input  logic                ar_take_i,
     input  addr_t               ar_addr_i,
@@ -104,7 +108,7 @@ module abz_dma_rd_job_track
       out_off_q <= '0;
     end else begin
       if (req_take_i) begin
-        job_wr_q <= job_wr_q + 2'd1;
+        job_wr_q <= job_wr_q + (req_dict_i ? 2'd2 : 2'd1);
       end
       if (skip_empty) begin
         job_ar_q <= job_ar_q + 2'd1;
@@ -126,7 +130,12 @@ module abz_dma_rd_job_track
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_take_i) begin
+    if (req_take_i && req_dict_i) begin
+      job_addr_q[job_wr_q[0]]  <= pos_t'(req_dict_addr_i);
+      job_len_q[job_wr_q[0]]   <= JobLenW'(req_dict_len_i);
+      job_addr_q[!job_wr_q[0]] <= pos_t'(req_addr_i);
+      job_len_q[!job_wr_q[0]]  <= JobLenW'(req_len_i);
+    end else if (req_take_i) begin
       job_addr_q[job_wr_q[0]] <= pos_t'(req_addr_i);
       job_len_q[job_wr_q[0]]  <= JobLenW'(req_len_i);
     end

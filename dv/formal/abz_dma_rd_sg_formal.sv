@@ -44,6 +44,10 @@ module abz_dma_rd_sg_formal
   logic                  dsrc_valid;
   beat_t                 dsrc_beat;
   logic                  csrc_req_valid;
+  csrc_req_t             csrc_req;
+  logic                  ddict_req_ready;
+  logic                  ddict_valid;
+  beat_t                 ddict_beat;
   logic                  csrc_req_ready;
   logic                  csrc_valid;
   beat_t                 csrc_beat;
@@ -75,6 +79,8 @@ module abz_dma_rd_sg_formal
   assign cdst_walk_valid = req_valid_i && Walks;
   assign req_ready       = Walks ? cdst_walk_ready : csrc_req_ready;
   assign req_take        = req_valid_i && req_ready;
+  assign csrc_req.src    = req_i;
+  assign csrc_req.dict   = '0;
 
   abz_dma_rd #(
       .SqeRead   (1'b0),
@@ -91,7 +97,7 @@ module abz_dma_rd_sg_formal
       .sqe_o            (sqe_beat),
       .csrc_req_valid_i (csrc_req_valid),
       .csrc_req_ready_o (csrc_req_ready),
-      .csrc_req_i       (req_i),
+      .csrc_req_i       (csrc_req),
       .csrc_valid_o     (csrc_valid),
       .csrc_ready_i     (out_ready_i),
       .csrc_o           (csrc_beat),
@@ -101,6 +107,12 @@ module abz_dma_rd_sg_formal
       .dsrc_valid_o     (dsrc_valid),
       .dsrc_ready_i     (1'b1),
       .dsrc_o           (dsrc_beat),
+      .ddict_req_valid_i(1'b0),
+      .ddict_req_ready_o(ddict_req_ready),
+      .ddict_req_i      ('0),
+      .ddict_valid_o    (ddict_valid),
+      .ddict_ready_i    (1'b1),
+      .ddict_o          (ddict_beat),
       .cdst_walk_valid_i(cdst_walk_valid),
       .cdst_walk_ready_o(cdst_walk_ready),
       .cdst_walk_i      (req_i),

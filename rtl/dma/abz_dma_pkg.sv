@@ -4,13 +4,14 @@ package abz_dma_pkg;
 
   import abz_pkg::*;
 
-  localparam int unsigned NumRdClients = 7;
+  localparam int unsigned NumRdClients = 8;
   localparam int unsigned NumWrClients = 3;
   localparam int unsigned BeatOffW = $clog2(BeatBytes);
   localparam int unsigned BurstOffW = $clog2(BurstBytes);
   localparam int unsigned BurstBytesW = $clog2(BurstBytes + 1);
   localparam int unsigned BurstLenW = $clog2(BurstBeats);
   localparam int unsigned MaxWrOutstanding = 16;
+  localparam int unsigned MaxDictRdOutstanding = 8;
 
   // Burst request from a channel to the arbiter
   typedef struct packed {
@@ -24,6 +25,7 @@ package abz_dma_pkg;
     logic [BurstBytesW-1:0] bytes;
     logic                   job_end;
     logic                   term;
+    // a terminator's result, or the code that a failed beat of the burst reports
     err_e                   err;
   } rd_info_t;
 

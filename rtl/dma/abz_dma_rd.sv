@@ -9,6 +9,8 @@ module abz_dma_rd
     parameter int unsigned SrcDepth     = 64,
     parameter int unsigned SrcInfoDepth = 32,
     parameter int unsigned ListDepth    = 8,
+    parameter int unsigned DictDepth    = 32,
+    parameter int unsigned DictInfoDepth = 16,
     // Clients present, for a reduced build
     parameter bit          SqeRead      = 1'b1,
     parameter bit          DecompRead   = 1'b1,
@@ -29,7 +31,7 @@ module abz_dma_rd
     // compressor source
     input  logic                    csrc_req_valid_i,
     output logic                    csrc_req_ready_o,
-    input  buf_req_t                csrc_req_i,
+    input  csrc_req_t               csrc_req_i,
     output logic                    csrc_valid_o,
     input  logic                    csrc_ready_i,
     output beat_t                   csrc_o,
@@ -40,6 +42,13 @@ module abz_dma_rd
     output logic                    dsrc_valid_o,
     input  logic                    dsrc_ready_i,
     output beat_t                   dsrc_o,
+    // decompressor dictionary
+    input  logic                    ddict_req_valid_i,
+    output logic                    ddict_req_ready_o,
+    input  dict_ref_t               ddict_req_i,
+    output logic                    ddict_valid_o,
+    input  logic                    ddict_ready_i,
+    output beat_t                   ddict_o,
     // destination walks for the write engine
     input  logic                    cdst_walk_valid_i,
     output logic                    cdst_walk_ready_o,
@@ -89,6 +98,9 @@ module abz_dma_rd
   localparam logic [ClientIdxW-1:0] CliCompDstSg = ClientIdxW'(RdIdCompDstSg);
   localparam logic [ClientIdxW-1:0] CliDecSrcSg = ClientIdxW'(RdIdDecSrcSg);
   localparam logic [ClientIdxW-1:0] CliDecDstSg = ClientIdxW'(RdIdDecDstSg);
+  localparam logic [ClientIdxW-1:0] CliDecDict = ClientIdxW'(RdIdDecDict);
+  localparam int unsigned DictFlightW = $clog2(MaxDictRdOutstanding + 1);
+
   logic       [NumRdClients-1:0] ar_req;
   logic       [NumRdClients-1:0] ar_gnt;
   burst_req_t [NumRdClients-1:0] ar_burst;
@@ -96,6 +108,7 @@ module abz_dma_rd
   logic       [NumRdClients-1:0] client_idle;
   logic                          r_err;
   logic       [  ClientIdxW-1:0] r_idx;
+  logic       [ DictFlightW-1:0] dict_flight_q;
 
   assign r_idx = m_axi_rid_i[ClientIdxW-1:0];
 
@@ -124,6 +137,7 @@ module abz_dma_rd
         .ext_valid_i  (sqe_req_valid_i),
         .ext_ready_o  (sqe_req_ready_o),
         .ext_i        (sqe_ext),
+        .ext_dict_i   (1'b0),
         .abort_i      (1'b0),
         .ext_abandon_o(),
         .ar_req_o     (ar_req[CliSqe]),
@@ -160,7 +174,8 @@ module abz_dma_rd
       .rst_ni        (rst_ni),
       .req_valid_i   (csrc_req_valid_i),
       .req_ready_o   (csrc_req_ready_o),
-      .req_i         (csrc_req_i),
+      .req_i         (csrc_req_i.src),
+      .dict_i        (csrc_req_i.dict),
       .out_valid_o   (csrc_valid_o),
       .out_ready_i   (csrc_ready_i),
       .out_o         (csrc_o),
@@ -189,6 +204,7 @@ module abz_dma_rd
         .req_valid_i   (dsrc_req_valid_i),
         .req_ready_o   (dsrc_req_ready_o),
         .req_i         (dsrc_req_i),
+        .dict_i        ('0),
         .out_valid_o   (dsrc_valid_o),
         .out_ready_i   (dsrc_ready_i),
         .out_o         (dsrc_o),
@@ -205,15 +221,62 @@ module abz_dma_rd
         .data_idle_o   (client_idle[CliDecompSrc]),
         .list_idle_o   (client_idle[CliDecSrcSg])
     );
+
+    extent_t ddict_ext;
+    logic    ddict_ar_req;
+
+    assign ddict_ext.addr = ddict_req_i.addr;
+    assign ddict_ext.len  = len_t'(ddict_req_i.len);
+    assign ddict_ext.last = 1'b1;
+    assign ddict_ext.err  = ErrNone;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    // A dictionary is one extent, so it never has extents left to abandon
+    abz_dma_rd_chan #(
+        .DataDepth(DictDepth),
+        .InfoDepth(DictInfoDepth),
+        .ReadErr  (ErrDictRead)
+    ) u_ddict (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ext_valid_i  (ddict_req_valid_i),
+        .ext_ready_o  (ddict_req_ready_o),
+        .ext_i        (ddict_ext),
+        .ext_dict_i   (1'b1),
+        .abort_i      (1'b0),
+        .ext_abandon_o(),
+        .ar_req_o     (ddict_ar_req),
+        .ar_gnt_i     (ar_gnt[CliDecDict]),
+        .ar_o         (ar_burst[CliDecDict]),
+        .r_valid_i    (r_valid[CliDecDict]),
+        .r_err_i      (r_err),
+        .r_data_i     (m_axi_rdata_i),
+        .out_valid_o  (ddict_valid_o),
+        .out_ready_i  (ddict_ready_i),
+        .out_o        (ddict_o),
+        .idle_o       (client_idle[CliDecDict])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Hold the dictionary client to its own share of the reads in flight
+    assign ar_req[CliDecDict] = ddict_ar_req && (dict_flight_q < DictFlightW'(MaxDictRdOutstanding));
   end else begin : g_no_dsrc
     // Tie off the absent client
     logic unused_dsrc;
 
     assign unused_dsrc = ^{dsrc_req_valid_i, dsrc_req_i, dsrc_ready_i, ar_gnt[CliDecompSrc],
-                           ar_gnt[CliDecSrcSg], r_valid[CliDecompSrc], r_valid[CliDecSrcSg]};
+                           ar_gnt[CliDecSrcSg], r_valid[CliDecompSrc], r_valid[CliDecSrcSg],
+                           ddict_req_valid_i, ddict_req_i, ddict_ready_i, ar_gnt[CliDecDict],
+                           r_valid[CliDecDict], dict_flight_q};
     assign dsrc_req_ready_o = 1'b0;
     assign dsrc_valid_o = 1'b0;
     assign dsrc_o = '0;
+    assign ddict_req_ready_o = 1'b0;
+    assign ddict_valid_o = 1'b0;
+    assign ddict_o = '0;
+    assign ar_req[CliDecDict] = 1'b0;
+    assign ar_burst[CliDecDict] = '0;
+    assign client_idle[CliDecDict] = 1'b1;
     assign ar_req[CliDecompSrc] = 1'b0;
     assign ar_burst[CliDecompSrc] = '0;
     assign ar_req[CliDecSrcSg] = 1'b0;
@@ -296,10 +359,20 @@ module abz_dma_rd
   logic                          ar_load;
   logic       [  ClientIdxW-1:0] gnt_idx;
   logic       [NumRdClients-1:0] gnt_raw;
+  logic       [NumRdClients-1:0] arb_req;
   logic                          r_done;
 
+  // Drop the dictionary request while the compressor source asks, because a decompressor
+  // preload must not take reads from the compressor's 8 bytes a cycle
+  always_comb begin
+    arb_req = ar_req;
+    if (ar_req[CliCompSrc]) begin
+      arb_req[CliDecDict] = 1'b0;
+    end
+  end
+
   assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign ar_load = ar_free && (outstanding_q < OutstandingW'(MaxRdOutstanding)) && (ar_req != '0);
+  assign ar_load = ar_free && (outstanding_q < OutstandingW'(MaxRdOutstanding)) && (arb_req != '0);
   assign ar_gnt  = ar_load ? gnt_raw : '0;
   assign r_done  = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
 
@@ -308,7 +381,7 @@ module abz_dma_rd
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (ar_req),
+      .req_i    (arb_req),
       .advance_i(ar_load),
       .gnt_o    (gnt_raw),
       .gnt_idx_o(gnt_idx)
@@ -330,6 +403,16 @@ module abz_dma_rd
         ar_valid_q <= 1'b0;
       end
       outstanding_q <= outstanding_q + OutstandingW'(ar_load) - OutstandingW'(r_done);
+    end
+  end
+
+  // Count the dictionary client's bursts the same way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dict_flight_q <= '0;
+    end else begin
+      dict_flight_q <= dict_flight_q + DictFlightW'(ar_gnt[CliDecDict])
+                     - DictFlightW'(r_valid[CliDecDict] && m_axi_rlast_i);
     end
   end
 
@@ -371,6 +454,7 @@ module abz_dma_rd
   `ABZ_ASSERT_HANDSHAKE(SqeHold_A, sqe_valid_o, sqe_ready_i, sqe_o)
   `ABZ_ASSERT_HANDSHAKE(CsrcHold_A, csrc_valid_o, csrc_ready_i, csrc_o)
   `ABZ_ASSERT_HANDSHAKE(DsrcHold_A, dsrc_valid_o, dsrc_ready_i, dsrc_o)
+  `ABZ_ASSERT_HANDSHAKE(DdictHold_A, ddict_valid_o, ddict_ready_i, ddict_o)
   `ABZ_ASSERT_HANDSHAKE(CdstExtHold_A, cdst_ext_valid_o, cdst_ext_ready_i, cdst_ext_o)
   `ABZ_ASSERT_HANDSHAKE(DdstExtHold_A, ddst_ext_valid_o, ddst_ext_ready_i, ddst_ext_o)
   `ABZ_ASSERT(ArAligned_A, m_axi_arvalid_o |-> m_axi_araddr_o[BeatOffW-1:0] == '0)
@@ -383,10 +467,15 @@ module abz_dma_rd
       m_axi_arvalid_o |-> 3'(m_axi_araddr_o[BeatOffW+:BurstLenW]) + 3'(m_axi_arlen_o) < 3'(BurstBeats))
   `ABZ_ASSERT(ArIdKnown_A, m_axi_arvalid_o |-> m_axi_arid_o < AxiIdW'(NumRdClients))
   `ABZ_ASSERT(OutstandingMax_A, outstanding_q <= OutstandingW'(MaxRdOutstanding))
+  `ABZ_ASSERT(DictFlightMax_A, dict_flight_q <= DictFlightW'(MaxDictRdOutstanding))
+  `ABZ_ASSERT(DictLosesToCompSrc_A, ar_gnt[CliDecDict] |-> !ar_req[CliCompSrc])
   `ABZ_ASSERT(RIdKnown_A, m_axi_rvalid_i |-> m_axi_rid_i < AxiIdW'(NumRdClients))
   `ABZ_ASSERT(RExpected_A, m_axi_rvalid_i |-> outstanding_q != '0)
   `ABZ_ASSERT_KNOWN(ArValidKnown_A, m_axi_arvalid_o)
   `ABZ_ASSERT_KNOWN(RReadyKnown_A, m_axi_rready_o)
+
+  `ABZ_COVER(DictLostArbitration_C, ar_req[CliDecDict] && ar_gnt[CliCompSrc])
+  `ABZ_COVER(DictFlightFull_C, dict_flight_q == DictFlightW'(MaxDictRdOutstanding))
 
 `ifndef SYNTHESIS
   // Track accepted bursts per ID to check RLAST and the order of R beats

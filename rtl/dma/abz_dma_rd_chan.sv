@@ -14,6 +14,8 @@ module abz_dma_rd_chan
     input  logic                      ext_valid_i,
     output logic                      ext_ready_o,
     input  extent_t                   ext_i,
+    // failed beats of this extent report DICT_READ
+    input  logic                      ext_dict_i,
     input  logic                      abort_i,
     output logic                      ext_abandon_o,
     // burst requests
@@ -47,6 +49,7 @@ module abz_dma_rd_chan
   logic                       gen_last_q;
   logic                       gen_skip_q;
   logic                       gen_abort_q;
+  err_e                       gen_err_q;
   addr_t                      gen_addr_q;
   len_t                       gen_rem_q;
   logic     [    JobCntW-1:0] gen_jobs_q;
@@ -123,7 +126,7 @@ module abz_dma_rd_chan
       info_in.lo      = gen_addr_q[BeatOffW-1:0];
       info_in.bytes   = burst_bytes;
       info_in.job_end = gen_last_q && burst_final;
-      info_in.err     = ErrNone;
+      info_in.err     = gen_err_q;
     end
   end
 
@@ -139,6 +142,7 @@ module abz_dma_rd_chan
       gen_last_q   <= 1'b0;
       gen_skip_q   <= 1'b0;
       gen_abort_q  <= 1'b0;
+      gen_err_q    <= ReadErr;
       gen_addr_q   <= '0;
       gen_rem_q    <= '0;
       gen_jobs_q   <= '0;
@@ -158,6 +162,7 @@ module abz_dma_rd_chan
           gen_skip_q <= !ext_i.last;
         end else if (!ext_empty_end && (ext_i.len != '0)) begin
           gen_active_q <= 1'b1;
+          gen_err_q    <= ext_dict_i ? ErrDictRead : ReadErr;
           gen_addr_q   <= ext_i.addr;
           gen_rem_q    <= ext_i.len;
           gen_last_q   <= ext_i.last;
@@ -311,7 +316,7 @@ module abz_dma_rd_chan
     item_d.nbytes = item_bytes;
     item_d.last   = cur.job_end && burst_done;
     item_d.term   = 1'b0;
-    item_d.err    = beat.err ? ReadErr : ErrNone;
+    item_d.err    = beat.err ? cur.err : ErrNone;
     if (cur.term) begin
       item_d.nbytes = '0;
       item_d.last   = 1'b1;

@@ -13,6 +13,8 @@ module abz_dma_rd_src
     input  logic                      req_valid_i,
     output logic                      req_ready_o,
     input  buf_req_t                  req_i,
+    // dictionary read as its own stream ahead of the buffer, none when its length is 0
+    input  dict_ref_t                 dict_i,
     output logic                      out_valid_o,
     input  logic                      out_ready_i,
     output beat_t                     out_o,
@@ -39,18 +41,58 @@ module abz_dma_rd_src
   logic    ext_ready;
   extent_t ext;
   logic    ext_abandon;
+  logic    walk_req_valid;
+  logic    walk_ext_valid;
+  extent_t walk_ext;
+  logic    walk_busy_q;
+  logic    dict_sent_q;
+  logic    dict_valid;
+  extent_t dict_ext;
+  logic    chan_idle;
+
+  // Hand the dictionary to the channel as a job of one extent, and the buffer to the walker
+  // once the channel has it
+  assign dict_valid     = req_valid_i && (dict_i.len != '0) && !dict_sent_q && !walk_busy_q;
+  assign walk_req_valid = req_valid_i && ((dict_i.len == '0) || dict_sent_q);
+
+  assign dict_ext.addr  = dict_i.addr;
+  assign dict_ext.len   = len_t'(dict_i.len);
+  assign dict_ext.last  = 1'b1;
+  assign dict_ext.err   = ErrNone;
+
+  // Only the idle walker and the dictionary share the channel input, so they never meet
+  assign ext_valid      = dict_valid || walk_ext_valid;
+  assign ext            = dict_valid ? dict_ext : walk_ext;
+
+  // Follow the walker from its request to its last extent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q <= 1'b0;
+      dict_sent_q <= 1'b0;
+    end else begin
+      if (walk_req_valid && req_ready_o) begin
+        walk_busy_q <= 1'b1;
+        dict_sent_q <= 1'b0;
+      end else if (walk_ext_valid && ext_ready && walk_ext.last) begin
+        walk_busy_q <= 1'b0;
+      end
+      if (dict_valid && ext_ready) begin
+        dict_sent_q <= 1'b1;
+      end
+    end
+  end
 
   abz_dma_sg_walk #(
       .ListDepth(ListDepth)
   ) u_walk (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_valid_i(req_valid_i),
+      .req_valid_i(walk_req_valid),
       .req_ready_o(req_ready_o),
       .req_i      (req_i),
-      .ext_valid_o(ext_valid),
+      .ext_valid_o(walk_ext_valid),
       .ext_ready_i(ext_ready),
-      .ext_o      (ext),
+      .ext_o      (walk_ext),
       .stop_i     (ext_abandon),
       .ar_req_o   (list_ar_req_o),
       .ar_gnt_i   (list_ar_gnt_i),
@@ -71,6 +113,7 @@ module abz_dma_rd_src
       .ext_valid_i  (ext_valid),
       .ext_ready_o  (ext_ready),
       .ext_i        (ext),
+      .ext_dict_i   (dict_valid),
       .abort_i      (1'b0),
       .ext_abandon_o(ext_abandon),
       .ar_req_o     (data_ar_req_o),
@@ -82,10 +125,14 @@ module abz_dma_rd_src
       .out_valid_o  (out_valid_o),
       .out_ready_i  (out_ready_i),
       .out_o        (out_o),
-      .idle_o       (data_idle_o)
+      .idle_o       (chan_idle)
   );
+
+  assign data_idle_o = chan_idle && !dict_sent_q;
 
   `ABZ_ASSERT_HANDSHAKE(OutHold_A, out_valid_o, out_ready_i, out_o)
   `ABZ_ASSERT_HANDSHAKE(ExtHold_A, ext_valid, ext_ready, ext)
+  `ABZ_ASSERT(DictAlone_A, dict_valid |-> !walk_ext_valid)
+  `ABZ_ASSERT(ReqHold_A, req_valid_i && !req_ready_o |=> req_valid_i && $stable({req_i, dict_i}))
 
 endmodule

@@ -228,6 +228,7 @@ module abz_dma_sg_walk
       .ext_valid_i  (list_ext_valid),
       .ext_ready_o  (list_ext_ready),
       .ext_i        (list_ext),
+      .ext_dict_i   (1'b0),
       .abort_i      (list_abort),
       .ext_abandon_o(),
       .ar_req_o     (ar_req_o),

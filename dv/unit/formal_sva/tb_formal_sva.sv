@@ -370,15 +370,19 @@ module tb_formal_sva;
     end
   end
 
-  // Read engine with descriptor and source clients on plain buffers
+  // Read engine with descriptor, source and dictionary clients on plain buffers, the compressor
+  // source with a dictionary now and then
   localparam int unsigned MaxSrcLen = 3000;
 
-  logic     [         2:0] rd_req_valid;
-  logic     [         2:0] rd_req_ready;
-  buf_req_t [         2:0] rd_req;
-  logic     [         2:0] rd_out_valid;
-  logic     [         2:0] rd_out_ready;
-  beat_t    [         2:0] rd_out;
+  logic     [         3:0] rd_req_valid;
+  logic     [         3:0] rd_req_ready;
+  buf_req_t [         3:0] rd_req;
+  dict_ref_t               rd_dict;
+  csrc_req_t               rd_csrc_req;
+  dict_ref_t               rd_ddict_req;
+  logic     [         3:0] rd_out_valid;
+  logic     [         3:0] rd_out_ready;
+  beat_t    [         3:0] rd_out;
   logic     [         1:0] rd_walk_ready;
   logic     [         1:0] rd_ext_valid;
   extent_t  [         1:0] rd_ext;
@@ -408,7 +412,7 @@ module tb_formal_sva;
       .sqe_o            (rd_out[0]),
       .csrc_req_valid_i (rd_req_valid[1]),
       .csrc_req_ready_o (rd_req_ready[1]),
-      .csrc_req_i       (rd_req[1]),
+      .csrc_req_i       (rd_csrc_req),
       .csrc_valid_o     (rd_out_valid[1]),
       .csrc_ready_i     (rd_out_ready[1]),
       .csrc_o           (rd_out[1]),
@@ -418,6 +422,12 @@ module tb_formal_sva;
       .dsrc_valid_o     (rd_out_valid[2]),
       .dsrc_ready_i     (rd_out_ready[2]),
       .dsrc_o           (rd_out[2]),
+      .ddict_req_valid_i(rd_req_valid[3]),
+      .ddict_req_ready_o(rd_req_ready[3]),
+      .ddict_req_i      (rd_ddict_req),
+      .ddict_valid_o    (rd_out_valid[3]),
+      .ddict_ready_i    (rd_out_ready[3]),
+      .ddict_o          (rd_out[3]),
       .cdst_walk_valid_i(1'b0),
       .cdst_walk_ready_o(rd_walk_ready[0]),
       .cdst_walk_i      ('0),
@@ -446,8 +456,10 @@ module tb_formal_sva;
       .rd_idle_o        (rd_idle)
   );
 
-  logic        [        2:0] rd_open;
-  logic        [        2:0] rd_region;
+  logic        [        3:0] rd_open;
+  logic        [        3:0] rd_region;
+  logic        [        1:0] rd_left    [4];
+  int unsigned               rd_dicts;
   int unsigned               rd_streams;
   int unsigned               rd_bursts;
   logic        [ AxiIdW-1:0] ar_id_q    [$];
@@ -456,33 +468,56 @@ module tb_formal_sva;
   logic        [AxiLenW-1:0] r_beat;
   logic                      rd_fail_on;
 
+  assign rd_csrc_req.src    = rd_req[1];
+  assign rd_csrc_req.dict   = rd_dict;
+  assign rd_ddict_req.addr  = rd_req[3].addr;
+  assign rd_ddict_req.len   = DictLenW'(rd_req[3].len);
+
   // Request one buffer at a time per client and drain the streams. Alternate the address
   // region between jobs, so that a read left over from a failed job never falls in the next one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_req_valid <= '0;
       rd_streams   <= 0;
+      rd_dicts     <= 0;
       rd_req       <= '0;
+      rd_dict      <= '0;
       rd_out_ready <= '0;
       rd_open      <= '0;
       rd_region    <= '0;
+      rd_left      <= '{default: '0};
     end else begin
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < 4; c++) begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           rd_req_valid[c] <= 1'b0;
         end else if (!rd_req_valid[c] && !rd_open[c] && ($urandom_range(0, 15) == 0)) begin
           rd_open[c]         <= 1'b1;
+          rd_left[c]         <= 2'd1;
           rd_req_valid[c]    <= 1'b1;
           rd_req[c].tag      <= tag_t'($urandom);
           rd_req[c].addr     <= {rd_region[c], 20'($urandom_range(0, 65535))};
           rd_region[c]       <= !rd_region[c];
-          rd_req[c].len      <= (c == 0) ? len_t'(SqeBytes) : len_t'($urandom_range(0, MaxSrcLen));
+          rd_req[c].len      <= (c == 0) ? len_t'(SqeBytes)
+                              : (c == 3) ? len_t'($urandom_range(1, MaxSrcLen))
+                              : len_t'($urandom_range(0, MaxSrcLen));
           rd_req[c].sg       <= 1'b0;
           rd_req[c].sg_count <= '0;
+          if (c == 1) begin
+            rd_dict <= '0;
+            if ($urandom_range(0, 2) == 0) begin
+              rd_left[c]   <= 2'd2;
+              rd_dict.addr <= {rd_region[c], 20'($urandom_range(65536, 131071))};
+              rd_dict.len  <= DictLenW'($urandom_range(1, MaxSrcLen));
+              rd_dicts     <= rd_dicts + 1;
+            end
+          end
         end
         rd_out_ready[c] <= ($urandom_range(0, 3) != 0);
         if (rd_out_valid[c] && rd_out_ready[c] && rd_out[c].last) begin
-          rd_open[c] <= 1'b0;
+          rd_left[c] <= rd_left[c] - 2'd1;
+          if (rd_left[c] == 2'd1) begin
+            rd_open[c] <= 1'b0;
+          end
           rd_streams <= rd_streams + 1;
         end
       end
@@ -570,6 +605,13 @@ module tb_formal_sva;
   logic     [         1:0] sg_rresp;
   logic                    sg_rlast;
   logic                    sg_idle;
+  csrc_req_t               sg_csrc_req;
+  logic                    sg_ddict_req_ready;
+  logic                    sg_ddict_valid;
+  beat_t                   sg_ddict;
+
+  assign sg_csrc_req.src  = sg_req[0];
+  assign sg_csrc_req.dict = '0;
 
   abz_dma_rd #(
       .SqeRead   (1'b0),
@@ -585,7 +627,7 @@ module tb_formal_sva;
       .sqe_o            (sg_sqe),
       .csrc_req_valid_i (sg_req_valid[0]),
       .csrc_req_ready_o (sg_req_ready[0]),
-      .csrc_req_i       (sg_req[0]),
+      .csrc_req_i       (sg_csrc_req),
       .csrc_valid_o     (sg_out_valid),
       .csrc_ready_i     (sg_out_ready),
       .csrc_o           (sg_out),
@@ -595,6 +637,12 @@ module tb_formal_sva;
       .dsrc_valid_o     (sg_dsrc_valid),
       .dsrc_ready_i     (1'b1),
       .dsrc_o           (sg_dsrc),
+      .ddict_req_valid_i(1'b0),
+      .ddict_req_ready_o(sg_ddict_req_ready),
+      .ddict_req_i      ('0),
+      .ddict_valid_o    (sg_ddict_valid),
+      .ddict_ready_i    (1'b1),
+      .ddict_o          (sg_ddict),
       .cdst_walk_valid_i(sg_req_valid[1]),
       .cdst_walk_ready_o(sg_req_ready[1]),
       .cdst_walk_i      (sg_req[1]),
@@ -874,11 +922,13 @@ module tb_formal_sva;
     $display("formal_sva: fifo pops %0d, skid pops %0d, arbiter grants %0d", fifo_pops, skid_pops,
              arb_grants);
     $display("formal_sva: write jobs %0d, output beats %0d", wr_jobs, wr_beats);
-    $display("formal_sva: read streams %0d, read bursts %0d", rd_streams, rd_bursts);
+    $display("formal_sva: read streams %0d, read bursts %0d, source dictionaries %0d", rd_streams,
+             rd_bursts, rd_dicts);
     $display("formal_sva: SG streams %0d, SG walks %0d, short lists %0d, failed lists %0d",
              sg_streams, sg_walks, sg_short, sg_failed);
     if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
-        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (sg_streams < Cycles / 400)
+        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (rd_dicts < Cycles / 2000)
+        || (sg_streams < Cycles / 400)
         || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
