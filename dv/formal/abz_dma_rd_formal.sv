@@ -8,6 +8,7 @@ module abz_dma_rd_formal
     input logic           rst_ni,
     input logic           csrc_req_valid_i,
     input buf_req_t       csrc_req_i,
+    input dict_ref_t      csrc_dict_i,
     input logic           csrc_ready_i,
     input logic           dsrc_req_valid_i,
     input buf_req_t       dsrc_req_i,
@@ -81,8 +82,13 @@ module abz_dma_rd_formal
   assign client_id[0] = AxiIdW'(RdIdCompSrc);
   assign client_id[1] = SecondId;
 
+  // Give the compressor source a dictionary only while the dictionary client is in use
   assign csrc_req.src = req[0];
+`ifdef FORMAL_DICT
+  assign csrc_req.dict = csrc_dict_i;
+`else
   assign csrc_req.dict = '0;
+`endif
   assign ddict_req.addr = req[1].addr;
   assign ddict_req.len = DictLenW'(req[1].len);
 
@@ -263,9 +269,9 @@ module abz_dma_rd_formal
         .req_take_i   (req_take[c]),
         .req_addr_i   (req[c].addr),
         .req_len_i    (req[c].len),
-        .req_dict_i   (1'b0),
-        .req_dict_addr_i('0),
-        .req_dict_len_i('0),
+        .req_dict_i   ((c == 0) && (csrc_req.dict.len != '0)),
+        .req_dict_addr_i(csrc_req.dict.addr),
+        .req_dict_len_i(len_t'(csrc_req.dict.len)),
         .ar_take_i    (ar_hit[c]),
         .ar_addr_i    (araddr),
         .ar_len_i     (arlen),
@@ -324,7 +330,8 @@ module abz_dma_rd_formal
   always_ff @(posedge clk_i) begin
     if (init_q && $past(rst_ni)) begin
       if ($past(csrc_req_valid_i && !req_ready[0])) begin
-        assume (csrc_req_valid_i && (csrc_req_i == $past(csrc_req_i)));
+        assume (csrc_req_valid_i && (csrc_req_i == $past(csrc_req_i))
+                && (csrc_dict_i == $past(csrc_dict_i)));
       end
       if ($past(dsrc_req_valid_i && !req_ready[1])) begin
         assume (dsrc_req_valid_i && (dsrc_req_i == $past(dsrc_req_i)));
@@ -344,6 +351,12 @@ module abz_dma_rd_formal
       assume (!req[c].sg && (req[c].sg_count == '0));
       assume (req[c].addr[AxiAddrW-1:AddrUsedW] == '0);
       assume (req[c].len[LenW-1:LenUsedW] == '0);
+    end
+    assume (csrc_dict_i.addr[AxiAddrW-1:AddrUsedW] == '0);
+    assume (csrc_dict_i.len[DictLenW-1:LenUsedW] == '0);
+    // A request with a dictionary opens two jobs, which is all the tracker holds
+    if (csrc_dict_i.len != '0) begin
+      assume (!req_valid[0] || (open_jobs[0] == '0));
     end
   end
 

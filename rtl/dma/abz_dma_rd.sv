@@ -5,16 +5,16 @@ module abz_dma_rd
   import abz_dma_pkg::*;
 #(
     // Buffer beats of each client
-    parameter int unsigned SqeDepth     = 8,
-    parameter int unsigned SrcDepth     = 64,
-    parameter int unsigned SrcInfoDepth = 32,
-    parameter int unsigned ListDepth    = 8,
-    parameter int unsigned DictDepth    = 32,
+    parameter int unsigned SqeDepth      = 8,
+    parameter int unsigned SrcDepth      = 64,
+    parameter int unsigned SrcInfoDepth  = 32,
+    parameter int unsigned ListDepth     = 8,
+    parameter int unsigned DictDepth     = 32,
     parameter int unsigned DictInfoDepth = 16,
     // Clients present, for a reduced build
-    parameter bit          SqeRead      = 1'b1,
-    parameter bit          DecompRead   = 1'b1,
-    parameter bit          DstWalks     = 1'b1
+    parameter bit          SqeRead       = 1'b1,
+    parameter bit          DecompRead    = 1'b1,
+    parameter bit          DstWalks      = 1'b1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -259,7 +259,8 @@ module abz_dma_rd
     /* verilator lint_on PINCONNECTEMPTY */
 
     // Hold the dictionary client to its own share of the reads in flight
-    assign ar_req[CliDecDict] = ddict_ar_req && (dict_flight_q < DictFlightW'(MaxDictRdOutstanding));
+    assign ar_req[CliDecDict] = ddict_ar_req
+                             && (dict_flight_q < DictFlightW'(MaxDictRdOutstanding));
   end else begin : g_no_dsrc
     // Tie off the absent client
     logic unused_dsrc;

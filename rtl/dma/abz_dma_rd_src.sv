@@ -60,7 +60,8 @@ module abz_dma_rd_src
   assign dict_ext.last  = 1'b1;
   assign dict_ext.err   = ErrNone;
 
-  // Only the idle walker and the dictionary share the channel input, so they never meet
+  // The dictionary goes in only while the walker is idle, so the two never drive the channel
+  // together
   assign ext_valid      = dict_valid || walk_ext_valid;
   assign ext            = dict_valid ? dict_ext : walk_ext;
 

@@ -346,7 +346,8 @@ module tb_dma_rd;
       end
       return;
     end
-    for (addr_t beat = {s.addr[AxiAddrW-1:5], 5'd0}; beat < s.addr + addr_t'(s.len); beat += 32) begin
+    for (addr_t beat = {s.addr[AxiAddrW-1:5], 5'd0}; beat < s.addr + addr_t'(s.len);
+         beat += 32) begin
       if (failed_beats.exists(beat)) begin
         bytes = (beat > s.addr) ? int'(beat - s.addr) : 0;
         err   = s.dict ? ErrDictRead : ErrSrcRead;
@@ -384,8 +385,8 @@ module tb_dma_rd;
         break;
       end
       if (beat.data[8*b+:8] != mem_byte(addr, id)) begin
-        fail($sformatf("%s: stream %0d byte %0d is %02x, expected %02x", name, streams[client], pos + b,
-                       beat.data[8*b+:8], mem_byte(addr, id)));
+        fail($sformatf("%s: stream %0d byte %0d is %02x, expected %02x", name, streams[client],
+                       pos + b, beat.data[8*b+:8], mem_byte(addr, id)));
         break;
       end
     end
@@ -402,7 +403,8 @@ module tb_dma_rd;
     end
     stream_end(s, bytes, err);
     if ((pos != bytes) || (beat.err != err)) begin
-      fail($sformatf("%s: stream %0d (%s, %0d bytes at %h) ended after %0d bytes with %s, expected %0d with %s",
+      fail($sformatf({"%s: stream %0d (%s, %0d bytes at %h) ended after %0d bytes with %s, ",
+                      "expected %0d with %s"},
                      name, streams[client], s.dict ? "dictionary" : "source", s.len, s.addr, pos,
                      beat.err.name(), bytes, err.name()));
     end
@@ -634,6 +636,8 @@ module tb_dma_rd;
   longint unsigned rate_bytes;
   bit              rate_busy = 1'b0;
   int unsigned     starved = 0;
+  longint unsigned dict_start;
+  longint unsigned dict_cycles;
 
   always @(posedge clk_i) begin
     if (rst_ni && rate_busy) begin
@@ -682,6 +686,22 @@ module tb_dma_rd;
       end
     join
     wait_drained("rate");
+
+    // Time the dictionary client alone
+    fork
+      begin
+        wait (ddict_valid);
+        dict_start = cycle;
+      end
+      begin
+        for (int unsigned j = 0; j < RateJobs; j++) begin
+          send_ddict(DecompDictMax);
+        end
+      end
+    join
+    wait (expected[1].size() == 0);
+    dict_cycles = cycle - dict_start;
+    wait_drained("dictionary rate");
     rate_mode = 1'b0;
   endtask
 
@@ -698,20 +718,24 @@ module tb_dma_rd;
     random_phase("failing", RandomJobs);
     fail_per_mille = 0;
 
-    $display("dma_rd: %0d jobs of %0d bytes at 8 bytes a cycle, %0d-cycle memory, beside 32 KiB dictionaries",
-             RateJobs, RateSrcLen, RateLatency);
+    $display("dma_rd: %0d jobs of %0d bytes at 8 bytes a cycle, %0d-cycle memory, %s", RateJobs,
+             RateSrcLen, RateLatency, "beside 32 KiB dictionaries");
     rate_phase();
 
     $display("dma_rd: %0d source streams, %0d dictionary streams, %0d failed beats", streams[0],
              streams[1], failed_count);
     $display("dma_rd: %0d dictionaries failed, %0d sources delivered after a failed dictionary",
              dict_failed, src_after_dict_fail);
+    $display("dma_rd: dictionary client alone %0d bytes in %0d cycles (%0.2f bytes a cycle)",
+             RateJobs * DecompDictMax, dict_cycles,
+             real'(RateJobs * DecompDictMax) / real'(dict_cycles));
     $display("dma_rd: dictionary bursts in flight at most %0d, all bursts at most %0d",
              dict_flight_max, total_flight_max);
     $display("dma_rd: dictionary client lost the port to the compressor source in %0d cycles",
              lost_count);
-    $display("dma_rd: compressor source %0d bytes in %0d cycles (%0.2f bytes a cycle), %0d cycles starved",
-             rate_bytes, rate_cycles, real'(rate_bytes) / real'(rate_cycles), starved);
+    $display("dma_rd: compressor source %0d bytes in %0d cycles (%0.2f bytes a cycle), %s %0d",
+             rate_bytes, rate_cycles, real'(rate_bytes) / real'(rate_cycles), "cycles starved",
+             starved);
 
     if (dict_flight_max != 8) begin
       fail($sformatf("dictionary client reached %0d bursts in flight, not 8", dict_flight_max));
