@@ -447,9 +447,24 @@ module abz_dma_rd_formal
   end
 
 `ifdef FORMAL_COVER
-  // Reach the limit, a failed dictionary and a whole one
+  logic csrc_dict_open_q;
+
+  // Note a compressor source job with a dictionary until its source stream ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csrc_dict_open_q <= 1'b0;
+    end else if (req_take[0] && (csrc_dict_i.len != '0)) begin
+      csrc_dict_open_q <= 1'b1;
+    end else if (out_take[0] && out[0].last && (open_jobs[0] == 2'd1)) begin
+      csrc_dict_open_q <= 1'b0;
+    end
+  end
+
+  // Reach the limit, a failed dictionary, a whole one, and a source stream behind its dictionary
   always_comb begin
     if (rst_ni) begin
+      cover (csrc_dict_open_q && out_valid[0] && out[0].last && (out[0].nbytes != '0)
+             && (open_jobs[0] == 2'd1));
       cover (second_flight_q == FlightW'(abz_dma_pkg::MaxDictRdOutstanding));
       cover (out_valid[1] && out[1].last && (out[1].err == ErrDictRead));
       cover (out_valid[1] && out[1].last && (out[1].nbytes != '0) && (out[1].err == ErrNone)

@@ -1,8 +1,8 @@
 # Read engine with the decompressor's dictionary client in place of its source client, and
 # dictionaries ahead of the compressor source: bursts in buffer order (depth 10), job ends
 # (depth 12), delivered bytes (depth 12), the limit of 8 dictionary reads in flight (depth 22)
-# and burst shape with failed beats (depth 14), all bounded, with a cover run of the limit and
-# of a failed dictionary
+# and burst shape with failed beats (depth 14), all bounded, with a cover run of the limit, of a
+# failed dictionary and of a source stream behind its dictionary
 [tasks]
 bursts proofs
 ends proofs
