@@ -378,6 +378,156 @@ int abz_zlib_stage_inflate(int framing, int dst_cap, int *consumed) {
   return (int)stage_out_len;
 }
 
+/* Preset dictionary staged beside the input */
+static unsigned char *stage_dict;
+static size_t stage_dict_len;
+static size_t stage_dict_cap;
+
+void abz_zlib_dict_clear(void) {
+  stage_dict_len = 0;
+}
+
+/* Append the low count bytes of word to the dictionary, least significant byte first */
+int abz_zlib_dict_put8(long long word, int count) {
+  int k;
+
+  if (count < 0 || count > 8) {
+    return Z_MEM_ERROR;
+  }
+  if (stage_dict_len + (size_t)count > stage_dict_cap) {
+    size_t cap = stage_dict_cap ? stage_dict_cap : 65536;
+    unsigned char *grown;
+    while (cap < stage_dict_len + (size_t)count) {
+      cap *= 2;
+    }
+    grown = (unsigned char *)realloc(stage_dict, cap);
+    if (grown == NULL) {
+      return Z_MEM_ERROR;
+    }
+    stage_dict = grown;
+    stage_dict_cap = cap;
+  }
+  for (k = 0; k < count; k++) {
+    stage_dict[stage_dict_len++] = (unsigned char)((unsigned long long)word >> (8 * k));
+  }
+  return Z_OK;
+}
+
+int abz_zlib_stage_deflate_dict(int framing, int level) {
+  z_stream strm;
+  uLong bound;
+  int bits;
+  int rc;
+
+  bits = abz_window_bits(framing);
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (bits == 0) {
+    return Z_STREAM_ERROR;
+  }
+  memset(&strm, 0, sizeof(strm));
+  rc = deflateInit2(&strm, level, Z_DEFLATED, bits, 8, Z_DEFAULT_STRATEGY);
+  if (rc != Z_OK) {
+    return rc;
+  }
+
+  /* Set the dictionary before the first call; gzip refuses one with Z_STREAM_ERROR */
+  if (stage_dict_len != 0) {
+    rc = deflateSetDictionary(&strm, stage_dict, (uInt)stage_dict_len);
+    if (rc != Z_OK) {
+      deflateEnd(&strm);
+      return rc;
+    }
+  }
+
+  bound = deflateBound(&strm, (uLong)stage_in_len) + 64;
+  stage_out = (unsigned char *)malloc(bound);
+  if (stage_out == NULL) {
+    deflateEnd(&strm);
+    return Z_MEM_ERROR;
+  }
+  strm.next_in = stage_in;
+  strm.avail_in = (uInt)stage_in_len;
+  strm.next_out = stage_out;
+  strm.avail_out = (uInt)bound;
+  rc = deflate(&strm, Z_FINISH);
+  stage_out_len = strm.total_out;
+  deflateEnd(&strm);
+  if (rc != Z_STREAM_END) {
+    stage_out_len = 0;
+    return rc < 0 ? rc : Z_BUF_ERROR;
+  }
+  return (int)stage_out_len;
+}
+
+/* Returns 2 (Z_NEED_DICT) when a zlib stream asks for a dictionary and none is staged, and
+   Z_DATA_ERROR when the staged one does not match its DICTID. A staged dictionary that a zlib
+   stream does not ask for is unused, as in zlib. */
+int abz_zlib_stage_inflate_dict(int framing, int dst_cap, int *consumed) {
+  z_stream strm;
+  int bits;
+  int rc;
+
+  *consumed = 0;
+  bits = abz_window_bits(framing);
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (bits == 0 || dst_cap < 0) {
+    return Z_STREAM_ERROR;
+  }
+  stage_out = (unsigned char *)malloc((size_t)dst_cap + 1);
+  if (stage_out == NULL) {
+    return Z_MEM_ERROR;
+  }
+  memset(&strm, 0, sizeof(strm));
+  rc = inflateInit2(&strm, bits);
+  if (rc != Z_OK) {
+    return rc;
+  }
+
+  /* A raw stream takes the dictionary before the first call */
+  if (bits < 0 && stage_dict_len != 0) {
+    rc = inflateSetDictionary(&strm, stage_dict, (uInt)stage_dict_len);
+    if (rc != Z_OK) {
+      inflateEnd(&strm);
+      return rc;
+    }
+  }
+
+  strm.next_in = stage_in;
+  strm.avail_in = (uInt)stage_in_len;
+  strm.next_out = stage_out;
+  strm.avail_out = (uInt)dst_cap;
+  rc = inflate(&strm, Z_FINISH);
+
+  /* A zlib stream with FDICT stops after DICTID and takes the dictionary then. zlib leaves
+     total_in short of the header on that return, so the input pointer gives the count. */
+  if (rc == Z_NEED_DICT) {
+    if (stage_dict_len == 0) {
+      *consumed = (int)(strm.next_in - stage_in);
+      inflateEnd(&strm);
+      return Z_NEED_DICT;
+    }
+    rc = inflateSetDictionary(&strm, stage_dict, (uInt)stage_dict_len);
+    if (rc == Z_OK) {
+      rc = inflate(&strm, Z_FINISH);
+    }
+  }
+  *consumed = (int)(strm.next_in - stage_in);
+  stage_out_len = strm.total_out;
+  inflateEnd(&strm);
+  if (rc != Z_STREAM_END) {
+    stage_out_len = 0;
+    if (rc == Z_NEED_DICT || rc >= 0) {
+      return rc == Z_NEED_DICT ? Z_DATA_ERROR : Z_BUF_ERROR;
+    }
+    return rc;
+  }
+  return (int)stage_out_len;
+}
+
 int abz_zlib_stage_crc32(void) {
   return (int)(uint32_t)crc32(crc32(0L, Z_NULL, 0), stage_in, (uInt)stage_in_len);
 }

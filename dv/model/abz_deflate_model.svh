@@ -32,6 +32,7 @@ class abz_deflate_model;
   abz_block_info_t blocks[$];
   int unsigned crc32;
   int unsigned adler32;
+  int unsigned dict_adler32;
 
   // Block events over every job since construction, for coverage
   int unsigned events[string];
@@ -43,11 +44,16 @@ class abz_deflate_model;
   endfunction
 
   // Compress one job: match, then encode
-  function void compress(input byte unsigned data[], input int framing, ref byte unsigned out[$]);
+  function void compress(input byte unsigned data[], input int framing, ref byte unsigned out[$],
+                         input byte unsigned dict[] = {});
+    if (dict.size() > CompDictMax)
+      $error("abz_deflate_model: dictionary of %0d bytes is over %0d", dict.size(), CompDictMax);
+    if (dict.size() != 0 && framing == int'(FrameGzip))
+      $error("abz_deflate_model: gzip framing with a dictionary");
     toks.delete();
     block_ends.delete();
-    lz.run(data, toks, block_ends);
-    encode(data, toks, block_ends, framing, out);
+    lz.run(data, toks, block_ends, dict);
+    encode(data, toks, block_ends, framing, out, dict);
   endfunction
 
   protected function void note(string name);
@@ -80,7 +86,8 @@ class abz_deflate_model;
 
   // Encode given tokens and block ends into a framed stream
   function void encode(input byte unsigned data[], input abz_lz_tok_t tokens[$],
-                       input int unsigned ends[$], input int framing, ref byte unsigned out[$]);
+                       input int unsigned ends[$], input int framing, ref byte unsigned out[$],
+                       input byte unsigned dict[] = {});
     int unsigned tok_index = 0;
     int unsigned start = 0;
     int unsigned cuts          [$];
@@ -89,9 +96,14 @@ class abz_deflate_model;
     blocks.delete();
     crc32   = abz_checksum::crc32(data);
     adler32 = abz_checksum::adler32(data);
+    dict_adler32 = abz_checksum::adler32(dict);
 
-    // Write the framing header
-    if (framing == int'(FrameZlib)) begin
+    // Write the framing header, with FDICT and DICTID for a dictionary
+    if (framing == int'(FrameZlib) && dict.size() != 0) begin
+      writer.put_byte(8'h68);
+      writer.put_byte(8'h24);
+      for (int k = 3; k >= 0; k--) writer.put_byte(8'(dict_adler32 >> (8 * k)));
+    end else if (framing == int'(FrameZlib)) begin
       writer.put_byte(8'h68);
       writer.put_byte(8'h05);
     end else if (framing == int'(FrameGzip)) begin

@@ -12,8 +12,9 @@ class abz_lz_model;
   protected int unsigned way_gen[NumRows][HashWays];
   protected int unsigned job_gen = 0;
 
-  // Job being matched
-  protected byte unsigned src[];
+  // Job being matched, the dictionary ahead of the data in seq
+  protected byte unsigned seq[];
+  protected int unsigned origin;
   protected int unsigned n;
   protected int unsigned num_groups;
   protected int unsigned block_first_group;
@@ -68,9 +69,69 @@ class abz_lz_model;
     return starts_before(8 * (longint'(h) - 2)) >= cut_matches;
   endfunction
 
-  // Find matches and cut blocks
+  // Byte at position p, negative in the dictionary
+  protected function byte unsigned at(int unsigned p);
+    return seq[origin+p];
+  endfunction
+
+  // Hash the lanes of the group at base, from lane first, and claim one row per bank
+  protected function void claim_rows(
+      input int base, input int unsigned first, output int unsigned lane_bank[Lanes],
+      output int unsigned lane_row[Lanes], output int unsigned lane_tag[Lanes],
+      output bit lane_served[Lanes], output int unsigned bank_row[HashBanks],
+      output int bank_insert[HashBanks]);
+    bit bank_claimed[HashBanks];
+
+    foreach (bank_claimed[b]) begin
+      bank_claimed[b] = 0;
+      bank_row[b]     = 0;
+      bank_insert[b]  = -1;
+    end
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      int p = base + int'(i);
+      lane_bank[i]   = 0;
+      lane_row[i]    = 0;
+      lane_tag[i]    = 0;
+      lane_served[i] = 0;
+      if (i < first || longint'(p) + 4 > longint'(n)) continue;
+      hashed_positions++;
+      hash({at(p + 3), at(p + 2), at(p + 1), at(p)}, lane_bank[i], lane_row[i], lane_tag[i]);
+      if (!bank_claimed[lane_bank[i]]) begin
+        bank_claimed[lane_bank[i]] = 1;
+        bank_row[lane_bank[i]]     = lane_row[i];
+      end
+      lane_served[i] = (bank_row[lane_bank[i]] == lane_row[i]);
+      if (lane_served[i] && bank_insert[lane_bank[i]] >= 0) note("shared row");
+      if (lane_served[i]) begin
+        bank_insert[lane_bank[i]] = i;
+      end else begin
+        lost_positions++;
+        note("lost position");
+      end
+    end
+  endfunction
+
+  // Insert the highest served position of each row
+  protected function void insert_rows(input int base, input int unsigned bank_row[HashBanks],
+                                      input int bank_insert[HashBanks],
+                                      input int unsigned lane_tag[Lanes]);
+    foreach (bank_insert[b]) begin
+      int unsigned index;
+      if (bank_insert[b] < 0) continue;
+      index             = b * HashRows + bank_row[b];
+      way_pos[index][1] = way_pos[index][0];
+      way_tag[index][1] = way_tag[index][0];
+      way_gen[index][1] = way_gen[index][0];
+      way_pos[index][0] = 32'(16'(base + bank_insert[b]));
+      way_tag[index][0] = lane_tag[bank_insert[b]];
+      way_gen[index][0] = job_gen;
+    end
+  endfunction
+
+  // Find matches and cut blocks. A dictionary is primed ahead of the data: it ends at position
+  // -1, its groups are hashed and inserted as data groups are, and its pad lanes are idle.
   function void run(input byte unsigned data[], ref abz_lz_tok_t toks[$],
-                    ref int unsigned block_ends[$]);
+                    ref int unsigned block_ends[$], input byte unsigned dict[] = {});
     // Selection state carried between groups
     bit          open_valid = 0;
     int unsigned open_start = 0;
@@ -85,9 +146,15 @@ class abz_lz_model;
     int unsigned cursor = 0;
     bit          continuation    [];
 
+    int unsigned dict_groups = (dict.size() + Lanes - 1) / Lanes;
+    int unsigned pad = Lanes * dict_groups - dict.size();
+
     toks.delete();
     block_ends.delete();
-    src               = data;
+    origin = dict.size();
+    seq    = new[origin + data.size()];
+    foreach (dict[i]) seq[i] = dict[i];
+    foreach (data[i]) seq[origin+i] = data[i];
     n                 = data.size();
     num_groups        = (n == 0) ? 1 : (n + 7) / 8;
     block_first_group = 0;
@@ -100,6 +167,22 @@ class abz_lz_model;
     continuation        = new[num_groups + 2];
     foreach (continuation[i]) continuation[i] = 0;
 
+    // Prime the rows with the dictionary groups
+    for (int unsigned h = 0; h < dict_groups; h++) begin
+      int          base = -Lanes * int'(dict_groups - h);
+      int unsigned lane_bank  [    Lanes];
+      int unsigned lane_row   [    Lanes];
+      int unsigned lane_tag   [    Lanes];
+      bit          lane_served[    Lanes];
+      int unsigned bank_row   [HashBanks];
+      int          bank_insert[HashBanks];
+
+      claim_rows(base, (h == 0) ? pad : 0, lane_bank, lane_row, lane_tag, lane_served, bank_row,
+                 bank_insert);
+      insert_rows(base, bank_row, bank_insert, lane_tag);
+      if (trace_fd != 0) $fwrite(trace_fd, "G %0d dictionary\n", base / Lanes);
+    end
+
     for (int unsigned g = 0; g < num_groups; g++) begin
       int unsigned base = 8 * g;
       bit          end_after;
@@ -111,7 +194,6 @@ class abz_lz_model;
       int unsigned lane_row     [    Lanes];
       int unsigned lane_tag     [    Lanes];
       bit          lane_served  [    Lanes];
-      bit          bank_claimed [HashBanks];
       int unsigned bank_row     [HashBanks];
       int          bank_insert  [HashBanks];
 
@@ -126,29 +208,7 @@ class abz_lz_model;
       end
 
       // Claim one row per bank, lowest position first
-      foreach (bank_claimed[b]) begin
-        bank_claimed[b] = 0;
-        bank_insert[b]  = -1;
-      end
-      for (int unsigned i = 0; i < Lanes; i++) begin
-        int unsigned p = base + i;
-        lane_served[i] = 0;
-        if (p + 4 > n) continue;
-        hashed_positions++;
-        hash({data[p+3], data[p+2], data[p+1], data[p]}, lane_bank[i], lane_row[i], lane_tag[i]);
-        if (!bank_claimed[lane_bank[i]]) begin
-          bank_claimed[lane_bank[i]] = 1;
-          bank_row[lane_bank[i]]     = lane_row[i];
-        end
-        lane_served[i] = (bank_row[lane_bank[i]] == lane_row[i]);
-        if (lane_served[i] && bank_insert[lane_bank[i]] >= 0) note("shared row");
-        if (lane_served[i]) begin
-          bank_insert[lane_bank[i]] = i;
-        end else begin
-          lost_positions++;
-          note("lost position");
-        end
-      end
+      claim_rows(int'(base), 0, lane_bank, lane_row, lane_tag, lane_served, bank_row, bank_insert);
 
       // Look up candidates in the rows as left by earlier groups
       for (int unsigned i = 0; i <= Lanes; i++) begin
@@ -168,7 +228,7 @@ class abz_lz_model;
           if (d < 1 || d > MaxCandDist) continue;
           if (w == 1) note("candidate from way 1");
           cand_dist[i] = d;
-          while (p + cand_len[i] < limit && data[p-d+cand_len[i]] == data[p+cand_len[i]]) begin
+          while (p + cand_len[i] < limit && at(p - d + cand_len[i]) == at(p + cand_len[i])) begin
             cand_len[i]++;
           end
           break;
@@ -176,17 +236,7 @@ class abz_lz_model;
       end
 
       // Insert the highest served position of each row
-      foreach (bank_insert[b]) begin
-        int unsigned index;
-        if (bank_insert[b] < 0) continue;
-        index             = b * HashRows + bank_row[b];
-        way_pos[index][1] = way_pos[index][0];
-        way_tag[index][1] = way_tag[index][0];
-        way_gen[index][1] = way_gen[index][0];
-        way_pos[index][0] = 32'(16'(base + bank_insert[b]));
-        way_tag[index][0] = lane_tag[bank_insert[b]];
-        way_gen[index][0] = job_gen;
-      end
+      insert_rows(int'(base), bank_row, bank_insert, lane_tag);
 
       // Trace the candidate lengths
       if (trace_fd != 0) begin
@@ -200,7 +250,7 @@ class abz_lz_model;
       if (open_valid && open_next == g) begin
         int unsigned stop = (limit < open_start + MaxMatch) ? limit : open_start + MaxMatch;
         int unsigned k = 0;
-        while (base + k < stop && data[base+k-open_dist] == data[base+k]) k++;
+        while (base + k < stop && at(base + k - open_dist) == at(base + k)) k++;
         open_len += k;
         if (k == 16 && open_len < MaxMatch && !next_last) begin
           open_next = g + 2;
@@ -312,7 +362,8 @@ class abz_lz_model;
 
   // Check tokens against the limits every match finder output must meet
   static function void check_tokens(input byte unsigned data[], input abz_lz_tok_t tokens[$],
-                                    input int unsigned ends[$], ref string errors[$]);
+                                    input int unsigned ends[$], ref string errors[$],
+                                    input byte unsigned dict[] = {});
     int unsigned pos = 0;
     int unsigned block = 0;
     int unsigned block_matches = 0;
@@ -334,7 +385,7 @@ class abz_lz_model;
       end
       if (tok.len != 0) begin
         if (tok.len < MinMatch || tok.len > MaxMatch || tok.distance < 1
-            || tok.distance > MaxCandDist || tok.distance > tok.pos) begin
+            || tok.distance > MaxCandDist || tok.distance > tok.pos + dict.size()) begin
           errors.push_back(
               $sformatf("match at %0d has length %0d distance %0d", tok.pos, tok.len, tok.distance
               ));
@@ -346,7 +397,9 @@ class abz_lz_model;
           return;
         end
         for (int unsigned k = 0; k < tok.len; k++) begin
-          if (data[tok.pos+k] != data[tok.pos+k-tok.distance]) begin
+          longint from = longint'(tok.pos) + longint'(k) - longint'(tok.distance);
+          byte unsigned earlier = (from < 0) ? dict[dict.size()+from] : data[from];
+          if (data[tok.pos+k] != earlier) begin
             errors.push_back($sformatf("match at %0d differs at byte %0d", tok.pos, k));
             return;
           end

@@ -6,6 +6,7 @@ module tb_model;
   import abz_model_pkg::*;
 
   localparam real RatioTarget = 1.10;
+  localparam real DictRatioTarget = 1.10;
 
   // Match rule events that the corpus must reach
   localparam string RuleEvents[15] = '{
@@ -127,6 +128,64 @@ module tb_model;
     $display("zlib direct imports: 64 -> %0d bytes", clen);
   endtask
 
+  // Check the dictionary calls of the zlib bridge
+  task automatic check_zlib_dict();
+    byte unsigned dict  [];
+    byte unsigned wrong [];
+    byte unsigned none  [];
+    byte unsigned src   [];
+    byte unsigned stream[];
+    byte unsigned back  [];
+    int           clen;
+    int           dlen;
+    int           consumed;
+
+    dict = new[300];
+    foreach (dict[i]) dict[i] = 8'($urandom);
+    wrong = new[300] (dict);
+    wrong[7] ^= 8'h01;
+    none = new[0];
+    src  = new[2000];
+    foreach (src[i]) src[i] = (i % 3 == 0) ? 8'($urandom) : dict[(i*7)%300];
+
+    // Round trip in raw and zlib framing
+    for (int framing = 0; framing < 2; framing++) begin
+      clen = deflate_bytes_dict(framing, 1, dict, src, stream);
+      dlen = inflate_bytes_dict(framing, dict, stream, src.size(), back, consumed);
+      if (clen <= 0 || dlen != src.size() || consumed != clen || back != src)
+        fail($sformatf("zlib dictionary round trip framing %0d gave clen %0d dlen %0d", framing,
+                       clen, dlen));
+    end
+
+    // Keep the zlib stream for the error cases
+    clen = deflate_bytes_dict(ZlibFrameZlib, 1, dict, src, stream);
+    if (clen < 6 || stream[1][5] != 1'b1) fail("zlib stream with a dictionary lacks FDICT");
+    dlen = inflate_bytes_dict(ZlibFrameZlib, wrong, stream, src.size(), back, consumed);
+    if (dlen != ZlibDataError) fail($sformatf("wrong dictionary gave %0d", dlen));
+    dlen = inflate_bytes_dict(ZlibFrameZlib, none, stream, src.size(), back, consumed);
+    if (dlen != ZlibDataError) fail($sformatf("empty dictionary on FDICT gave %0d", dlen));
+    zlib_stage_in(stream);
+    abz_zlib_dict_clear();
+    dlen = abz_zlib_stage_inflate_dict(ZlibFrameZlib, src.size(), consumed);
+    if (dlen != ZlibNeedDict || consumed != 6)
+      fail($sformatf("no staged dictionary gave %0d after %0d bytes", dlen, consumed));
+
+    // A zlib stream without FDICT ignores the dictionary
+    clen = deflate_bytes(ZlibFrameZlib, 1, src, stream);
+    dlen = inflate_bytes_dict(ZlibFrameZlib, wrong, stream, src.size(), back, consumed);
+    if (dlen != src.size() || back != src) fail("dictionary given to a stream without FDICT");
+
+    // An empty dictionary gives the calls without one
+    clen = deflate_bytes_dict(ZlibFrameRaw, 1, none, src, stream);
+    dlen = inflate_bytes(ZlibFrameRaw, stream, src.size(), back, consumed);
+    if (dlen != src.size() || back != src) fail("empty dictionary deflate");
+
+    // gzip has no dictionary
+    clen = deflate_bytes_dict(ZlibFrameGzip, 1, dict, src, stream);
+    if (clen != ZlibStreamError) fail($sformatf("gzip with a dictionary gave %0d", clen));
+    $display("zlib dictionary calls checked");
+  endtask
+
   // Compare bytes against a hex string
   function automatic string to_hex(input byte unsigned data[$]);
     string text = "";
@@ -210,6 +269,128 @@ module tb_model;
         || !groups[1].starts[0].valid || groups[1].starts[0].len != 24 || !groups[3].job_last)
       fail("32 equal bytes gave wrong groups");
     $display("match rule checked");
+  endtask
+
+  // Compress one job with a dictionary, inflate it with zlib and check the tokens and header
+  task automatic run_dict_job(abz_deflate_model model, string name, input byte unsigned dict[],
+                              input byte unsigned data[], input int framing,
+                              output byte unsigned stream[]);
+    byte unsigned out         [$];
+    byte unsigned back        [];
+    string        token_errors[$];
+    int           produced;
+    int           consumed;
+    int unsigned  dict_id;
+
+    model.compress(data, framing, out, dict);
+    stream = out;
+    abz_lz_model::check_tokens(data, model.toks, model.block_ends, token_errors, dict);
+    foreach (token_errors[i]) fail($sformatf("%s: %s", name, token_errors[i]));
+
+    // Check the header against FDICT and DICTID
+    dict_id = abz_checksum::adler32(dict);
+    if (framing == ZlibFrameZlib) begin
+      if (stream.size() < 6 || stream[0] != 8'h68 || stream[1] != 8'h24
+          || {stream[2], stream[3], stream[4], stream[5]} != dict_id)
+        fail($sformatf("%s: zlib header %s, DICTID %08h", name,
+                       to_hex(out[0:(out.size() < 6) ? out.size() - 1 : 5]), dict_id));
+    end
+
+    // Inflate with zlib and the same dictionary
+    produced = inflate_bytes_dict(framing, dict, stream, data.size() + 1, back, consumed);
+    if (produced != data.size() || consumed != stream.size() || back != data)
+      fail($sformatf("%s: zlib inflate with the dictionary returned %0d consumed %0d of %0d",
+                     name, produced, consumed, stream.size()));
+  endtask
+
+  // Count the data bytes that matches of one distance cover
+  function automatic int unsigned covered_at(abz_deflate_model model, int unsigned distance);
+    int unsigned bytes = 0;
+    foreach (model.toks[i]) if (model.toks[i].len != 0 && model.toks[i].distance == distance)
+      bytes += model.toks[i].len;
+    return bytes;
+  endfunction
+
+  // Check dictionary jobs of chosen lengths, the empty source and the window limit
+  task automatic check_dict_jobs(abz_deflate_model model);
+    int unsigned  lengths[12] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 16383, 16384};
+    int           jobs = 0;
+    byte unsigned stream[];
+
+    foreach (lengths[l]) begin
+      for (int framing = 0; framing < 2; framing++) begin
+        byte unsigned dict [];
+        byte unsigned noise[];
+        byte unsigned mixed[];
+
+        dict = new[lengths[l]];
+        foreach (dict[i]) dict[i] = 8'($urandom);
+
+        // Incompressible data
+        noise = new[4096];
+        foreach (noise[i]) noise[i] = 8'($urandom);
+        run_dict_job(model, $sformatf("dictionary %0d, noise, framing %0d", dict.size(), framing),
+                     dict, noise, framing, stream);
+
+        // Data that starts with the dictionary's tail and copies pieces of it
+        mixed = new[3000];
+        foreach (mixed[i]) begin
+          if (i < 40) mixed[i] = dict[(dict.size() - 40 + i) % dict.size()];
+          else if ((i / 50) % 2 == 0) mixed[i] = dict[(i * 13) % dict.size()];
+          else mixed[i] = 8'($urandom);
+        end
+        run_dict_job(model, $sformatf("dictionary %0d, copies, framing %0d", dict.size(), framing),
+                     dict, mixed, framing, stream);
+        if (dict.size() >= 40 && model.toks[0].len < 40 - 8)
+          fail($sformatf("dictionary %0d: the dictionary's tail gave a first token of length %0d",
+                         dict.size(), model.toks[0].len));
+        jobs += 2;
+      end
+    end
+
+    // An empty source still gives the final block and the trailer
+    foreach (lengths[l]) begin
+      for (int framing = 0; framing < 2; framing++) begin
+        byte unsigned dict[];
+        byte unsigned none[];
+        byte unsigned stream[];
+        string        expected;
+
+        dict = new[lengths[l]];
+        foreach (dict[i]) dict[i] = 8'($urandom);
+        none = new[0];
+        run_dict_job(model, $sformatf("dictionary %0d, empty source, framing %0d", dict.size(),
+                                      framing), dict, none, framing, stream);
+        expected = (framing == ZlibFrameRaw) ? "0300" :
+            $sformatf("6824%08h030000000001", abz_checksum::adler32(dict));
+        if (to_hex(stream) != expected)
+          fail($sformatf("dictionary %0d, empty source, framing %0d gave %s, expected %s",
+                         dict.size(), framing, to_hex(stream), expected));
+        jobs++;
+      end
+    end
+
+    // A repeat of the dictionary at distance 16,384 is found and one at 16,385 is not
+    for (int framing = 0; framing < 2; framing++) begin
+      byte unsigned dict[];
+      byte unsigned data[];
+
+      dict = new[16384];
+      foreach (dict[i]) dict[i] = 8'($urandom);
+      data = new[8192];
+      foreach (data[i]) data[i] = dict[i];
+      run_dict_job(model, $sformatf("repeat at 16,384, framing %0d", framing), dict, data, framing, stream);
+      if (covered_at(model, 16384) < data.size() - 64)
+        fail($sformatf("repeat at 16,384: %0d of %0d bytes matched", covered_at(model, 16384),
+                       data.size()));
+      data[0] = 8'($urandom);
+      for (int i = 1; i < data.size(); i++) data[i] = dict[i-1];
+      run_dict_job(model, $sformatf("repeat at 16,385, framing %0d", framing), dict, data, framing, stream);
+      if (model.lz.match_count != 0)
+        fail($sformatf("repeat at 16,385: %0d matches", model.lz.match_count));
+      jobs += 2;
+    end
+    $display("%0d dictionary jobs checked", jobs);
   endtask
 
   // Read the whole of a file
@@ -507,6 +688,84 @@ module tb_model;
     end
   endtask
 
+  // Compress 4 KiB pieces of whole corpus files with the 16 KiB before each as the dictionary
+  task automatic run_dict_corpus(abz_deflate_model model, string dir);
+    int     fd;
+    string  line;
+    longint model_bytes = 0;
+    longint zlib_bytes = 0;
+    longint source_bytes = 0;
+    int     pieces = 0;
+    real    ratio;
+
+    fd = $fopen({dir, "/manifest.txt"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no corpus manifest in %s", dir));
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      string        name;
+      string        cut;
+      string        kind;
+      int           size;
+      int unsigned  crc;
+      int           zlib_size;
+      byte unsigned data[];
+      longint       file_model = 0;
+      longint       file_zlib = 0;
+      int           file_pieces = 0;
+
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %s %s %h %d", name, size, cut, kind, crc, zlib_size) != 6) begin
+        fail($sformatf("cannot parse manifest line '%s'", line));
+        continue;
+      end
+      if (cut != "whole" || size < 16384 + 4096) continue;
+      if (!read_file({dir, "/", name}, data) || data.size() != size) begin
+        fail($sformatf("cannot read %s with %0d bytes", name, size));
+        continue;
+      end
+
+      // Take every whole 4 KiB piece from 16 KiB on
+      for (int base = 16384; base + 4096 <= size; base += 4096) begin
+        byte unsigned dict    [];
+        byte unsigned piece   [];
+        byte unsigned zlib_out[];
+        byte unsigned stream  [];
+        int           framing = pieces % 2;
+        int           zlib_len;
+
+        dict  = new[16384];
+        piece = new[4096];
+        foreach (dict[i]) dict[i] = data[base-16384+i];
+        foreach (piece[i]) piece[i] = data[base+i];
+        run_dict_job(model, $sformatf("%s at %0d", name, base), dict, piece, framing, stream);
+        zlib_len = deflate_bytes_dict(framing, 1, dict, piece, zlib_out);
+        if (zlib_len <= 0) fail($sformatf("%s at %0d: zlib deflate returned %0d", name, base,
+                                          zlib_len));
+        file_model += longint'(stream.size());
+        file_zlib += longint'(zlib_len);
+        source_bytes += 4096;
+        file_pieces++;
+        pieces++;
+      end
+      $display("%-48s %3d pieces -> %7d (zlib-1 %7d, %5.3f) with dictionary", name, file_pieces,
+               file_model, file_zlib, real'(file_model) / real'(file_zlib));
+      model_bytes += file_model;
+      zlib_bytes += file_zlib;
+    end
+    $fclose(fd);
+    if (pieces == 0) begin
+      fail("no corpus file holds a 4 KiB piece after 16 KiB");
+      return;
+    end
+    ratio = real'(model_bytes) / real'(zlib_bytes);
+    $display("RATIO model / zlib level 1 over %0d 4 KiB pieces with 16 KiB dictionaries: %0d / %0d = %0.4f (target %0.2f) %s",
+             pieces, model_bytes, zlib_bytes, ratio, DictRatioTarget,
+             (ratio <= DictRatioTarget) ? "PASS" : "FAIL");
+    if (ratio > DictRatioTarget) fail("compression ratio target with dictionaries missed");
+  endtask
+
   initial begin
     abz_deflate_model  model;
     abz_stream_checker inspector;
@@ -531,9 +790,15 @@ module tb_model;
     run_random(model, inspector, 60);
     check_verdicts(inspector, 400);
 
+
     // Run the corpus
     if (!$value$plusargs("corpus=%s", corpus)) fail("no +corpus=<folder> given");
     else run_corpus(model, inspector, corpus);
+
+    // Check jobs with dictionaries after the corpus, so its rule events are its own
+    check_zlib_dict();
+    check_dict_jobs(model);
+    if (corpus != "") run_dict_corpus(model, corpus);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
