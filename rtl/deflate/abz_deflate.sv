@@ -41,6 +41,10 @@ module abz_deflate
   localparam int unsigned SumDepth = 8;
   localparam int unsigned SumCntW = $clog2(SumDepth + 1);
   localparam int unsigned SumDelay = 2;
+  // More jobs than this never lie between the match finder's input and the encoder's flush, so a
+  // job is never held back for want of room
+  localparam int unsigned DictDepth = 16;
+  localparam int unsigned DictCntW = $clog2(DictDepth + 1);
 
   // Send each job to the match finder and the token buffer together
   logic                           lz_job_valid;
@@ -50,9 +54,10 @@ module abz_deflate
   logic                           jq_ready;
   cjob_t                          jq_data;
   logic  [$clog2(JobDepth+1)-1:0] jq_count;
+  logic                           dict_room;
 
-  assign job_ready_o  = lz_job_ready && jq_in_ready;
-  assign lz_job_valid = job_valid_i && jq_in_ready;
+  assign job_ready_o  = lz_job_ready && jq_in_ready && dict_room;
+  assign lz_job_valid = job_valid_i && jq_in_ready && dict_room;
 
   abz_fifo #(
       .T    (cjob_t),
@@ -60,7 +65,7 @@ module abz_deflate
   ) u_job_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (job_valid_i && lz_job_ready),
+      .in_valid_i (job_valid_i && lz_job_ready && dict_room),
       .in_ready_o (jq_in_ready),
       .in_data_i  (job_i),
       .out_valid_o(jq_valid),
@@ -70,27 +75,33 @@ module abz_deflate
   );
 
   // Match finder
-  logic      grp_valid;
-  logic      grp_ready;
-  lz_group_t grp;
-  logic      tb_grp_ready;
+  logic             grp_valid;
+  logic             grp_ready;
+  lz_group_t        grp;
+  logic             tb_grp_ready;
+  logic             dict_sum_valid;
+  logic             dict_sum_used;
+  logic      [31:0] dict_sum;
 
   abz_lz_match u_lz_match (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_valid_i   (lz_job_valid),
-      .job_ready_o   (lz_job_ready),
-      .job_i         (job_i),
-      .src_valid_i   (src_valid_i),
-      .src_ready_o   (src_ready_o),
-      .src_i         (src_i),
-      .grp_valid_o   (grp_valid),
-      .grp_ready_i   (grp_ready),
-      .grp_o         (grp),
-      .win_ecc_inj_i (win_ecc_inj_i),
-      .hash_ecc_inj_i(hash_ecc_inj_i),
-      .win_ecc_evt_o (win_ecc_evt_o),
-      .hash_ecc_evt_o(hash_ecc_evt_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (lz_job_valid),
+      .job_ready_o     (lz_job_ready),
+      .job_i           (job_i),
+      .src_valid_i     (src_valid_i),
+      .src_ready_o     (src_ready_o),
+      .src_i           (src_i),
+      .grp_valid_o     (grp_valid),
+      .grp_ready_i     (grp_ready),
+      .grp_o           (grp),
+      .dict_sum_valid_o(dict_sum_valid),
+      .dict_sum_used_o (dict_sum_used),
+      .dict_sum_o      (dict_sum),
+      .win_ecc_inj_i   (win_ecc_inj_i),
+      .hash_ecc_inj_i  (hash_ecc_inj_i),
+      .win_ecc_evt_o   (win_ecc_evt_o),
+      .hash_ecc_evt_o  (hash_ecc_evt_o)
   );
 
   // Source checksums on the group stream
@@ -166,6 +177,43 @@ module abz_deflate
       .out_ready_i(sum_ready),
       .out_data_o (sum),
       .count_o    (sum_count)
+  );
+
+  // Dictionary sums wait here for the encoder's job header. The match finder reports one for
+  // every job once its dictionary is in, so each job is taken only with an entry kept for it.
+  logic                     dict_in_ready;
+  logic                     dict_valid;
+  logic                     dict_ready;
+  dict_sum_t                dict_in;
+  dict_sum_t                dict_head;
+  logic      [DictCntW-1:0] dict_count;
+  logic      [DictCntW-1:0] dict_owed_q;
+
+  assign dict_in   = '{used: dict_sum_used, adler32: dict_sum};
+  assign dict_room = (dict_count + dict_owed_q) < DictCntW'(DictDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dict_owed_q <= '0;
+    end else begin
+      dict_owed_q <= dict_owed_q + DictCntW'(job_valid_i && job_ready_o)
+                   - DictCntW'(dict_sum_valid);
+    end
+  end
+
+  abz_fifo #(
+      .T    (dict_sum_t),
+      .Depth(DictDepth)
+  ) u_dict_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dict_sum_valid),
+      .in_ready_o (dict_in_ready),
+      .in_data_i  (dict_in),
+      .out_valid_o(dict_valid),
+      .out_ready_i(dict_ready),
+      .out_data_o (dict_head),
+      .count_o    (dict_count)
   );
 
   // Token buffer
@@ -271,6 +319,9 @@ module abz_deflate
       .sum_valid_i      (sum_valid),
       .sum_ready_o      (sum_ready),
       .sum_i            (sum),
+      .dict_valid_i     (dict_valid),
+      .dict_ready_o     (dict_ready),
+      .dict_i           (dict_head),
       .out_valid_o      (out_valid_o),
       .out_ready_i      (out_ready_i),
       .out_o            (out_o),
@@ -290,5 +341,9 @@ module abz_deflate
   `ABZ_ASSERT(SumRoom_A, sum_dly_q[1] |-> sum_in_ready)
   `ABZ_ASSERT(SumAtJobEnd_A, sum_ready |-> sum_valid)
   `ABZ_ASSERT(JobForkTogether_A, job_valid_i && job_ready_o |-> lz_job_ready && jq_in_ready)
+  `ABZ_ASSERT(DictRoom_A, dict_sum_valid |-> dict_in_ready)
+  `ABZ_ASSERT(DictOwed_A, dict_sum_valid |-> dict_owed_q != '0)
+  `ABZ_ASSERT(DictAtFlush_A, dict_ready |-> dict_valid)
+  `ABZ_ASSERT(DictNeverHolds_A, job_valid_i && lz_job_ready && jq_in_ready |-> dict_room)
 
 endmodule

@@ -36,6 +36,11 @@ module abz_enc
     output logic     sum_ready_o,
     input  job_sum_t sum_i,
 
+    // Dictionary of each job
+    input  logic      dict_valid_i,
+    output logic      dict_ready_o,
+    input  dict_sum_t dict_i,
+
     // Compressed stream and job results
     output logic      out_valid_o,
     input  logic      out_ready_i,
@@ -229,6 +234,9 @@ module abz_enc
       .sum_valid_i      (sum_valid_i),
       .sum_ready_o      (sum_ready_o),
       .sum_i            (sum_i),
+      .dict_valid_i     (dict_valid_i),
+      .dict_ready_o     (dict_ready_o),
+      .dict_i           (dict_i),
       .flush_push_o     (flush_push),
       .flush_room_i     (flush_room),
       .flush_o          (flush_info),

@@ -35,6 +35,11 @@ module abz_enc_ctrl
     output logic     sum_ready_o,
     input  job_sum_t sum_i,
 
+    // Dictionary of each job
+    input  logic      dict_valid_i,
+    output logic      dict_ready_o,
+    input  dict_sum_t dict_i,
+
     // Job ends to the packer
     output logic        flush_push_o,
     input  logic        flush_room_i,
@@ -264,11 +269,20 @@ module abz_enc_ctrl
         if (info.blk.framing == FrameGzip) begin
           item.data  = BitsItemW'(GzipHeader);
           item.nbits = PackBitsW'(80);
+        end else if (dict_i.used) begin
+          item.data = BitsItemW'({
+            dict_i.adler32[7:0],
+            dict_i.adler32[15:8],
+            dict_i.adler32[23:16],
+            dict_i.adler32[31:24],
+            ZlibDictHeader
+          });
+          item.nbits = PackBitsW'(48);
         end else begin
           item.data  = BitsItemW'(ZlibHeader);
           item.nbits = PackBitsW'(16);
         end
-        if (issue_ok_i) begin
+        if (issue_ok_i && dict_valid_i) begin
           issue   = 1'b1;
           state_d = StChoose;
         end
@@ -433,7 +447,7 @@ module abz_enc_ctrl
         flush_o.tag    = info.blk.tag;
         flush_o.err    = info.blk.err;
         flush_o.totals = sum_i;
-        if (issue_ok_i && sum_valid_i && flush_room_i) begin
+        if (issue_ok_i && sum_valid_i && dict_valid_i && flush_room_i) begin
           issue        = 1'b1;
           flush_push_o = 1'b1;
           sum_pop      = 1'b1;
@@ -446,6 +460,7 @@ module abz_enc_ctrl
   end
 
   assign sum_ready_o     = sum_pop;
+  assign dict_ready_o    = sum_pop;
   assign issue_o         = issue;
   assign release_valid_o = release_blk;
   assign release_bank_o  = bank_q;

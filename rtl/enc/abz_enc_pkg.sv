@@ -48,6 +48,7 @@ package abz_enc_pkg;
 
   // Framing constants, first byte in the low bits
   localparam logic [15:0] ZlibHeader = 16'h0568;
+  localparam logic [15:0] ZlibDictHeader = 16'h2468;
   localparam logic [79:0] GzipHeader = 80'hff04_0000_0000_0008_8b1f;
 
   // Match as kept in the match ring
@@ -74,6 +75,12 @@ package abz_enc_pkg;
     logic [31:0] adler32;
     len_t        bytes_consumed;
   } job_sum_t;
+
+  // Dictionary of each job, for the zlib header
+  typedef struct packed {
+    logic        used;
+    logic [31:0] adler32;
+  } dict_sum_t;
 
   // Length symbol, index from 257
   typedef struct packed {

@@ -35,6 +35,7 @@ module abz_lz_hash
 
   logic       [(Lanes+3)*8-1:0] span;
   logic       [      LaneW+1:0] avail;
+  logic       [      Lanes-1:0] live_lanes;
   lane_hash_t [      Lanes-1:0] hash_d;
   lane_hash_t [      Lanes-1:0] hash_q;
   logic       [      Lanes-1:0] served;
@@ -43,6 +44,7 @@ module abz_lz_hash
   assign span = {next_ctl_i.bytes[23:0], hash_ctl_i.bytes};
   assign avail = (LaneW + 2)'(hash_ctl_i.nbytes)
                + (hash_ctl_i.last ? '0 : (LaneW + 2)'(next_ctl_i.nbytes));
+  assign live_lanes = {Lanes{1'b1}} << hash_ctl_i.pad;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_hash
     logic [        31:0] word;
@@ -52,7 +54,8 @@ module abz_lz_hash
     assign upper = HashBits'((word * HashMult) >> (32 - HashBits));
 
     assign hash_d[lane].eligible = hash_ctl_i.valid && (hash_ctl_i.err == ErrNone)
-                                 && ((LaneW + 2)'(lane + 4) <= avail);
+                                 && ((LaneW + 2)'(lane + 4) <= avail)
+                                 && live_lanes[lane];
     assign hash_d[lane].bank = upper[HashTagW+RowBits+:BankBits];
     assign hash_d[lane].row = upper[HashTagW+:RowBits];
     assign hash_d[lane].tag = upper[HashTagW-1:0] ^ word[31-:HashTagW];

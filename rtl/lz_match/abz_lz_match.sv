@@ -11,24 +11,27 @@ module abz_lz_match
     parameter int unsigned TableRows  = HashRows,
     parameter int unsigned WindowSize = WindowBytes
 ) (
-    input  logic      clk_i,
+    input  logic             clk_i,
     // Flops take the reset asynchronously and the assertions through disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic      rst_ni,
+    input  logic             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic      job_valid_i,
-    output logic      job_ready_o,
-    input  cjob_t     job_i,
-    input  logic      src_valid_i,
-    output logic      src_ready_o,
-    input  beat_t     src_i,
-    output logic      grp_valid_o,
-    input  logic      grp_ready_i,
-    output lz_group_t grp_o,
-    input  ecc_inj_t  win_ecc_inj_i,
-    input  ecc_inj_t  hash_ecc_inj_i,
-    output ecc_evt_t  win_ecc_evt_o,
-    output ecc_evt_t  hash_ecc_evt_o
+    input  logic             job_valid_i,
+    output logic             job_ready_o,
+    input  cjob_t            job_i,
+    input  logic             src_valid_i,
+    output logic             src_ready_o,
+    input  beat_t            src_i,
+    output logic             grp_valid_o,
+    input  logic             grp_ready_i,
+    output lz_group_t        grp_o,
+    output logic             dict_sum_valid_o,
+    output logic             dict_sum_used_o,
+    output logic      [31:0] dict_sum_o,
+    input  ecc_inj_t         win_ecc_inj_i,
+    input  ecc_inj_t         hash_ecc_inj_i,
+    output ecc_evt_t         win_ecc_evt_o,
+    output ecc_evt_t         hash_ecc_evt_o
 );
 
   `include "abz_assert.svh"
@@ -45,6 +48,7 @@ module abz_lz_match
   logic                        out_ok;
   logic       [  SlotBits-1:0] slot_q;
   logic       [  SlotBits-1:0] job_base_q;
+  logic       [  SlotBits-1:0] first_base;
   lane_req_t  [     Lanes-1:0] lane_req;
   bank_req_t  [TableBanks-1:0] bank_req;
   lane_cand_t [     Lanes-1:0] cand;
@@ -60,17 +64,20 @@ module abz_lz_match
   logic                        grp_space;
 
   abz_lz_unpack u_unpack (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_valid_i(job_valid_i),
-      .job_ready_o(job_ready_o),
-      .job_i      (job_i),
-      .src_valid_i(src_valid_i),
-      .src_ready_o(src_ready_o),
-      .src_i      (src_i),
-      .grp_valid_o(unp_valid),
-      .grp_ready_i(adv),
-      .grp_o      (unp_grp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (job_valid_i),
+      .job_ready_o     (job_ready_o),
+      .job_i           (job_i),
+      .src_valid_i     (src_valid_i),
+      .src_ready_o     (src_ready_o),
+      .src_i           (src_i),
+      .grp_valid_o     (unp_valid),
+      .grp_ready_i     (adv),
+      .grp_o           (unp_grp),
+      .dict_sum_valid_o(dict_sum_valid_o),
+      .dict_sum_used_o (dict_sum_used_o),
+      .dict_sum_o      (dict_sum_o)
   );
 
   // Advance every stage together; a mid-job group only moves once its successor is here
@@ -78,11 +85,13 @@ module abz_lz_match
   assign out_ok = !ctl_q[StOut].valid || grp_space;
   assign adv    = in_ok && out_ok;
 
-  // Give each group its window slot and its job's first slot
+  // Give each group its window slot and the slot of its job's position 0, which follows the
+  // dictionary groups
   always_comb begin
+    first_base  = slot_q - SlotBits'(unp_grp.gidx);
     in_grp      = unp_valid ? unp_grp : '0;
     in_grp.slot = SlotW'(slot_q);
-    in_grp.base = SlotW'(unp_grp.first ? slot_q : job_base_q);
+    in_grp.base = SlotW'(unp_grp.first ? first_base : job_base_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,7 +109,7 @@ module abz_lz_match
       if (unp_valid) begin
         slot_q <= slot_q + 1'b1;
         if (unp_grp.first) begin
-          job_base_q <= slot_q;
+          job_base_q <= first_base;
         end
       end
     end
@@ -189,14 +198,21 @@ module abz_lz_match
   );
 
 `ifndef SYNTHESIS
-  // Track each job's output position for the start checks
+  // Track each job's output position and dictionary length for the start checks
   logic [LenW-1:0] out_pos_q;
+  logic [LenW-1:0] tag_dict_len[NumTags];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_pos_q <= '0;
     end else if (grp_valid_o && grp_ready_i) begin
       out_pos_q <= grp_o.job_last ? '0 : out_pos_q + LenW'(grp_o.nbytes);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && job_ready_o) begin
+      tag_dict_len[job_i.tag] <= LenW'(job_i.dict.len);
     end
   end
 
@@ -210,9 +226,9 @@ module abz_lz_match
     `ABZ_ASSERT(StartDist_A,
                 grp_valid_o && start.valid |-> start.distance != '0
                                                           && start.distance <= MatchDistW'(WindowSize))
-    `ABZ_ASSERT(
-        StartInJob_A,
-        grp_valid_o && start.valid |-> LenW'(start.distance) <= out_pos_q + LenW'(start.lane))
+    `ABZ_ASSERT(StartInJob_A,
+                grp_valid_o && start.valid |-> LenW'(start.distance)
+                                       <= out_pos_q + LenW'(start.lane) + tag_dict_len[grp_o.tag])
     `ABZ_ASSERT(StartNotLiteral_A, grp_valid_o && start.valid |-> !grp_o.lit_mask[start.lane])
   end
 `endif

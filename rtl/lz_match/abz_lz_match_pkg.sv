@@ -55,10 +55,14 @@ package abz_lz_match_pkg;
 
   localparam int unsigned NumStages = 9;
 
-  // Group control carried down the pipeline
+  // Group control carried down the pipeline. The first group of a job may be a dictionary group,
+  // and head marks the job's first group that is selected.
   typedef struct packed {
     logic                 valid;
     logic                 first;
+    logic                 head;
+    logic                 dict;
+    logic [LaneW-1:0]     pad;
     logic                 last;
     logic [JobSeqW-1:0]   job;
     tag_t                 tag;

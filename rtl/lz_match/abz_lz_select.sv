@@ -87,7 +87,7 @@ module abz_lz_select
   logic                      walk_en;
 
   // Cut a block at the job end, at 64 KiB, or when the matches three groups back near the limit
-  assign blk_grp = cmp_ctl_i.first ? '0 : blk_grp_q;
+  assign blk_grp = cmp_ctl_i.head ? '0 : blk_grp_q;
   assign cmp_cut_o = cmp_ctl_i.last || (blk_grp == BlkGrpW'(BlockGroups - 1))
                    || ((blk_grp >= BlkGrpW'(3)) && (match_cnt_q >= MatchCntW'(CutMatches)));
 
@@ -96,14 +96,14 @@ module abz_lz_select
       blk_grp_q <= '0;
       sel_cut_q <= 1'b0;
     end else if (adv_i) begin
-      if (cmp_ctl_i.valid) begin
+      if (cmp_ctl_i.valid && !cmp_ctl_i.dict) begin
         blk_grp_q <= cmp_cut_o ? '0 : blk_grp + 1'b1;
       end
       sel_cut_q <= cmp_ctl_i.valid && cmp_cut_o;
     end
   end
 
-  assign sel_dead = sel_ctl_i.valid && dead_q && (sel_ctl_i.job == dead_job_q);
+  assign sel_dead = sel_ctl_i.valid && (sel_ctl_i.dict || dead_q && (sel_ctl_i.job == dead_job_q));
   assign sel_fail = sel_ctl_i.valid && !sel_dead && ((sel_ctl_i.err != ErrNone) || ecc_err_i);
   assign sel_live = sel_ctl_i.valid && !sel_dead && !sel_fail;
   assign next_cut = sel_cut_q || cmp_cut_o;
@@ -152,7 +152,7 @@ module abz_lz_select
     out_d.cut  = sel_cut_q;
     out_d.dead = sel_dead || !sel_ctl_i.valid;
 
-    if (sel_ctl_i.first) begin
+    if (sel_ctl_i.head) begin
       open_d.valid = 1'b0;
       walk_from    = '0;
     end
@@ -160,14 +160,14 @@ module abz_lz_select
     if (sel_fail) begin
       out_d.fail = 1'b1;
       out_d.err  = (sel_ctl_i.err != ErrNone) ? sel_ctl_i.err : ErrEccUncorr;
-      if (open_q.valid && !sel_ctl_i.first) begin
+      if (open_q.valid && !sel_ctl_i.head) begin
         len_push_o   = 1'b1;
         len_o        = open_q.len;
         open_d.valid = 1'b0;
       end
       defer_take = defer_here;
     end else if (sel_live) begin
-      if (open_q.valid && !sel_ctl_i.first) begin
+      if (open_q.valid && !sel_ctl_i.head) begin
         if (open_q.cont_now) begin
           if ((cont_len == CmpLenW'(CmpBytes)) && (grown < MatchLenW'(MaxMatch)) && !next_cut) begin
             open_d.len      = grown;
@@ -375,16 +375,35 @@ module abz_lz_select
   end
 
   `ABZ_ASSERT(DeferMidBlock_A,
-              out_q.defer.valid && out_ctl_i.valid |-> sel_ctl_i.valid && !sel_ctl_i.first)
+              out_q.defer.valid && out_ctl_i.valid |-> sel_ctl_i.valid && !sel_ctl_i.head)
   `ABZ_ASSERT(ContOnlyWhenOpen_A,
-              sel_live && open_q.valid && open_q.cont_now && !sel_ctl_i.first |-> cont_i)
+              sel_live && open_q.valid && open_q.cont_now && !sel_ctl_i.head |-> cont_i)
   `ABZ_ASSERT(StartsFit_A, grp_push_o |-> $countones(out_q.start)
                            + 32'(defer_take) <= MaxMatchStarts)
   `ABZ_ASSERT(BlockMatches_A, match_cnt_q <= MatchCntW'(BlockMaxTokens))
   `ABZ_ASSERT(NothingOpenAtCut_A, sel_live && sel_cut_q |-> !open_d.valid && !out_d.defer.valid)
   `ABZ_ASSERT(NoContinuationAtCut_A, cont_d.valid |-> !next_cut)
+  `ABZ_ASSERT(DictNotPushed_A, sel_ctl_i.valid && sel_ctl_i.dict |-> out_d.dead && !len_push_o)
   `ABZ_ASSERT(
       PushedLength_A,
       len_push_o && adv_i |-> len_o >= MatchLenW'(MinMatch) && len_o <= MatchLenW'(MaxMatch))
+
+`ifndef SYNTHESIS
+  // Flag a pushed match whose candidate lies in the job's dictionary
+  logic into_dict;
+
+  always_comb begin
+    into_dict = 1'b0;
+    for (int slot = 0; slot < MaxMatchStarts; slot++) begin
+      if (grp_o.starts[slot].valid
+          && (LenW'(grp_o.starts[slot].distance) > LenW'({out_ctl_i.gidx, grp_o.starts[slot].lane})))
+      begin
+        into_dict = 1'b1;
+      end
+    end
+  end
+
+  `ABZ_COVER(MatchIntoDict_C, grp_push_o && into_dict)
+`endif
 
 endmodule

@@ -4,20 +4,23 @@ module abz_lz_unpack
   import abz_pkg::*;
   import abz_lz_match_pkg::*;
 (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  logic    job_valid_i,
-    output logic    job_ready_o,
-    // Only the tag is taken from the job; the source stream marks the job end
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           job_valid_i,
+    output logic           job_ready_o,
+    // Only the tag and the dictionary length are taken from the job
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cjob_t   job_i,
+    input  cjob_t          job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    src_valid_i,
-    output logic    src_ready_o,
-    input  beat_t   src_i,
-    output logic    grp_valid_o,
-    input  logic    grp_ready_i,
-    output lz_ctl_t grp_o
+    input  logic           src_valid_i,
+    output logic           src_ready_o,
+    input  beat_t          src_i,
+    output logic           grp_valid_o,
+    input  logic           grp_ready_i,
+    output lz_ctl_t        grp_o,
+    output logic           dict_sum_valid_o,
+    output logic           dict_sum_used_o,
+    output logic    [31:0] dict_sum_o
 );
 
   `include "abz_assert.svh"
@@ -26,16 +29,24 @@ module abz_lz_unpack
   localparam int unsigned Slots = 2;
   localparam int unsigned GroupsPerBeat = BeatBytes / Lanes;
   localparam int unsigned GrpSelW = $clog2(GroupsPerBeat);
+  localparam int unsigned SumDelay = 2;
 
   typedef struct packed {
-    beat_t              beat;
-    tag_t               tag;
-    logic [JobSeqW-1:0] job;
+    beat_t                beat;
+    tag_t                 tag;
+    logic [JobSeqW-1:0]   job;
+    logic                 dict;
+    logic [LaneW-1:0]     pad;
+    logic [GroupIdxW-1:0] lead;
   } slot_t;
 
   logic                  job_active_q;
   tag_t                  job_tag_q;
   logic  [  JobSeqW-1:0] job_seq_q;
+  logic                  in_dict_q;
+  logic                  in_drop_q;
+  logic  [    LaneW-1:0] job_pad_q;
+  logic  [GroupIdxW-1:0] job_lead_q;
   // Keep both beats in flops, because the head and the beat behind it are read every cycle
   slot_t                 slot_q       [Slots];
   slot_t                 slot_d       [Slots];
@@ -43,9 +54,11 @@ module abz_lz_unpack
   logic  [          1:0] count_mid;
   logic  [  GrpSelW-1:0] grp_sel_q;
   logic                  grp_first_q;
+  logic                  grp_head_q;
   logic  [GroupIdxW-1:0] gidx_q;
   logic                  job_take;
   logic                  src_take;
+  logic                  src_keep;
   logic                  grp_take;
   logic                  pop_one;
   logic                  pop_two;
@@ -59,25 +72,46 @@ module abz_lz_unpack
   logic                  head_done;
   logic                  grp_last;
   logic                  absorb_next;
+  logic                  head_dict;
+  logic  [  Lanes*8-1:0] group_bytes;
+  logic  [  Lanes*8-1:0] dict_prev_q;
+  logic  [2*Lanes*8-1:0] dict_span;
 
-  // Accept one job, then its beats up to the last
+  // Accept one job, then its dictionary beats and its source beats, each up to its last
   assign job_ready_o = !job_active_q;
-  assign job_take    = job_valid_i && job_ready_o;
+  assign job_take = job_valid_i && job_ready_o;
   assign src_ready_o = job_active_q && (count_q < 2'(Slots));
-  assign src_take    = src_valid_i && src_ready_o;
+  assign src_take = src_valid_i && src_ready_o;
+
+  // Drop the source after a failed dictionary, and an empty last dictionary beat, at the input
+  assign src_keep = src_take && !in_drop_q
+                 && !(in_dict_q && src_i.last && (src_i.nbytes == '0) && (src_i.err == ErrNone));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_active_q <= 1'b0;
       job_tag_q    <= '0;
       job_seq_q    <= '0;
+      in_dict_q    <= 1'b0;
+      in_drop_q    <= 1'b0;
+      job_pad_q    <= '0;
+      job_lead_q   <= '0;
     end else begin
       if (job_take) begin
         job_active_q <= 1'b1;
         job_tag_q    <= job_i.tag;
         job_seq_q    <= job_seq_q + 1'b1;
+        in_dict_q    <= (job_i.dict.len != '0);
+        in_drop_q    <= 1'b0;
+        job_pad_q    <= LaneW'(-job_i.dict.len);
+        job_lead_q   <= '0 - ((GroupIdxW'(job_i.dict.len) + GroupIdxW'(Lanes - 1)) >> LaneW);
       end else if (src_take && src_i.last) begin
-        job_active_q <= 1'b0;
+        if (in_dict_q) begin
+          in_dict_q <= 1'b0;
+          in_drop_q <= (src_i.err != ErrNone);
+        end else begin
+          job_active_q <= 1'b0;
+        end
       end
     end
   end
@@ -85,6 +119,7 @@ module abz_lz_unpack
   // Cut the head beat into groups
   assign head_valid = (count_q != '0);
   assign head = slot_q[0].beat;
+  assign head_dict = slot_q[0].dict;
   assign offset = BeatCntW'({grp_sel_q, {LaneW{1'b0}}});
   assign has_bytes = (head.nbytes > offset);
   assign remain = head.nbytes - offset;
@@ -92,7 +127,7 @@ module abz_lz_unpack
   assign grp_bytes  = (head.err != ErrNone || !has_bytes) ? '0
                     : ends_here ? (LaneW + 1)'(remain) : (LaneW + 1)'(Lanes);
 
-  // Hold the fourth group of a full beat until the next beat shows whether it ends the job
+  // Hold the fourth group of a full source beat until the next beat shows whether it ends the job
   always_comb begin
     grp_valid_o = 1'b0;
     grp_last    = 1'b0;
@@ -105,35 +140,43 @@ module abz_lz_unpack
         head_done   = 1'b1;
       end else if (head.last) begin
         grp_valid_o = 1'b1;
-        grp_last    = ends_here;
-        head_done   = grp_last;
-      end else if (grp_sel_q != GrpSelW'(GroupsPerBeat - 1)) begin
+        grp_last    = ends_here && !head_dict;
+        head_done   = ends_here;
+      end else if (head_dict || (grp_sel_q != GrpSelW'(GroupsPerBeat - 1))) begin
         grp_valid_o = 1'b1;
+        head_done   = (grp_sel_q == GrpSelW'(GroupsPerBeat - 1));
       end else if (count_q == 2'd2) begin
         grp_valid_o = 1'b1;
         head_done = 1'b1;
         absorb_next = slot_q[1].beat.last && (slot_q[1].beat.nbytes == '0)
-                    && (slot_q[1].beat.err == ErrNone);
+                    && (slot_q[1].beat.err == ErrNone) && !slot_q[1].dict;
         grp_last = absorb_next;
       end
     end
   end
 
-  assign grp_take = grp_valid_o && grp_ready_i;
-  assign pop_one  = grp_take && head_done && !absorb_next;
-  assign pop_two  = grp_take && head_done && absorb_next;
+  assign grp_take    = grp_valid_o && grp_ready_i;
+  assign pop_one     = grp_take && head_done && !absorb_next;
+  assign pop_two     = grp_take && head_done && absorb_next;
+
+  // Align the dictionary to its end: each group takes the pad lanes' bytes from the one before
+  assign group_bytes = head.data[grp_sel_q*Lanes*8+:Lanes*8];
+  assign dict_span   = {group_bytes, grp_first_q ? '0 : dict_prev_q};
 
   always_comb begin
     grp_o        = '0;
     grp_o.valid  = grp_valid_o;
     grp_o.first  = grp_first_q;
+    grp_o.head   = grp_head_q && !(head_dict && head.err == ErrNone);
+    grp_o.dict   = head_dict && (head.err == ErrNone);
+    grp_o.pad    = (grp_o.dict && grp_first_q) ? slot_q[0].pad : '0;
     grp_o.last   = grp_last;
     grp_o.job    = slot_q[0].job;
     grp_o.tag    = slot_q[0].tag;
     grp_o.err    = head.err;
-    grp_o.bytes  = head.data[grp_sel_q*Lanes*8+:Lanes*8];
-    grp_o.nbytes = grp_bytes;
-    grp_o.gidx   = grp_first_q ? '0 : gidx_q;
+    grp_o.bytes  = grp_o.dict ? dict_span[(Lanes-32'(slot_q[0].pad))*8+:Lanes*8] : group_bytes;
+    grp_o.nbytes = grp_o.dict ? (LaneW + 1)'(Lanes) : grp_bytes;
+    grp_o.gidx   = !grp_first_q ? gidx_q : head_dict ? slot_q[0].lead : '0;
   end
 
   // Shift the slots on a pop and fill behind
@@ -146,8 +189,15 @@ module abz_lz_unpack
       slot_d[0] = slot_q[1];
       count_mid = count_q - 2'd1;
     end
-    if (src_take) begin
-      slot_d[count_mid[0]] = '{beat: src_i, tag: job_tag_q, job: job_seq_q};
+    if (src_keep) begin
+      slot_d[count_mid[0]] = '{
+          beat: src_i,
+          tag: job_tag_q,
+          job: job_seq_q,
+          dict: in_dict_q,
+          pad: job_pad_q,
+          lead: job_lead_q
+      };
     end
   end
 
@@ -156,13 +206,19 @@ module abz_lz_unpack
       count_q     <= '0;
       grp_sel_q   <= '0;
       grp_first_q <= 1'b1;
+      grp_head_q  <= 1'b1;
       gidx_q      <= '0;
+      dict_prev_q <= '0;
     end else begin
-      count_q <= count_mid + 2'(src_take);
+      count_q <= count_mid + 2'(src_keep);
       if (grp_take) begin
         grp_sel_q   <= head_done ? '0 : grp_sel_q + 1'b1;
         grp_first_q <= grp_last;
+        grp_head_q  <= grp_last || (grp_head_q && grp_o.dict);
         gidx_q      <= grp_o.gidx + 1'b1;
+        if (grp_o.dict) begin
+          dict_prev_q <= group_bytes;
+        end
       end
     end
   end
@@ -171,13 +227,49 @@ module abz_lz_unpack
     slot_q <= slot_d;
   end
 
+  // Sum the dictionary bytes as they arrive, before they are aligned
+  logic                dict_sum_take;
+  logic [SumDelay-1:0] sum_dly_q;
+  logic [SumDelay-1:0] sum_used_q;
+
+  assign dict_sum_take = grp_take && grp_head_q && !grp_o.dict;
+
+  abz_adler32 u_dict_adler (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (grp_take && grp_o.dict && grp_first_q),
+      .valid_i  (grp_take && grp_o.dict),
+      .data_i   (group_bytes),
+      .nbytes_i (4'(grp_bytes)),
+      .adler32_o(dict_sum_o)
+  );
+
+  // Report the sum of every job once its head group is in, after the Adler-32 latency
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_dly_q  <= '0;
+      sum_used_q <= '0;
+    end else begin
+      sum_dly_q  <= {sum_dly_q[0], dict_sum_take};
+      sum_used_q <= {sum_used_q[0], !grp_first_q || head_dict};
+    end
+  end
+
+  assign dict_sum_valid_o = sum_dly_q[SumDelay-1];
+  assign dict_sum_used_o  = sum_used_q[SumDelay-1];
+
   `ABZ_ASSERT(CountInRange_A, count_q <= 2'(Slots))
   `ABZ_ASSERT(
       FullBeats_A,
       head_valid && !head.last && head.err == ErrNone |-> head.nbytes == BeatCntW'(BeatBytes))
   `ABZ_ASSERT(NoOrphanEmptyBeat_A,
-              head_valid && head.last && head.nbytes == '0 && head.err == ErrNone |-> grp_first_q)
+              head_valid && head.last && head.nbytes == '0 && head.err == ErrNone |-> grp_head_q)
+  `ABZ_ASSERT(
+      DictEndsInLane7_A,
+      grp_valid_o && grp_o.head && !grp_first_q && grp_o.err == ErrNone |-> grp_o.gidx == '0)
+  `ABZ_ASSERT(DictNeverLast_A, grp_valid_o && grp_o.dict |-> !grp_o.last)
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
   `ABZ_ASSERT_KNOWN(GrpValidKnown_A, grp_valid_o)
+  `ABZ_COVER(DictPadLanes_C, grp_take && grp_o.dict && grp_first_q && grp_o.pad != '0)
 
 endmodule

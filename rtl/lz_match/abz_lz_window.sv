@@ -103,7 +103,8 @@ module abz_lz_window
     end
   end
 
-  // Bound each compare by the block or job end and, for a continuation, by 258 bytes
+  // Bound each compare by the block or job end and, for a continuation, by 258 bytes. A
+  // dictionary group compares nothing, so none of its window words is used.
   assign span = cmp_cut_i ? (LaneW + 2)'(cmp_ctl_i.nbytes)
               : (LaneW + 2)'(Lanes) + (LaneW + 2)'(wrd_ctl_i.nbytes);
 
@@ -113,7 +114,7 @@ module abz_lz_window
       if (lane == 0 && cmp_cont_q && (MatchLenW'(limit[lane]) > cmp_rem_q)) begin
         limit[lane] = CmpLenW'(cmp_rem_q);
       end
-      if (!cmp_ctl_i.valid || (cmp_ctl_i.err != ErrNone)) begin
+      if (!cmp_ctl_i.valid || (cmp_ctl_i.err != ErrNone) || cmp_ctl_i.dict) begin
         limit[lane] = '0;
       end
     end

@@ -8,6 +8,7 @@ rtl/prim/abz_ram_1r1w.sv
 rtl/prim/abz_ram_1r1w_ecc.sv
 rtl/prim/abz_fifo.sv
 rtl/prim/abz_fifo_ram.sv
+rtl/cksum/abz_adler32.sv
 rtl/lz_match/abz_lz_match_pkg.sv
 rtl/lz_match/abz_lz_unpack.sv
 rtl/lz_match/abz_lz_hash.sv

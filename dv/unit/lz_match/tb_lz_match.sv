@@ -11,6 +11,12 @@ module tb_lz_match;
   class lz_job;
     string        name;
     byte unsigned data         [];
+    byte unsigned dict         [];
+    bit           dict_zero_last;
+    bit           dict_err;
+    bit           inj_in_dict;
+    int unsigned  dict_matches;
+    int unsigned  dict_edge_matches;
     tag_t         tag;
     bit           zero_last;
     bit           src_err;
@@ -42,6 +48,9 @@ module tb_lz_match;
   ecc_inj_t  hash_inj;
   ecc_evt_t  win_evt;
   ecc_evt_t  hash_evt;
+  logic      dict_sum_valid;
+  logic      dict_sum_used;
+  logic [31:0] dict_sum;
 
   abz_lz_match dut (
       .clk_i         (clk),
@@ -55,6 +64,9 @@ module tb_lz_match;
       .grp_valid_o   (grp_valid),
       .grp_ready_i   (grp_ready),
       .grp_o         (grp),
+      .dict_sum_valid_o(dict_sum_valid),
+      .dict_sum_used_o(dict_sum_used),
+      .dict_sum_o    (dict_sum),
       .win_ecc_inj_i (win_inj),
       .hash_ecc_inj_i(hash_inj),
       .win_ecc_evt_o (win_evt),
@@ -90,6 +102,9 @@ module tb_lz_match;
       .grp_valid_o   (cut_grp_valid),
       .grp_ready_i   (1'b1),
       .grp_o         (cut_grp),
+      .dict_sum_valid_o(),
+      .dict_sum_used_o(),
+      .dict_sum_o    (),
       .win_ecc_inj_i ('0),
       .hash_ecc_inj_i('0),
       .win_ecc_evt_o (cut_win_evt),
@@ -106,6 +121,7 @@ module tb_lz_match;
   abz_lz_model model;
   lz_job       pending             [ $];
   lz_job       sent                [ $];
+  lz_job       sent_dict           [ $];
   int unsigned errors;
   longint      cycle;
   int unsigned src_stall_pct;
@@ -196,33 +212,51 @@ module tb_lz_match;
   // Work out the expected groups from the reference model
   function automatic void predict(lz_job j);
     string problems[$];
-    model.run(j.data, j.toks, j.block_ends);
-    abz_lz_model::check_tokens(j.data, j.toks, j.block_ends, problems);
+    model.run(j.data, j.toks, j.block_ends, j.dict);
+    abz_lz_model::check_tokens(j.data, j.toks, j.block_ends, problems, j.dict);
     foreach (problems[k])
     fail($sformatf("%s: model output breaks a limit: %s", j.name, problems[k]));
     abz_lz_model::to_groups(j.data, j.toks, j.block_ends, j.tag, j.expect_groups);
   endfunction
 
-  // Drive jobs and their beats
-  task automatic drive_job(lz_job j);
-    int unsigned n = j.data.size();
+  // Dictionary sums expected from the match finder, one per job in job order
+  typedef struct {
+    string       name;
+    bit          used;
+    bit          check;
+    int unsigned adler;
+  } dict_sum_t;
+
+  dict_sum_t   sums_expected[$];
+  int unsigned sums_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dict_sum_valid) begin
+      sums_seen++;
+      if (sums_expected.size() == 0) begin
+        fail("dictionary sum with no job outstanding");
+      end else begin
+        dict_sum_t e;
+        e = sums_expected.pop_front();
+        if (dict_sum_used != e.used)
+          fail($sformatf("%s: dictionary sum used %0b, expected %0b", e.name, dict_sum_used, e.used));
+        else if (e.check && dict_sum != e.adler)
+          fail($sformatf("%s: dictionary Adler-32 %08h, expected %08h", e.name, dict_sum, e.adler));
+      end
+    end
+  end
+
+  // Send one stream of beats, with an error on the last beat or on beat err_beat
+  task automatic send_stream(lz_job j, input byte unsigned bytes[], input bit zero_last,
+                             input bit err_at_end, input bit src_err, input int unsigned err_beat,
+                             input err_e err_code, input bit inject);
+    int unsigned n = bytes.size();
     int unsigned nbeats = (n + BeatBytes - 1) / BeatBytes;
     int unsigned beats_out;
     bit          extra_empty;
-    if (j.check_model) predict(j);
-    sent.push_back(j);
-    job_valid   <= 1'b1;
-    job.tag     <= j.tag;
-    job.framing <= FrameRaw;
-    job.verify  <= 1'b0;
-    job.src_len <= LenW'(n);
-    @(posedge clk);
-    while (!job_ready) @(posedge clk);
-    job_valid <= 1'b0;
-
-    extra_empty = (n == 0) || (j.zero_last && (n % BeatBytes == 0));
+    extra_empty = (n == 0) || (zero_last && (n % BeatBytes == 0));
     beats_out   = nbeats + (extra_empty ? 1 : 0);
-    if (j.src_err) beats_out = j.err_beat + 1;
+    if (src_err) beats_out = err_beat + 1;
     for (int unsigned b = 0; b < beats_out; b++) begin
       beat_t beat;
       beat = '0;
@@ -232,22 +266,23 @@ module tb_lz_match;
         src_valid <= 1'b0;
         @(posedge clk);
       end
-      if (j.src_err && b == j.err_beat) begin
-        beat.err  = ErrSrcRead;
+      if (src_err && b == err_beat) begin
+        beat.err  = err_code;
         beat.last = 1'b1;
       end else begin
         for (int unsigned k = 0; k < BeatBytes && b * BeatBytes + k < n; k++) begin
-          beat.data[8*k+:8] = j.data[b*BeatBytes+k];
+          beat.data[8*k+:8] = bytes[b*BeatBytes+k];
           beat.nbytes++;
         end
         beat.last = (b == beats_out - 1);
+        if (err_at_end && beat.last) beat.err = err_code;
       end
       src_valid <= 1'b1;
       src       <= beat;
       @(posedge clk);
       while (!src_ready) @(posedge clk);
       // Pulse an injection for one cycle once its beat is in
-      if ((j.hash_inj || j.win_inj) && (b == j.inj_group / 4)) begin
+      if (inject && (j.hash_inj || j.win_inj) && (b == j.inj_group / 4)) begin
         src_valid <= 1'b0;
         if (j.hash_inj) hash_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
         if (j.win_inj) win_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
@@ -257,8 +292,35 @@ module tb_lz_match;
       end
     end
     src_valid <= 1'b0;
-    hash_inj  <= '0;
-    win_inj   <= '0;
+  endtask
+
+  // Drive jobs and their beats, the dictionary ahead of the source
+  task automatic drive_job(lz_job j);
+    if (j.check_model) predict(j);
+    sent.push_back(j);
+    sums_expected.push_back('{
+        name: j.name,
+        used: j.dict.size() != 0,
+        check: j.dict.size() != 0 && !j.dict_err,
+        adler: abz_checksum::adler32(j.dict)
+    });
+    job_valid     <= 1'b1;
+    job.tag       <= j.tag;
+    job.framing   <= FrameRaw;
+    job.verify    <= 1'b0;
+    job.src_len   <= LenW'(j.data.size());
+    job.dict.addr <= '0;
+    job.dict.len  <= DictLenW'(j.dict.size());
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    job_valid <= 1'b0;
+
+    if (j.dict.size() != 0) begin
+      send_stream(j, j.dict, j.dict_zero_last, j.dict_err, 0, 0, ErrDictRead, j.inj_in_dict);
+    end
+    send_stream(j, j.data, j.zero_last, 0, j.src_err, j.err_beat, ErrSrcRead, !j.inj_in_dict);
+    hash_inj <= '0;
+    win_inj  <= '0;
   endtask
 
   task automatic drive_all();
@@ -349,6 +411,7 @@ module tb_lz_match;
           block_matches = 0;
           grp_index     = 0;
           rebuilt.delete();
+          foreach (cur.dict[k]) rebuilt.push_back(cur.dict[k]);
         end
       end
       if (cur != null) check_group(grp);
@@ -356,11 +419,14 @@ module tb_lz_match;
   end
 
   function automatic void check_group(lz_group_t g);
-    bit exp_err = cur.src_err || (cur.win_inj && cur.inj_dual);
+    bit exp_err = cur.src_err || cur.dict_err || (cur.win_inj && cur.inj_dual && !cur.inj_in_dict);
+    int unsigned dict_len = cur.dict.size();
     if (g.tag != cur.tag) fail($sformatf("%s: tag %0h, expected %0h", cur.name, g.tag, cur.tag));
     if (g.err != ErrNone) begin
       if (!exp_err) fail($sformatf("%s: unexpected error %s", cur.name, g.err.name()));
-      if (cur.src_err && g.err != ErrSrcRead)
+      if (cur.dict_err && (g.err != ErrDictRead || pos != 0 || grp_index != 0))
+        fail($sformatf("%s: error %s after %0d bytes", cur.name, g.err.name(), pos));
+      else if (cur.src_err && !cur.dict_err && g.err != ErrSrcRead)
         fail($sformatf("%s: error %s", cur.name, g.err.name()));
       if (cur.win_inj && g.err != ErrEccUncorr)
         fail($sformatf("%s: error %s", cur.name, g.err.name()));
@@ -448,7 +514,7 @@ module tb_lz_match;
         covered = p + 1;
       end else if (is_start) begin
         if (m.len < MinMatch || m.len > MaxMatch || m.distance == 0 || m.distance > 16384
-            || m.distance > p) begin
+            || m.distance > p + dict_len) begin
           fail(
               $sformatf(
               "%s: match at %0d len %0d distance %0d breaks a limit", cur.name, p, m.len, m.distance
@@ -458,7 +524,7 @@ module tb_lz_match;
         for (int unsigned k = 0; k < m.len; k++) begin
           byte unsigned copied;
           int unsigned  from;
-          from   = p + k - 32'(m.distance);
+          from   = dict_len + p + k - 32'(m.distance);
           copied = rebuilt[from];
           rebuilt.push_back(copied);
           if (p + k >= cur.data.size() || copied != cur.data[p+k]) begin
@@ -477,6 +543,8 @@ module tb_lz_match;
         block_matches++;
         if (m.distance > WindowBytes - Lanes) cur.far_matches++;
         if (m.distance == WindowBytes) cur.edge_matches++;
+        if (m.distance > p) cur.dict_matches++;
+        if (m.distance > p && m.distance == WindowBytes) cur.dict_edge_matches++;
         if (m.distance <= 8) short_dist_seen[m.distance] = 1;
         if (m.len == MaxMatch) max_len_matches++;
         if (i + m.len > Lanes) crossing_matches++;
@@ -504,7 +572,7 @@ module tb_lz_match;
       if (exp_err) fail($sformatf("%s: expected an error", cur.name));
       if (pos != cur.data.size())
         fail($sformatf("%s: %0d of %0d bytes", cur.name, pos, cur.data.size()));
-      if (rebuilt.size() != cur.data.size())
+      if (rebuilt.size() != dict_len + cur.data.size())
         fail($sformatf("%s: rebuilt %0d bytes", cur.name, rebuilt.size()));
       finish_job(0);
     end
@@ -628,6 +696,53 @@ module tb_lz_match;
       end
       at += len + $urandom_range(30, 1);
     end
+    return j;
+  endfunction
+
+  // Give a job a dictionary and copy pieces of it into the data, from anywhere in the dictionary
+  function automatic lz_job dict_job(string name, int unsigned dict_len, int unsigned len);
+    lz_job       j;
+    int unsigned at;
+    j      = new_job(name, len);
+    j.dict = new[dict_len];
+    fill_text(j.dict, 0, dict_len);
+    fill_random(j.dict, 0, dict_len / 3);
+    fill_random(j.data, 0, len);
+    at = 0;
+    while (at < len) begin
+      int unsigned piece;
+      int unsigned from;
+      piece = $urandom_range(30, 3);
+      from  = $urandom_range(dict_len - 1);
+      for (int unsigned k = 0; k < piece && at + k < len; k++) begin
+        j.data[at+k] = (from + k < dict_len) ? j.dict[from+k] : j.data[at+k];
+      end
+      at += piece + $urandom_range(12);
+    end
+    return j;
+  endfunction
+
+  // Copy short pieces from a fixed distance back across the dictionary and the data
+  function automatic lz_job dict_repeat_job(string name, int unsigned dict_len,
+                                            int unsigned distance, int unsigned len);
+    lz_job        j;
+    byte unsigned whole[];
+    int unsigned  at;
+    j     = new_job(name, len);
+    whole = new[dict_len + len];
+    fill_random(whole, 0, whole.size());
+    at = dict_len;
+    while (at < whole.size()) begin
+      int unsigned piece;
+      piece = $urandom_range(40, 4);
+      for (int unsigned k = 0; k < piece && at + k < whole.size(); k++) begin
+        whole[at+k] = whole[at+k-distance];
+      end
+      at += piece + $urandom_range(30, 1);
+    end
+    j.dict = new[dict_len];
+    foreach (j.dict[k]) j.dict[k] = whole[k];
+    foreach (j.data[k]) j.data[k] = whole[dict_len+k];
     return j;
   endfunction
 
@@ -825,6 +940,102 @@ module tb_lz_match;
     drive_all();
     wait_idle();
 
+    // Dictionaries of every pad count and of the largest sizes, with data that repeats them
+    $display("Dictionaries");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    foreach (dict_sizes[k]) begin
+      j = dict_job($sformatf("dict%0d", dict_sizes[k]), dict_sizes[k], 1500 + 37 * k);
+      j.zero_last = (k % 3 == 0);
+      pending.push_back(j);
+      sent_dict.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+    begin
+      int unsigned total;
+      total = 0;
+      foreach (sent_dict[k]) total += sent_dict[k].dict_matches;
+      $display("  %0d matches reach into a dictionary", total);
+      if (total == 0) fail("no match reaches into a dictionary");
+    end
+    sent_dict.delete();
+
+    // Repeats of the dictionary 16,384 bytes back are found, 16,385 bytes back are not
+    $display("Dictionary window edge");
+    begin
+      lz_job edge_in;
+      lz_job edge_out;
+      edge_in  = dict_repeat_job("dict_repeat16384", WindowBytes, WindowBytes, 6000);
+      edge_out = dict_repeat_job("dict_repeat16385", WindowBytes, WindowBytes + 1, 6000);
+      pending.push_back(edge_in);
+      pending.push_back(edge_out);
+      drive_all();
+      wait_idle();
+      $display("  repeat at 16,384: %0d matches at distance 16,384 into the dictionary",
+               edge_in.dict_edge_matches);
+      $display("  repeat at 16,385: %0d matches beyond distance 16,376", edge_out.far_matches);
+      if (edge_in.dict_edge_matches == 0) fail("no match 16,384 bytes back into the dictionary");
+      if (edge_out.far_matches != 0) fail("matches near the window edge in the 16,385-byte repeat");
+    end
+
+    // Empty sources behind a dictionary, and jobs with and without one back to back
+    $display("Dictionaries with empty sources, back to back");
+    src_stall_pct = 20;
+    out_stall_pct = 20;
+    foreach (dict_sizes[k]) begin
+      j = dict_job($sformatf("dict%0d_empty", dict_sizes[k]), dict_sizes[k], 0);
+      pending.push_back(j);
+    end
+    for (int k = 0; k < 12; k++) begin
+      if (k % 2 == 0) begin
+        j = dict_job($sformatf("mixed%0d_dict", k), 1 + $urandom_range(2000), $urandom_range(900));
+        j.dict_zero_last = (k % 4 == 0);
+      end else begin
+        j = new_job($sformatf("mixed%0d_plain", k), $urandom_range(900));
+        fill_text(j.data, 0, j.data.size());
+      end
+      pending.push_back(j);
+    end
+    j = dict_job("dict4096_full_beats", 4096, 700);
+    j.dict_zero_last = 1;
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Dictionary read errors, one with a source error behind it
+    $display("Dictionary errors");
+    j = dict_job("dict_err", 3000, 2000);
+    j.dict_err = 1;
+    pending.push_back(j);
+    j = dict_job("dict_err_short", 5, 300);
+    j.dict_err = 1;
+    pending.push_back(j);
+    j            = dict_job("dict_err_src_err", 100, 2000);
+    j.dict_err   = 1;
+    j.src_err    = 1;
+    j.err_beat   = 10;
+    pending.push_back(j);
+    j = dict_job("after_dict_err", 200, 1000);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // A double-bit window error in a dictionary word that no data compare reads fails nothing
+    $display("Window error in a dictionary");
+    j = new_job("dict_win_dbe", 2000);
+    j.dict = new[4096];
+    fill_pattern(j.dict, 64);
+    fill_random(j.data, 0, 2000);
+    j.win_inj     = 1;
+    j.inj_dual    = 1;
+    j.inj_in_dict = 1;
+    j.inj_group   = 200;
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+    if (sums_expected.size() != 0) fail("dictionary sums missing");
+
     // Match-count cut at a small threshold
     $display("Match-count block cut");
     run_cut_test(6000);
@@ -845,6 +1056,7 @@ module tb_lz_match;
     src_valid <= 1'b0;
     repeat (3) @(posedge clk);
     sent.delete();
+    sums_expected.delete();
     cur = null;
     rst_n <= 1'b1;
     j = new_job("after_reset", 5000);
@@ -879,6 +1091,26 @@ module tb_lz_match;
                real'(groups_out - groups_before) / real'(cycle - start - 5));
     end
 
+    // Priming adds one cycle for each dictionary group
+    begin
+      longint start;
+      longint cycles;
+      src_stall_pct = 0;
+      out_stall_pct = 0;
+      for (int k = 0; k < 4; k++) begin
+        j = dict_job($sformatf("rate_dict%0d", k), WindowBytes, 4096);
+        pending.push_back(j);
+      end
+      start = cycle;
+      drive_all();
+      wait_idle();
+      cycles = cycle - start - 5;
+      $display("  4 back-to-back 4 KiB jobs with 16 KiB dictionaries: %0d cycles, %0d per job",
+               cycles, cycles / 4);
+      if (cycles > 4 * (WindowBytes + 4096) / Lanes + 100)
+        fail("priming takes more than one cycle a dictionary group");
+    end
+
     // Coverage summary
     begin
       int unsigned offsets;
@@ -910,5 +1142,6 @@ module tb_lz_match;
   end
 
   int unsigned int_sizes[12] = '{0, 1, 3, 4, 7, 8, 9, 31, 32, 33, 64, 100};
+  int unsigned dict_sizes[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 4096, 16383, 16384, 40};
 
 endmodule
