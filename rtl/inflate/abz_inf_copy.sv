@@ -13,6 +13,9 @@ module abz_inf_copy
     input  logic     tok_valid_i,
     output logic     tok_ready_o,
     input  token_t   tok_i,
+    input  logic     dict_valid_i,
+    output logic     dict_ready_o,
+    input  beat_t    dict_i,
     output logic     chunk_valid_o,
     input  logic     chunk_ready_i,
     output chunk_t   chunk_o,
@@ -26,6 +29,9 @@ module abz_inf_copy
   localparam int unsigned HistBankWords = HistWords / 2;
   localparam int unsigned WordAddrW = $clog2(HistWords);
   localparam int unsigned RowW = $clog2(HistBankWords);
+  localparam int unsigned AvailW = 17;
+  localparam int unsigned WordLaneW = $clog2(BeatBytes / 8);
+  localparam int unsigned SumSettle = 2;
 
   // A window below the format's 32 KiB rejects the distances it cannot hold
   localparam bit ShortWindow = HistBytes < MaxDist;
@@ -33,6 +39,7 @@ module abz_inf_copy
   // Work item between the generator and the writer
   typedef struct packed {
     logic                 job_end;
+    logic                 dict;
     logic                 copy;
     logic                 from_hist;
     logic [3:0]           nbytes;
@@ -53,6 +60,19 @@ module abz_inf_copy
   len_t                                 pos_q;
   logic     [            8:0]           done_q;
   logic                                 drop_a_q;
+  logic     [      HistAddrW-1:0]           hist_q;
+  logic     [         AvailW-1:0]           avail_q;
+  logic     [         AvailW-1:0]           avail_next;
+
+  // Dictionary preload
+  logic     [       DictLenW-1:0]           dict_len_q;
+  logic                                 pre_q;
+  logic     [          WordLaneW-1:0]           lane_q;
+  logic                                 lane_end;
+  logic                                 discard;
+  err_e                                 dict_err_q;
+  logic     [                1:0]           settle_q;
+  logic     [               31:0]           dict_sum;
   item_t                                item;
   logic                                 item_valid;
   logic                                 pop;
@@ -110,6 +130,7 @@ module abz_inf_copy
     logic [      8:0] left;
     logic [      3:0] n;
     len_t             room;
+    logic [BeatCntW:0] rest;
 
     item          = '0;
     item_valid    = 1'b0;
@@ -120,10 +141,28 @@ module abz_inf_copy
     room          = dst_len_q - pos_q;
     n             = '0;
 
-    item.dst_addr = HistAddrW'(pos_q);
-    item.pos_bits = tok_i.pos_bits;
+    rest          = (BeatCntW + 1)'(dict_i.nbytes) - (BeatCntW + 1)'({lane_q, 3'd0});
 
-    if (tok_valid_i) begin
+    item.dst_addr = hist_q;
+    item.pos_bits = tok_i.pos_bits;
+    dict_ready_o  = 1'b0;
+    lane_end      = 1'b0;
+    discard       = 1'b0;
+
+    // Preload eight dictionary bytes a cycle, or drop whole beats once the job has ended
+    if (pre_q) begin
+      lane_end = rest <= (BeatCntW + 1)'(8);
+      discard  = tok_valid_i && tok_i.kind == TokEnd;
+      if (discard) begin
+        dict_ready_o = dict_valid_i;
+      end else if (dict_valid_i) begin
+        item_valid   = 1'b1;
+        item.dict    = 1'b1;
+        item.lits    = dict_i.data[64*lane_q+:64];
+        n            = lane_end ? 4'(rest) : 4'd8;
+        dict_ready_o = advance && lane_end;
+      end
+    end else if (tok_valid_i) begin
       unique case (tok_i.kind)
         TokStart: begin
           pop = 1'b1;
@@ -143,7 +182,7 @@ module abz_inf_copy
         TokMatch: begin
           if (drop_a_q) begin
             pop = 1'b1;
-          end else if (len_t'(distance) > pos_q ||
+          end else if (AvailW'(distance) > avail_q ||
                        (ShortWindow && len_t'(distance) > len_t'(HistBytes))) begin
             pop        = 1'b1;
             item_valid = 1'b1;
@@ -155,7 +194,7 @@ module abz_inf_copy
             item.copy      = 1'b1;
             item.from_hist = (distance > DistW'(RecentBytes));
             item.back      = back_of(distance);
-            item.src_addr  = HistAddrW'(pos_q - len_t'(distance));
+            item.src_addr  = hist_q - HistAddrW'(distance);
             if (len_t'(n) > room) begin
               n        = 4'(room);
               pop      = 1'b1;
@@ -163,11 +202,23 @@ module abz_inf_copy
             end
           end
         end
+        // A dictionary in force must be the one the stream names
+        TokDict: begin
+          if (drop_a_q || !tok_i.data[32]) begin
+            pop = 1'b1;
+          end else if (settle_q == '0) begin
+            pop = 1'b1;
+            if (tok_i.data[31:0] != dict_sum) begin
+              item_valid = 1'b1;
+              item.err   = ErrZlibDict;
+            end
+          end
+        end
         default: begin
           pop          = 1'b1;
           item_valid   = 1'b1;
           item.job_end = 1'b1;
-          item.err     = tok_i.err;
+          item.err     = (dict_err_q != ErrNone) ? dict_err_q : tok_i.err;
           item.check   = tok_i.data[31:0];
           item.isize   = tok_i.data[63:32];
         end
@@ -179,31 +230,69 @@ module abz_inf_copy
   assign advance     = !b_valid_q || b_fire;
   assign tok_ready_o = advance && pop;
 
+  // Count history up to twice the window, which is all a distance can ask for
+  assign avail_next  = avail_q[AvailW-1] ? avail_q : avail_q + AvailW'(item.nbytes);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dst_len_q <= '0;
-      tag_q     <= '0;
-      framing_q <= FrameRaw;
-      pos_q     <= '0;
-      done_q    <= '0;
-      drop_a_q  <= 1'b0;
+      dst_len_q  <= '0;
+      tag_q      <= '0;
+      framing_q  <= FrameRaw;
+      pos_q      <= '0;
+      done_q     <= '0;
+      drop_a_q   <= 1'b0;
+      hist_q     <= '0;
+      avail_q    <= '0;
+      dict_len_q <= '0;
+      pre_q      <= 1'b0;
+      lane_q     <= '0;
+      dict_err_q <= ErrNone;
+    end else if (pre_q) begin
+      if (advance && item_valid) begin
+        hist_q  <= hist_q + HistAddrW'(item.nbytes);
+        avail_q <= avail_next;
+        lane_q  <= lane_q + WordLaneW'(1);
+      end
+      if (dict_valid_i && dict_ready_o) begin
+        lane_q <= '0;
+        if (dict_i.last) begin
+          pre_q <= 1'b0;
+          if (dict_i.err != ErrNone) begin
+            dict_err_q <= ErrDictRead;
+            drop_a_q   <= 1'b1;
+          end
+        end
+      end
     end else if (advance && tok_valid_i) begin
       unique case (tok_i.kind)
         TokStart: begin
-          dst_len_q <= tok_i.data[31:0];
-          tag_q     <= tok_i.data[35:32];
-          framing_q <= framing_e'(tok_i.data[37:36]);
-          pos_q     <= '0;
-          done_q    <= '0;
-          drop_a_q  <= 1'b0;
+          dst_len_q  <= tok_i.data[31:0];
+          tag_q      <= tok_i.data[35:32];
+          framing_q  <= framing_e'(tok_i.data[37:36]);
+          dict_len_q <= tok_i.data[38+:DictLenW];
+          pre_q      <= tok_i.data[38+:DictLenW] != '0;
+          lane_q     <= '0;
+          dict_err_q <= ErrNone;
+          pos_q      <= '0;
+          hist_q     <= '0;
+          avail_q    <= '0;
+          done_q     <= '0;
+          drop_a_q   <= 1'b0;
         end
         TokEnd: begin
           drop_a_q <= 1'b0;
           done_q   <= '0;
         end
+        // Decode a zlib stream without FDICT on an empty history
+        TokDict: begin
+          if (!drop_a_q && !tok_i.data[32]) avail_q <= '0;
+          if (item_valid) drop_a_q <= 1'b1;
+        end
         default: begin
           if (item_valid) begin
-            pos_q <= pos_q + len_t'(item.nbytes);
+            pos_q   <= pos_q + len_t'(item.nbytes);
+            hist_q  <= hist_q + HistAddrW'(item.nbytes);
+            avail_q <= avail_next;
             if (item.err != ErrNone) drop_a_q <= 1'b1;
           end
           done_q <= pop ? 9'd0 : done_q + 9'(item.nbytes);
@@ -211,6 +300,27 @@ module abz_inf_copy
       endcase
     end
   end
+
+  // Wait for the last dictionary word to settle in its checksum
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (pre_q && dict_valid_i && dict_ready_o && dict_i.last) begin
+      settle_q <= 2'(SumSettle);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 2'd1;
+    end
+  end
+
+  abz_adler32 u_dict_sum (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (tok_valid_i && tok_ready_o && tok_i.kind == TokStart),
+      .valid_i  (b_fire && b_q.dict && b_q.nbytes != '0),
+      .data_i   (b_q.lits),
+      .nbytes_i (b_q.nbytes),
+      .adler32_o(dict_sum)
+  );
 
   // Writer stage
   logic [ 3:0]      emit_n;
@@ -249,13 +359,13 @@ module abz_inf_copy
     end
 
     emit_n    = (b_drop_q || ecc_fail) ? 4'd0 : b_q.nbytes;
-    needs_out = b_q.job_end || (emit_n != '0);
+    needs_out = b_q.job_end || (emit_n != '0 && !b_q.dict);
   end
 
   // The writer waits only on the full flag of the output stage, never on chunk_ready_i. An item
   // that fails ECC waits as well, so that neither the downstream ready nor the SECDED result
-  // reaches tok_ready_o or the history read address.
-  assign b_quiet  = !b_q.job_end && (b_drop_q || b_q.nbytes == '0);
+  // reaches tok_ready_o or the history read address. Dictionary bytes go to the history alone.
+  assign b_quiet  = !b_q.job_end && (b_drop_q || b_q.nbytes == '0 || b_q.dict);
   assign b_fire   = b_valid_q && (out_room || b_quiet);
   assign out_push = b_fire && needs_out;
 
@@ -295,8 +405,8 @@ module abz_inf_copy
       asm_q       <= '0;
     end else begin
       if (advance) begin
-        b_valid_q <= item_valid && tok_valid_i;
-        if (item_valid && tok_valid_i) b_q <= item;
+        b_valid_q <= item_valid;
+        if (item_valid) b_q <= item;
       end
 
       if (b_fire) begin
@@ -362,7 +472,7 @@ module abz_inf_copy
   // Read the two words under the source of the item entering the writer
   always_comb begin
     logic take;
-    take      = advance && item_valid && tok_valid_i;
+    take      = advance && item_valid;
     rd_word   = take ? item.src_addr[HistAddrW-1:3] : b_q.src_addr[HistAddrW-1:3];
     rd_hist   = take ? item.copy && item.from_hist : b_valid_q && b_q.copy && b_q.from_hist;
     // The word after an odd word sits one row further down the even bank
@@ -429,11 +539,17 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyWithinJob_A, b_valid_q && b_q.copy && !b_drop_q |-> b_q.nbytes <= 4'd8)
   `ABZ_ASSERT(
       CopyNoOverflow_A,
-      item_valid && tok_valid_i && !item.job_end |-> pos_q + len_t'(item.nbytes) <= dst_len_q)
+      item_valid && !item.dict && !item.job_end |-> pos_q + len_t'(item.nbytes) <= dst_len_q)
   `ABZ_ASSERT(CopyDistChecked_A,
-              item_valid && tok_valid_i && item.copy |-> len_t'(tok_i.data[31:16]) <= pos_q)
+              item_valid && item.copy |-> len_t'(tok_i.data[31:16]) <= pos_q + len_t'(dict_len_q))
   `ABZ_ASSERT(CopyHistPointer_A,
-              item_valid && tok_valid_i && !item.job_end |-> item.dst_addr == HistAddrW'(pos_q))
+              item_valid && !pre_q && !item.job_end |->
+                  item.dst_addr == HistAddrW'(pos_q + len_t'(dict_len_q)))
+  `ABZ_ASSERT(CopyPreloadRate_A, b_valid_q && b_q.dict |-> b_fire)
+  `ABZ_ASSERT(CopyDictInJob_A, pre_q |-> !tok_ready_o)
+  `ABZ_ASSERT(CopyDictOnlyInPreload_A, dict_ready_o |-> pre_q)
+  `ABZ_ASSERT_HANDSHAKE(CopyDictHold_A, dict_valid_i, dict_ready_o, dict_i)
+  `ABZ_COVER(DictDiscarded_C, pre_q && discard && dict_valid_i)
   `ABZ_ASSERT(CopyAsmClean_A,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))

@@ -15,6 +15,7 @@ module abz_inf_dec
     input  logic   job_valid_i,
     output logic   job_ready_o,
     input  djob_t  job_i,
+    input  logic   dict_busy_i,
     input  logic   src_valid_i,
     output logic   src_ready_o,
     input  beat_t  src_i,
@@ -31,6 +32,8 @@ module abz_inf_dec
 
   // Job
   framing_e                                          framing_q;
+  logic                                              dict_q;
+  logic                                              take_ok;
   err_e                                              err_q;
   err_e                                              err_d;
   logic                                              trunc_q;
@@ -79,6 +82,8 @@ module abz_inf_dec
   logic       [                   6:0]               frame_consume;
   logic                                              frame_done;
   err_e                                              frame_err;
+  logic                                              frame_fdict;
+  logic       [                  31:0]               frame_dictid;
 
   // Stored block
   logic       [                  15:0]               stored_rem_q;
@@ -150,13 +155,16 @@ module abz_inf_dec
       .start_i  (src_start),
       .abort_i  (frame_abort),
       .framing_i(job_i.framing),
+      .dict_i   (dict_q),
       .bits_i   (win_q[63:0]),
       .nbits_i  (nbits_q),
       .busy_o   (frame_busy),
       .wait_o   (frame_wait),
       .consume_o(frame_consume),
       .done_o   (frame_done),
-      .err_o    (frame_err)
+      .err_o    (frame_err),
+      .fdict_o  (frame_fdict),
+      .dictid_o (frame_dictid)
   );
 
   abz_inf_hdr #(
@@ -239,6 +247,9 @@ module abz_inf_dec
 
   assign can_emit = (32'(fifo_count) + 32'(tok_stage_valid_q)) < TokDepth;
 
+  // Hold a job with a dictionary while the dictionary stream of the one before is still open
+  assign take_ok = can_emit && !(job_i.dict.len != '0 && dict_busy_i);
+
   // Bit helpers
   function automatic logic [31:0] bits_at(input logic [WinBits-1:0] win,
                                           input logic [ConsumeW-1:0] offset);
@@ -299,12 +310,12 @@ module abz_inf_dec
 
     unique case (state_q)
       DecIdle: begin
-        job_ready_o = can_emit;
-        if (job_valid_i && can_emit) begin
+        job_ready_o = take_ok;
+        if (job_valid_i && take_ok) begin
           src_start     = 1'b1;
           emit          = 1'b1;
           emit_tok.kind = TokStart;
-          emit_tok.data = 64'({job_i.framing, job_i.tag, job_i.dst_len});
+          emit_tok.data = 64'({job_i.dict.len, job_i.framing, job_i.tag, job_i.dst_len});
           err_d         = ErrNone;
           trunc_d       = 1'b0;
           bfinal_d      = 1'b0;
@@ -327,9 +338,21 @@ module abz_inf_dec
           if (frame_err != ErrNone) begin
             err_d   = frame_err;
             state_d = DecDrain;
+          end else if (framing_q == FrameZlib && dict_q) begin
+            state_d = DecDictId;
           end else begin
             state_d = DecBlkHdr;
           end
+        end
+      end
+
+      // Tell the copier whether the dictionary is in force, and its identifier
+      DecDictId: begin
+        if (can_emit) begin
+          emit          = 1'b1;
+          emit_tok.kind = TokDict;
+          emit_tok.data = 64'({frame_fdict, frame_dictid});
+          state_d       = DecBlkHdr;
         end
       end
 
@@ -582,6 +605,7 @@ module abz_inf_dec
     if (!rst_ni) begin
       state_q           <= DecIdle;
       framing_q         <= FrameRaw;
+      dict_q            <= 1'b0;
       err_q             <= ErrNone;
       trunc_q           <= 1'b0;
       bfinal_q          <= 1'b0;
@@ -633,6 +657,7 @@ module abz_inf_dec
 
       if (state_q == DecIdle && state_d != DecIdle) begin
         framing_q <= job_i.framing;
+        dict_q    <= job_i.dict.len != '0;
         win_q     <= '0;
         nbits_q   <= '0;
         phase_q   <= '0;
@@ -678,6 +703,7 @@ module abz_inf_dec
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold_A, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT(DecDictIdZlib_A, state_q == DecDictId |-> framing_q == FrameZlib && dict_q)
   `ABZ_ASSERT_HANDSHAKE(DecTokHold_A, tok_valid_o, tok_ready_i, tok_o)
   `ABZ_ASSERT(DecTokFifoRoom_A, tok_stage_valid_q |-> fifo_ready)
   `ABZ_ASSERT(DecWindowBound_A, nbits_q <= WinCntW'(WinBits))

@@ -11,13 +11,16 @@ module abz_inf_frame
     input  logic                   start_i,
     input  logic                   abort_i,
     input  framing_e               framing_i,
+    input  logic                   dict_i,
     input  logic     [       63:0] bits_i,
     input  logic     [WinCntW-1:0] nbits_i,
     output logic                   busy_o,
     output logic                   wait_o,
     output logic     [        6:0] consume_o,
     output logic                   done_o,
-    output err_e                   err_o
+    output err_e                   err_o,
+    output logic                   fdict_o,
+    output logic     [       31:0] dictid_o
 );
 
   `ABZ_ASSERT_RESET_SEEN
@@ -49,6 +52,8 @@ module abz_inf_frame
   logic         [31:0] hcrc_value;
   logic                unused_hcrc;
   logic         [ 3:0] take_bytes;
+  logic                fdict_q;
+  logic         [31:0] dictid_q;
 
   abz_crc32 u_hcrc (
       .clk_i   (clk_i),
@@ -117,13 +122,14 @@ module abz_inf_frame
         end
       end
 
-      // The dictionary identifier is read before the job fails, as zlib's inflate does
+      // The dictionary identifier is read before a job without a dictionary fails, as zlib's
+      // inflate does
       FrZlibDict: begin
         wait_o = nbits_i < WinCntW'(32);
         if (!wait_o) begin
           consume_o = 7'd32;
-          err_o     = ErrZlibDict;
-          state_d   = FrIdle;
+          if (!dict_i) err_o = ErrZlibDict;
+          state_d = FrIdle;
         end
       end
 
@@ -238,7 +244,23 @@ module abz_inf_frame
     end
   end
 
-  assign busy_o = (state_q != FrIdle);
+  // Keep FDICT and the big-endian DICTID for the decoder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fdict_q  <= 1'b0;
+      dictid_q <= '0;
+    end else if (start_i) begin
+      fdict_q  <= 1'b0;
+      dictid_q <= '0;
+    end else if (state_q == FrZlibDict && !wait_o) begin
+      fdict_q  <= 1'b1;
+      dictid_q <= {bits_i[7:0], bits_i[15:8], bits_i[23:16], bits_i[31:24]};
+    end
+  end
+
+  assign fdict_o  = fdict_q;
+  assign dictid_o = dictid_q;
+  assign busy_o   = (state_q != FrIdle);
 
   // Checks
   `ABZ_ASSERT(FrameStartIdle_A, start_i |-> state_q == FrIdle)

@@ -19,6 +19,12 @@ module abz_inflate
     input  logic      src_valid_i,
     output logic      src_ready_o,
     input  beat_t     src_i,
+    output logic      dict_req_valid_o,
+    input  logic      dict_req_ready_i,
+    output dict_ref_t dict_req_o,
+    input  logic      dict_valid_i,
+    output logic      dict_ready_o,
+    input  beat_t     dict_i,
     output logic      out_valid_o,
     input  logic      out_ready_i,
     output beat_t     out_o,
@@ -42,6 +48,34 @@ module abz_inflate
   logic   chunk_ready;
   chunk_t chunk;
 
+  // Dictionary request of each job taken with one, and its open stream
+  logic      dict_req_valid_q;
+  dict_ref_t dict_req_q;
+  logic      dict_busy_q;
+  logic      dict_take;
+
+  assign dict_take = job_valid_i && job_ready_o && job_i.dict.len != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dict_req_valid_q <= 1'b0;
+      dict_req_q       <= '0;
+      dict_busy_q      <= 1'b0;
+    end else begin
+      if (dict_take) begin
+        dict_req_valid_q <= 1'b1;
+        dict_req_q       <= job_i.dict;
+        dict_busy_q      <= 1'b1;
+      end else if (dict_req_ready_i) begin
+        dict_req_valid_q <= 1'b0;
+      end
+      if (dict_valid_i && dict_ready_o && dict_i.last) dict_busy_q <= 1'b0;
+    end
+  end
+
+  assign dict_req_valid_o = dict_req_valid_q;
+  assign dict_req_o       = dict_req_q;
+
   abz_inf_dec #(
       .TabLanes (TabLanes),
       .SortLanes(SortLanes),
@@ -52,6 +86,7 @@ module abz_inflate
       .job_valid_i  (job_valid_i),
       .job_ready_o  (job_ready_o),
       .job_i        (job_i),
+      .dict_busy_i  (dict_busy_q),
       .src_valid_i  (src_valid_i),
       .src_ready_o  (src_ready_o),
       .src_i        (src_i),
@@ -70,6 +105,9 @@ module abz_inflate
       .tok_valid_i   (tok_valid),
       .tok_ready_o   (tok_ready),
       .tok_i         (tok),
+      .dict_valid_i  (dict_valid_i),
+      .dict_ready_o  (dict_ready_o),
+      .dict_i        (dict_i),
       .chunk_valid_o (chunk_valid),
       .chunk_ready_i (chunk_ready),
       .chunk_o       (chunk),
@@ -253,6 +291,10 @@ module abz_inflate
   `ABZ_ASSERT_HANDSHAKE(InfOutHold_A, out_valid_o, out_ready_i, out_o)
   `ABZ_ASSERT_HANDSHAKE(InfDoneHold_A, done_valid_o, done_ready_i, done_o)
   `ABZ_ASSERT_HANDSHAKE(InfSrcHold_A, src_valid_i, src_ready_o, src_i)
+  `ABZ_ASSERT_HANDSHAKE(InfDictReqHold_A, dict_req_valid_o, dict_req_ready_i, dict_req_o)
+  `ABZ_ASSERT_HANDSHAKE(InfDictHold_A, dict_valid_i, dict_ready_o, dict_i)
+  `ABZ_ASSERT(InfDictOneOpen_A, dict_take |-> !dict_busy_q)
+  `ABZ_ASSERT(InfDictRequested_A, dict_valid_i |-> dict_busy_q && !dict_req_valid_o)
   `ABZ_ASSERT(InfBeatRoom_A, beat_push |-> beat_ready)
   `ABZ_ASSERT(InfDoneRoom_A, done_push |-> done_fifo_ready)
   `ABZ_ASSERT(InfFullBeats_A, beat_push && !beat.last |-> beat.nbytes == BeatCntW'(BeatBytes))

@@ -53,7 +53,8 @@ package abz_inflate_pkg;
     DecDynWait,
     DecDecode,
     DecTrailer,
-    DecDrain
+    DecDrain,
+    DecDictId
   } dec_state_e;
 
   typedef enum logic [2:0] {
@@ -79,18 +80,20 @@ package abz_inflate_pkg;
   localparam int unsigned TabEntryW = $bits(tab_entry_t);
   localparam int unsigned TabWordW = TabEntryW + 1;
 
-  typedef enum logic [1:0] {
-    TokStart = 2'd0,
-    TokLits  = 2'd1,
-    TokMatch = 2'd2,
-    TokEnd   = 2'd3
+  typedef enum logic [2:0] {
+    TokStart = 3'd0,
+    TokLits  = 3'd1,
+    TokMatch = 3'd2,
+    TokEnd   = 3'd3,
+    TokDict  = 3'd4
   } tok_kind_e;
 
   // Data by kind:
-  //   TokStart  [31:0] dst_len, [35:32] tag, [37:36] framing
+  //   TokStart  [31:0] dst_len, [35:32] tag, [37:36] framing, [38+:DictLenW] dictionary length
   //   TokLits   nlit literals from [7:0]
   //   TokMatch  [8:0] length, [31:16] distance
   //   TokEnd    [31:0] expected check value, [63:32] expected ISIZE
+  //   TokDict   [31:0] DICTID, [32] FDICT, of a zlib job with a dictionary
   typedef struct packed {
     tok_kind_e       kind;
     logic [3:0]      nlit;

@@ -26,4 +26,6 @@ rtl/inflate/abz_inf_copy.sv
 rtl/inflate/abz_inflate.sv
 dv/dpi/abz_zlib_dpi_pkg.sv
 dv/dpi/abz_zlib_dpi.c
+dv/unit/inflate/tb_inflate_dict_pkg.sv
+dv/unit/inflate/tb_inflate_dict.c
 dv/unit/inflate/tb_inflate.sv

@@ -9,6 +9,7 @@ module tb_inflate #(
 
   import abz_pkg::*;
   import abz_zlib_dpi_pkg::*;
+  import tb_inflate_dict_pkg::*;
 
   localparam int unsigned WatchdogCycles = 20_000_000;
   localparam int AnyError = -1;
@@ -323,6 +324,8 @@ module tb_inflate #(
     bit           perf;
     int           inject;
     err_e         src_err;
+    byte unsigned dict       [];
+    bit           dict_fail;
     // zlib's verdict
     int           z_rc;
     byte unsigned z_out      [];
@@ -341,6 +344,7 @@ module tb_inflate #(
       this.perf       = 1'b0;
       this.inject     = 0;
       this.src_err    = ErrNone;
+      this.dict_fail  = 1'b0;
     endfunction
   endclass
 
@@ -1300,6 +1304,12 @@ module tb_inflate #(
   logic      src_valid;
   logic      src_ready;
   beat_t     src;
+  logic      dict_req_valid;
+  logic      dict_req_ready;
+  dict_ref_t dict_req;
+  logic      dict_valid;
+  logic      dict_ready;
+  beat_t     dict_beat;
   logic      out_valid;
   logic      out_ready;
   beat_t     out;
@@ -1329,6 +1339,12 @@ module tb_inflate #(
       .src_valid_i   (src_valid),
       .src_ready_o   (src_ready),
       .src_i         (src),
+      .dict_req_valid_o(dict_req_valid),
+      .dict_req_ready_i(dict_req_ready),
+      .dict_req_o    (dict_req),
+      .dict_valid_i  (dict_valid),
+      .dict_ready_o  (dict_ready),
+      .dict_i        (dict_beat),
       .out_valid_o   (out_valid),
       .out_ready_i   (out_ready),
       .out_o         (out),
@@ -1381,6 +1397,7 @@ module tb_inflate #(
         job.framing <= framing_e'(cases[job_idx].framing);
         job.src_len <= cases[job_idx].src.size();
         job.dst_len <= cases[job_idx].dst_len;
+        job.dict    <= '{addr: addr_t'(job_idx), len: DictLenW'(cases[job_idx].dict.size())};
         job_idx     <= job_idx + 1;
       end else begin
         job_valid <= 1'b0;
@@ -1424,6 +1441,88 @@ module tb_inflate #(
       end else begin
         src_valid <= 1'b0;
       end
+    end
+  end
+
+  // Dictionary client: each request is checked against the dictionary jobs taken, in order, and
+  // its stream starts dict_delay cycles after it, with stalls at stall_pct
+  int     dict_taken   [$];
+  int     dict_open    [$];
+  longint dict_open_at [$];
+  int     dict_pos;
+  int     dict_delay;
+  int     dict_requests;
+  int     dict_req_fails;
+  int     dict_discarded;
+  int     dict_starved;
+  int     preload_stalls;
+  longint preload_bytes;
+  longint preload_cycles;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_valid && job_ready && job.dict.len != '0) begin
+      dict_taken.push_back(int'(job.dict.addr));
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) dict_req_ready <= !stall();
+    if (rst_ni && dict_req_valid && dict_req_ready) begin
+      int k;
+      dict_requests++;
+      k = int'(dict_req.addr);
+      if (dict_taken.size() == 0 || dict_taken[0] != k ||
+          int'(dict_req.len) != cases[k].dict.size()) begin
+        dict_req_fails++;
+        $display("FAIL dictionary request for job %0d, %0d bytes, at cycle %0d, next taken %0d", k,
+                 dict_req.len, cycle, (dict_taken.size() == 0) ? -1 : dict_taken[0]);
+      end
+      if (dict_taken.size() != 0) void'(dict_taken.pop_front());
+      dict_open.push_back(k);
+      dict_open_at.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (!dict_valid || dict_ready)) begin
+      if (dict_open.size() != 0 && cycle >= dict_open_at[0] + dict_delay && !stall()) begin
+        beat_t b;
+        int    k;
+        int    n;
+        int    size;
+        k      = dict_open[0];
+        size   = cases[k].dict.size();
+        n      = (size - dict_pos > 32) ? 32 : size - dict_pos;
+        b.data = {8{$urandom}};
+        for (int i = 0; i < n; i++) b.data[8*i+:8] = cases[k].dict[dict_pos+i];
+        b.nbytes = BeatCntW'(n);
+        b.last   = (dict_pos + n == size);
+        b.err    = (b.last && cases[k].dict_fail) ? ErrDictRead : ErrNone;
+        dict_beat  <= b;
+        dict_valid <= 1'b1;
+        if (b.last) begin
+          void'(dict_open.pop_front());
+          void'(dict_open_at.pop_front());
+          dict_pos <= 0;
+        end else begin
+          dict_pos <= dict_pos + n;
+        end
+      end else begin
+        dict_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Beats dropped for a failed job, and preload cycles lost with a beat waiting
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_copy.pre_q) begin
+      if (u_dut.u_copy.discard && dict_valid && dict_ready) dict_discarded++;
+      if (!u_dut.u_copy.discard && dict_valid && !u_dut.u_copy.advance) preload_stalls++;
+      if (!u_dut.u_copy.discard && dict_valid) preload_cycles++;
+      if (u_dut.u_copy.advance && u_dut.u_copy.item_valid) begin
+        preload_bytes += longint'(u_dut.u_copy.item.nbytes);
+      end
+      if (!dict_valid) dict_starved++;
     end
   end
 
@@ -1647,6 +1746,13 @@ module tb_inflate #(
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
+  // zlib's result for a case, with its dictionary when it has one
+  function automatic int oracle(inf_case c, int cap, output byte unsigned z_out[],
+                                output int consumed);
+    if (c.dict.size() != 0) return inflate_dict(c.framing, c.src, c.dict, cap, z_out, consumed);
+    return inflate_bytes(c.framing, c.src, cap, z_out, consumed);
+  endfunction
+
   function automatic bit is_stream_err(err_e e);
     return (e >= ErrBlockType && e <= ErrIsize) || e == ErrDstOverflow;
   endfunction
@@ -1667,7 +1773,7 @@ module tb_inflate #(
     if (c.framing == 3) begin
       rc = ZlibDataError;
     end else begin
-      rc = inflate_bytes(c.framing, c.src, c.dst_len, z_out, consumed);
+      rc = oracle(c, c.dst_len, z_out, consumed);
     end
     if (c.out.size() > c.dst_len) begin
       ok  = 0;
@@ -1676,6 +1782,29 @@ module tb_inflate #(
     if (d.tag != tag_t'(k)) begin
       ok  = 0;
       why = $sformatf("tag %0d", d.tag);
+    end
+
+    // A dictionary read error wins over everything else in the job, and comes before any output
+    if (c.dict_fail) begin
+      if (d.err != ErrDictRead) begin
+        ok  = 0;
+        why = {why, $sformatf(" err %s, expected ErrDictRead", d.err.name())};
+      end
+      if (d.bytes_produced != 0 || c.out.size() != 0) begin
+        ok  = 0;
+        why = {why, $sformatf(" %0d bytes out", c.out.size())};
+      end
+      if (d.bytes_consumed > c.src.size()) begin
+        ok  = 0;
+        why = {why, " consumed beyond the source"};
+      end
+      report(c, d, ok, why);
+      return;
+    end
+
+    if (rc == DictWrong && (d.err != ErrZlibDict || c.out.size() != 0)) begin
+      ok  = 0;
+      why = {why, $sformatf(" zlib refuses the dictionary, err %s", d.err.name())};
     end
 
     if (c.inject >= 2 || c.src_err != ErrNone) begin
@@ -1769,7 +1898,7 @@ module tb_inflate #(
         int           rc_full;
         int           consumed_full;
         byte unsigned full          [];
-        rc_full = inflate_bytes(c.framing, c.src, c.src.size() * 1100 + 70000, full, consumed_full);
+        rc_full = oracle(c, c.src.size() * 1100 + 70000, full, consumed_full);
         if (d.bytes_produced != c.dst_len || c.out.size() != c.dst_len) begin
           ok  = 0;
           why = {why, $sformatf(" overflow with %0d bytes", c.out.size())};
@@ -1930,6 +2059,11 @@ module tb_inflate #(
     done_job  = next;
     batch_end = next + 1;
     done_q.delete();
+    dict_taken.delete();
+    dict_open.delete();
+    dict_open_at.delete();
+    dict_pos   = 0;
+    dict_valid <= 1'b0;
     rst_ni <= 1'b1;
     while (done_job < next + 1) @(posedge clk_i);
   endtask
@@ -2083,6 +2217,254 @@ module tb_inflate #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Preset dictionaries
+  // ---------------------------------------------------------------------------
+  // Text with pieces of the dictionary in it, so that matches reach back into it
+  function automatic void dict_data(byte unsigned dict[], int n, output byte unsigned d[]);
+    text_data(n, d);
+    for (int k = 0; k < n / 40 && dict.size() >= 3; k++) begin
+      int len;
+      int from;
+      int to;
+      len = $urandom_range(3, 60);
+      if (len > dict.size()) len = dict.size();
+      if (len > n) break;
+      from = $urandom_range(0, dict.size() - len);
+      to   = $urandom_range(0, n - len);
+      for (int i = 0; i < len; i++) d[to+i] = dict[from+i];
+    end
+  endfunction
+
+  function automatic void add_dict(string name, int framing, byte unsigned src[],
+                                   byte unsigned dict[], int dst_len,
+                                   int expect_err = FromZlib);
+    add(name, framing, src, dst_len, expect_err);
+    cases[cases.size()-1].dict = dict;
+  endfunction
+
+  // Compress with zlib's deflateSetDictionary and add the job with that dictionary
+  function automatic void add_dict_data(string name, int framing, int level, byte unsigned data[],
+                                        byte unsigned dict[]);
+    byte unsigned s[];
+    if (deflate_dict(framing, level, data, dict, s) < 0) begin
+      $fatal(1, "zlib deflate with a dictionary failed");
+    end
+    add_dict(name, framing, s, dict, data.size());
+  endfunction
+
+  // Fixed block of literals, one match and a closing literal
+  function automatic void reach_stream(int nlit, int mlen, int distance, output byte unsigned s[]);
+    bit_writer  w;
+    block_coder fc;
+    fc = fixed_coder();
+    w  = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    for (int i = 0; i < nlit; i++) fc.lit(w, $urandom_range(0, 255));
+    fc.match(w, mlen, distance);
+    fc.lit(w, 8'h21);
+    fc.eob(w);
+    w.get(s);
+  endfunction
+
+  // zlib framing with FDICT and a given DICTID around a raw stream
+  function automatic void zlib_wrap_dict(byte unsigned raw[], byte unsigned data[],
+                                         int unsigned dictid, output byte unsigned s[]);
+    int unsigned adler;
+    adler = adler32_bytes(data);
+    s     = new[raw.size() + 10];
+    s[0]  = 8'h78;
+    s[1]  = 8'hbb;
+    for (int i = 0; i < 4; i++) s[2+i] = byte'(dictid >> (24 - 8 * i));
+    foreach (raw[i]) s[i+6] = raw[i];
+    for (int i = 0; i < 4; i++) s[raw.size()+6+i] = byte'(adler >> (24 - 8 * i));
+  endfunction
+
+  // Count the dictionary jobs from first on
+  function automatic int dict_jobs(int first);
+    int n;
+    n = 0;
+    for (int k = first; k < cases.size(); k++) if (cases[k].dict.size() != 0) n++;
+    return n;
+  endfunction
+
+  task automatic run_dict();
+    byte unsigned d       [];
+    byte unsigned dict    [];
+    byte unsigned other   [];
+    byte unsigned s       [];
+    byte unsigned raw     [];
+    int           first;
+    int           start;
+    int           consumed;
+    int           lens    [5] = '{1, 8, 9, 4096, 32768};
+    int           requests;
+    int           stalls;
+    int           discarded;
+    longint       pre_bytes;
+    longint       pre_cycles;
+    start    = cases.size();
+    requests = dict_requests;
+
+    // Dictionary lengths in both framings, and streams that reach its first byte or past it
+    first = cases.size();
+    foreach (lens[j]) begin
+      text_data(lens[j], dict);
+      if (lens[j] == 32768) random_data(lens[j], dict);
+      dict_data(dict, 6000, d);
+      add_dict_data($sformatf("dict_%0d_raw", lens[j]), 0, 6, d, dict);
+      add_dict_data($sformatf("dict_%0d_zlib", lens[j]), 1, 9, d, dict);
+      if (lens[j] < 32768) begin
+        for (int nlit = 0; nlit <= 40; nlit += 40) begin
+          reach_stream(nlit, 20, nlit + lens[j], s);
+          add_dict($sformatf("dict_%0d_reach_first_%0d", lens[j], nlit), 0, s, dict, nlit + 21,
+                   ErrNone);
+          reach_stream(nlit, 20, nlit + lens[j] + 1, s);
+          add_dict($sformatf("dict_%0d_reach_past_%0d", lens[j], nlit), 0, s, dict, nlit + 21,
+                   ErrDistTooFar);
+        end
+      end else begin
+        reach_stream(0, 258, 32768, s);
+        add_dict("dict_32768_reach_first", 0, s, dict, 259, ErrNone);
+        reach_stream(100, 258, 32768, s);
+        add_dict("dict_32768_reach_full", 0, s, dict, 359, ErrNone);
+      end
+    end
+
+    // A match into the dictionary in a zlib stream with FDICT, written by hand
+    text_data(300, dict);
+    reach_stream(10, 30, 310, raw);
+    if (inflate_dict(0, raw, dict, 100, d, consumed) < 0) $fatal(1, "zlib refused a reach stream");
+    zlib_wrap_dict(raw, d, dict_adler32(dict), s);
+    add_dict("dict_zlib_reach_first", 1, s, dict, d.size(), ErrNone);
+
+    // FDICT with the wrong dictionary, with none, and a zlib stream without FDICT given one
+    text_data(4096, dict);
+    dict_data(dict, 5000, d);
+    zdeflate_dict_pair(d, dict, s);
+    other = new[dict.size()](dict);
+    other[100] = other[100] ^ 8'h01;
+    add_dict("dict_wrong_byte", 1, s, other, d.size(), ErrZlibDict);
+    other = new[dict.size() - 1](dict);
+    add_dict("dict_wrong_length", 1, s, other, d.size(), ErrZlibDict);
+    add("dict_fdict_none", 1, s, d.size(), ErrZlibDict);
+    zdeflate(1, 6, d, s);
+    add_dict("dict_unused_zlib", 1, s, dict, d.size(), ErrNone);
+    reach_stream(40, 10, 41, raw);
+    zlib_wrap(raw, d, 8'h78, 8'h80, s);
+    add_dict("dict_unused_too_far", 1, s, dict, 100, ErrDistTooFar);
+    reach_stream(40, 10, 40, raw);
+    if (inflate_bytes(0, raw, 100, d, consumed) < 0) $fatal(1, "zlib refused a reach stream");
+    zlib_wrap(raw, d, 8'h78, 8'h80, s);
+    add_dict("dict_unused_in_reach", 1, s, dict, 100, ErrNone);
+
+    // Back-to-back jobs with and without dictionaries
+    for (int k = 0; k < 12; k++) begin
+      text_data(2000 + 500 * k, d);
+      add_data($sformatf("nodict_between_%0d", k), k % 3, 6, d);
+      text_data(1 + $urandom_range(0, 32767), dict);
+      dict_data(dict, $urandom_range(0, 9000), d);
+      add_dict_data($sformatf("dict_between_%0d", k), k % 2, $urandom_range(1, 9), d, dict);
+    end
+
+    $display("dictionaries, no stalls: %0d jobs", cases.size() - start);
+    stalls     = preload_stalls;
+    pre_bytes  = preload_bytes;
+    pre_cycles = preload_cycles;
+    run_batch(start, cases.size(), 0);
+    stalls     = preload_stalls - stalls;
+    pre_bytes  = preload_bytes - pre_bytes;
+    pre_cycles = preload_cycles - pre_cycles;
+    $display("preload: %0d bytes in %0d cycles with a beat waiting, %5.2f bytes/cycle (8 wanted)",
+             pre_bytes, pre_cycles, real'(pre_bytes) / real'(pre_cycles));
+    if (stalls != 0 || pre_cycles == 0) begin
+      fails++;
+      $display("FAIL the copier held a waiting dictionary beat in %0d preload cycles", stalls);
+    end
+
+    // Repeat them under stalls and a slow dictionary stream
+    first = cases.size();
+    for (int k = start; k < first; k++) begin
+      add(cases[k].name, cases[k].framing, cases[k].src, cases[k].dst_len, cases[k].expect_err);
+      cases[cases.size()-1].dict = cases[k].dict;
+    end
+    $display("dictionaries, stalls and a late dictionary stream");
+    dict_delay = 60;
+    run_batch(first, cases.size(), 30);
+
+    // Failed jobs whose dictionaries are dropped, each followed by a job with another one
+    discarded = dict_discarded;
+    for (int k = 0; k < 8; k++) begin
+      random_data(16384, dict);
+      s = '{8'h07};
+      add_dict($sformatf("dict_failed_btype_%0d", k), 0, s, dict, 100, ErrBlockType);
+      text_data(16384, other);
+      dict_data(other, 3000, d);
+      add_dict_data($sformatf("dict_after_failed_%0d", k), 0, 6, d, other);
+      s = '{8'h78, 8'h9d, 8'h00};
+      add_dict($sformatf("dict_failed_header_%0d", k), 1, s, dict, 100, ErrZlibHeader);
+      add_dict_data($sformatf("dict_after_header_%0d", k), 1, 6, d, other);
+    end
+    for (int k = cases.size() - 32; k < cases.size(); k += 4) begin
+      dict_delay = (k % 8 == 0) ? 0 : 300;
+      run_batch(k, k + 4, (k % 8 == 0) ? 20 : 0);
+    end
+    dict_delay = 0;
+    discarded  = dict_discarded - discarded;
+    $display("dictionary beats dropped for failed jobs: %0d", discarded);
+    if (discarded == 0) begin
+      fails++;
+      $display("FAIL no dictionary beat of a failed job was dropped");
+    end
+
+    // Dictionary read errors, alone and beside stream and source errors
+    first = cases.size();
+    text_data(4096, dict);
+    dict_data(dict, 5000, d);
+    add_dict_data("dict_read_error", 0, 6, d, dict);
+    cases[cases.size()-1].dict_fail = 1'b1;
+    add_dict_data("dict_read_next", 0, 6, d, dict);
+    s = '{8'h07};
+    add_dict("dict_read_btype", 0, s, dict, 100, ErrDictRead);
+    cases[cases.size()-1].dict_fail = 1'b1;
+    zdeflate_dict_pair(d, dict, s);
+    other = new[dict.size()](dict);
+    other[7] = ~other[7];
+    add_dict("dict_read_wrong", 1, s, other, d.size(), ErrDictRead);
+    cases[cases.size()-1].dict_fail = 1'b1;
+    s = new[s.size() / 2](s);
+    add_dict("dict_read_truncated", 1, s, dict, d.size(), ErrDictRead);
+    cases[cases.size()-1].dict_fail = 1'b1;
+    zdeflate_dict_pair(d, dict, s);
+    add_dict("dict_read_src_error", 1, s, dict, d.size(), ErrDictRead);
+    cases[cases.size()-1].dict_fail = 1'b1;
+    cases[cases.size()-1].src_err   = ErrSrcRead;
+    add_dict("dict_src_error", 1, s, dict, d.size(), ErrSrcRead);
+    cases[cases.size()-1].src_err = ErrSrcRead;
+    add_dict_data("dict_read_after", 1, 6, d, dict);
+    for (int k = first; k < cases.size(); k++) begin
+      dict_delay = (k % 2 == 0) ? 0 : 200;
+      run_batch(k, k + 1, 10);
+    end
+    dict_delay = 0;
+
+    // One request for each dictionary job, and every stream taken to its end
+    $display("dictionary requests: %0d for %0d dictionary jobs, %0d streams open", 
+             dict_requests - requests, dict_jobs(start), dict_open.size());
+    if (dict_requests - requests != dict_jobs(start) || dict_req_fails != 0 ||
+        dict_open.size() != 0 || dict_taken.size() != 0) begin
+      fails++;
+      $display("FAIL dictionary requests or streams out of step with the jobs");
+    end
+  endtask
+
+  // zlib stream with FDICT for data and dictionary
+  function automatic void zdeflate_dict_pair(byte unsigned data[], byte unsigned dict[],
+                                             output byte unsigned s[]);
+    if (deflate_dict(1, 6, data, dict, s) < 0) $fatal(1, "zlib deflate with a dictionary failed");
+  endfunction
+
   // Output bytes per cycle on level-6 streams
   task automatic run_perf();
     byte unsigned d      [];
@@ -2162,6 +2544,18 @@ module tb_inflate #(
     hdr_stuck         = 0;
     burst_redecodes   = 0;
     landing_starts    = 0;
+    dict_pos          = 0;
+    dict_delay        = 0;
+    dict_requests     = 0;
+    dict_req_fails    = 0;
+    dict_discarded    = 0;
+    dict_starved      = 0;
+    preload_stalls    = 0;
+    preload_bytes     = 0;
+    preload_cycles    = 0;
+    dict_valid        = 1'b0;
+    dict_beat         = '0;
+    dict_req_ready    = 1'b0;
     rst_ni            = 1'b0;
     job_valid         = 1'b0;
     job               = '0;
@@ -2187,6 +2581,8 @@ module tb_inflate #(
           $display("FAIL fault events: corrected %0d uncorrectable %0d parity %0d", ecc_corrected,
                    ecc_uncorrectable, par_events);
         end
+        $display("preset dictionaries");
+        run_dict();
         $display("single-bit error in an unused history word");
         run_unused_word();
         $display("unused distance code with a full token FIFO");
