@@ -36,6 +36,9 @@ class abz_stream_checker;
   // Matches of the last stream by distance
   int unsigned distances[int unsigned];
 
+  // Dictionary bytes ahead of the output while a stream is inflated
+  protected int unsigned history;
+
   // Bit reader state
   protected byte unsigned src[];
   protected longint unsigned bit_index;
@@ -198,7 +201,8 @@ class abz_stream_checker;
           return 0;
         end
         if (distance > out.size()) begin
-          fail($sformatf("distance %0d beyond the %0d bytes produced", distance, out.size()));
+          fail($sformatf("distance %0d beyond the %0d bytes produced and %0d of dictionary",
+                         distance, out.size() - history, history));
           return 0;
         end
         if (distance > max_distance) begin
@@ -209,7 +213,7 @@ class abz_stream_checker;
         else distances[distance] = 1;
         for (int unsigned k = 0; k < len; k++) out.push_back(out[out.size()-distance]);
       end
-      if (out.size() > max_out) begin
+      if (out.size() - history > max_out) begin
         fail("output too long");
         return 0;
       end
@@ -368,10 +372,14 @@ class abz_stream_checker;
     return 1;
   endfunction
 
-  // Parse a whole stream in the given framing, check it, and return the inflated bytes
-  function bit check(input byte unsigned stream[], input int framing, ref byte unsigned out[$]);
+  // Parse a whole stream in the given framing, check it, and return the inflated bytes. A
+  // dictionary is in force for a raw stream, and for a zlib stream that sets FDICT.
+  function bit check(input byte unsigned stream[], input int framing, ref byte unsigned out[$],
+                     input byte unsigned dict[] = {});
     byte unsigned data    [];
     int unsigned  trailer;
+    bit           in_force = (framing == int'(FrameRaw)) && dict.size() != 0;
+    bit           ok;
     errors.delete();
     consumed       = 0;
     stored_blocks  = 0;
@@ -385,15 +393,34 @@ class abz_stream_checker;
     src       = stream;
     bit_index = 0;
     overrun   = 0;
+    history   = 0;
 
     // Parse the framing header
     if (framing == int'(FrameZlib)) begin
       int unsigned cmf = get_byte();
       int unsigned flg = get_byte();
       if (overrun || (cmf & 15) != 8 || (cmf >> 4) > 7 || ((cmf << 8) | flg) % 31 != 0
-          || flg[5]) begin
+          || (flg[5] && dict.size() == 0)) begin
         fail($sformatf("bad zlib header %02h %02h", cmf, flg));
         return 0;
+      end
+
+      // Check DICTID against the dictionary
+      if (flg[5]) begin
+        int unsigned dict_id = get_byte() << 24;
+        dict_id |= get_byte() << 16;
+        dict_id |= get_byte() << 8;
+        dict_id |= get_byte();
+        if (overrun) begin
+          fail("truncated in DICTID");
+          return 0;
+        end
+        if (dict_id != abz_checksum::adler32(dict)) begin
+          fail($sformatf("DICTID %08h differs from the dictionary's Adler-32 %08h", dict_id,
+                         abz_checksum::adler32(dict)));
+          return 0;
+        end
+        in_force = 1;
       end
     end else if (framing == int'(FrameGzip)) begin
       int unsigned flg;
@@ -429,7 +456,16 @@ class abz_stream_checker;
     end
 
     mark("framing header end");
-    if (!inflate_raw(out)) return 0;
+
+    // Inflate behind the dictionary, then drop it from the output
+    if (in_force) begin
+      foreach (dict[i]) out.push_back(dict[i]);
+      history = dict.size();
+    end
+    ok = inflate_raw(out);
+    repeat (history) void'(out.pop_front());
+    history = 0;
+    if (!ok) return 0;
     skip_to_byte();
     mark("trailer");
 

@@ -272,11 +272,13 @@ module tb_model;
   endtask
 
   // Compress one job with a dictionary, inflate it with zlib and check the tokens and header
-  task automatic run_dict_job(abz_deflate_model model, string name, input byte unsigned dict[],
+  task automatic run_dict_job(abz_deflate_model model, abz_stream_checker inspector, string name,
+                              input byte unsigned dict[],
                               input byte unsigned data[], input int framing,
                               output byte unsigned stream[]);
     byte unsigned out         [$];
     byte unsigned back        [];
+    byte unsigned checked     [$];
     string        token_errors[$];
     int           produced;
     int           consumed;
@@ -301,6 +303,14 @@ module tb_model;
     if (produced != data.size() || consumed != stream.size() || back != data)
       fail($sformatf("%s: zlib inflate with the dictionary returned %0d consumed %0d of %0d",
                      name, produced, consumed, stream.size()));
+
+    // Parse and check the invariants with the same dictionary
+    if (!inspector.check(stream, framing, checked, dict)) begin
+      foreach (inspector.errors[i]) fail($sformatf("%s: %s", name, inspector.errors[i]));
+    end else if (checked.size() != data.size() || inspector.consumed != stream.size()) begin
+      fail($sformatf("%s: checker inflated %0d bytes and consumed %0d", name, checked.size(),
+                     inspector.consumed));
+    end
   endtask
 
   // Count the data bytes that matches of one distance cover
@@ -312,7 +322,7 @@ module tb_model;
   endfunction
 
   // Check dictionary jobs of chosen lengths, the empty source and the window limit
-  task automatic check_dict_jobs(abz_deflate_model model);
+  task automatic check_dict_jobs(abz_deflate_model model, abz_stream_checker inspector);
     int unsigned  lengths[12] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 16383, 16384};
     int           jobs = 0;
     byte unsigned stream[];
@@ -329,7 +339,7 @@ module tb_model;
         // Incompressible data
         noise = new[4096];
         foreach (noise[i]) noise[i] = 8'($urandom);
-        run_dict_job(model, $sformatf("dictionary %0d, noise, framing %0d", dict.size(), framing),
+        run_dict_job(model, inspector, $sformatf("dictionary %0d, noise, framing %0d", dict.size(), framing),
                      dict, noise, framing, stream);
 
         // Data that starts with the dictionary's tail and copies pieces of it
@@ -339,7 +349,7 @@ module tb_model;
           else if ((i / 50) % 2 == 0) mixed[i] = dict[(i * 13) % dict.size()];
           else mixed[i] = 8'($urandom);
         end
-        run_dict_job(model, $sformatf("dictionary %0d, copies, framing %0d", dict.size(), framing),
+        run_dict_job(model, inspector, $sformatf("dictionary %0d, copies, framing %0d", dict.size(), framing),
                      dict, mixed, framing, stream);
         if (dict.size() >= 40 && model.toks[0].len < 40 - 8)
           fail($sformatf("dictionary %0d: the dictionary's tail gave a first token of length %0d",
@@ -359,7 +369,7 @@ module tb_model;
         dict = new[lengths[l]];
         foreach (dict[i]) dict[i] = 8'($urandom);
         none = new[0];
-        run_dict_job(model, $sformatf("dictionary %0d, empty source, framing %0d", dict.size(),
+        run_dict_job(model, inspector, $sformatf("dictionary %0d, empty source, framing %0d", dict.size(),
                                       framing), dict, none, framing, stream);
         expected = (framing == ZlibFrameRaw) ? "0300" :
             $sformatf("6824%08h030000000001", abz_checksum::adler32(dict));
@@ -379,13 +389,13 @@ module tb_model;
       foreach (dict[i]) dict[i] = 8'($urandom);
       data = new[8192];
       foreach (data[i]) data[i] = dict[i];
-      run_dict_job(model, $sformatf("repeat at 16,384, framing %0d", framing), dict, data, framing, stream);
+      run_dict_job(model, inspector, $sformatf("repeat at 16,384, framing %0d", framing), dict, data, framing, stream);
       if (covered_at(model, 16384) < data.size() - 64)
         fail($sformatf("repeat at 16,384: %0d of %0d bytes matched", covered_at(model, 16384),
                        data.size()));
       data[0] = 8'($urandom);
       for (int i = 1; i < data.size(); i++) data[i] = dict[i-1];
-      run_dict_job(model, $sformatf("repeat at 16,385, framing %0d", framing), dict, data, framing, stream);
+      run_dict_job(model, inspector, $sformatf("repeat at 16,385, framing %0d", framing), dict, data, framing, stream);
       if (model.lz.match_count != 0)
         fail($sformatf("repeat at 16,385: %0d matches", model.lz.match_count));
       jobs += 2;
@@ -512,6 +522,64 @@ module tb_model;
     inspector.max_distance = saved_distance;
     $display("corrupt streams: %0d of %0d rejected by zlib, %0d verdicts differ", rejected, trials,
              disagree);
+  endtask
+
+  // Corrupt raw and zlib streams with dictionaries and compare the verdicts as above
+  task automatic check_dict_verdicts(abz_stream_checker inspector, int trials);
+    int disagree = 0;
+    int rejected = 0;
+    int saved_distance = inspector.max_distance;
+    inspector.max_distance = 32768;
+    for (int t = 0; t < trials; t++) begin
+      byte unsigned dict   [];
+      byte unsigned data   [];
+      byte unsigned stream [];
+      byte unsigned back   [];
+      byte unsigned checked[$];
+      int           framing = t % 2;
+      int           produced;
+      int           consumed;
+      bit           zlib_ok;
+      bit           check_ok;
+
+      // Compress data that copies its dictionary, then flip bits or cut the end
+      dict = new[$urandom_range(1, 32768)];
+      foreach (dict[i]) dict[i] = (i > 8 && $urandom_range(0, 1) != 0) ? dict[i-3] : 8'($urandom);
+      data = new[$urandom_range(1, 3000)];
+      foreach (data[i]) begin
+        int unsigned from = $urandom_range(0, dict.size() - 1);
+        data[i] = ($urandom_range(0, 2) != 0) ? dict[from] : 8'($urandom);
+        if (i > 4 && $urandom_range(0, 1) != 0) data[i] = data[i-4];
+      end
+      void'(deflate_bytes_dict(framing, 1 + t % 9, dict, data, stream));
+      if (t % 4 == 3) begin
+        stream = new[$urandom_range(0, stream.size() - 1)] (stream);
+      end else begin
+        repeat (1 + t % 3) begin
+          int unsigned index = $urandom_range(0, stream.size() - 1);
+          stream[index] ^= 8'(1 << $urandom_range(0, 7));
+        end
+      end
+
+      produced = inflate_bytes_dict(framing, dict, stream, 1 << 20, back, consumed);
+      zlib_ok  = produced >= 0;
+      check_ok = inspector.check(stream, framing, checked, dict);
+      if (!zlib_ok) rejected++;
+      if (zlib_ok && check_ok && checked.size() == produced) begin
+        foreach (back[i]) if (checked[i] != back[i]) check_ok = 0;
+      end
+      if (zlib_ok != check_ok || (zlib_ok && checked.size() != produced)) begin
+        disagree++;
+        fail($sformatf(
+             "corrupt stream %0d with a %0d-byte dictionary (framing %0d, %0d bytes): zlib %s (%0d), checker %s %s",
+             t, dict.size(), framing, stream.size(), zlib_ok ? "accepts" : "rejects", produced,
+             check_ok ? "accepts" : "rejects",
+             (inspector.errors.size() != 0) ? inspector.errors[0] : ""));
+      end
+    end
+    inspector.max_distance = saved_distance;
+    $display("corrupt streams with dictionaries: %0d of %0d rejected by zlib, %0d verdicts differ",
+             rejected, trials, disagree);
   endtask
 
   // Add one file to the size totals of a group
@@ -689,7 +757,8 @@ module tb_model;
   endtask
 
   // Compress 4 KiB pieces of whole corpus files with the 16 KiB before each as the dictionary
-  task automatic run_dict_corpus(abz_deflate_model model, string dir);
+  task automatic run_dict_corpus(abz_deflate_model model, abz_stream_checker inspector,
+                                 string dir);
     int     fd;
     string  line;
     longint model_bytes = 0;
@@ -739,7 +808,7 @@ module tb_model;
         piece = new[4096];
         foreach (dict[i]) dict[i] = data[base-16384+i];
         foreach (piece[i]) piece[i] = data[base+i];
-        run_dict_job(model, $sformatf("%s at %0d", name, base), dict, piece, framing, stream);
+        run_dict_job(model, inspector, $sformatf("%s at %0d", name, base), dict, piece, framing, stream);
         zlib_len = deflate_bytes_dict(framing, 1, dict, piece, zlib_out);
         if (zlib_len <= 0) fail($sformatf("%s at %0d: zlib deflate returned %0d", name, base,
                                           zlib_len));
@@ -797,8 +866,9 @@ module tb_model;
 
     // Check jobs with dictionaries after the corpus, so its rule events are its own
     check_zlib_dict();
-    check_dict_jobs(model);
-    if (corpus != "") run_dict_corpus(model, corpus);
+    check_dict_jobs(model, inspector);
+    check_dict_verdicts(inspector, 300);
+    if (corpus != "") run_dict_corpus(model, inspector, corpus);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
