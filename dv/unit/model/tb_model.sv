@@ -289,6 +289,11 @@ module tb_model;
     abz_lz_model::check_tokens(data, model.toks, model.block_ends, token_errors, dict);
     foreach (token_errors[i]) fail($sformatf("%s: %s", name, token_errors[i]));
 
+    // Expect every position from the dictionary's first byte to n - 4 hashed, and no pad lane
+    if (model.lz.hashed_positions
+        != ((dict.size() + data.size() > 3) ? dict.size() + data.size() - 3 : 0))
+      fail($sformatf("%s: %0d positions hashed", name, model.lz.hashed_positions));
+
     // Check the header against FDICT and DICTID
     dict_id = abz_checksum::adler32(dict);
     if (framing == ZlibFrameZlib) begin
@@ -311,6 +316,49 @@ module tb_model;
       fail($sformatf("%s: checker inflated %0d bytes and consumed %0d", name, checked.size(),
                      inspector.consumed));
     end
+  endtask
+
+  // Compress random jobs that copy from their dictionaries, some over 64 KiB
+  task automatic run_random_dict(abz_deflate_model model, abz_stream_checker inspector, int jobs);
+    int unsigned reaching = 0;
+    for (int job = 0; job < jobs; job++) begin
+      byte unsigned dict  [];
+      byte unsigned data  [];
+      byte unsigned whole [$];
+      byte unsigned stream[];
+      int unsigned  size = (job % 8 == 7) ? $urandom_range(65536, 140000) :
+          $urandom_range(0, 20000);
+      int           framing = job % 2;
+
+      dict = new[$urandom_range(1, CompDictMax)];
+      foreach (dict[i]) dict[i] = 8'($urandom);
+      foreach (dict[i]) whole.push_back(dict[i]);
+
+      // Build the data from noise, runs and copies that may start in the dictionary
+      while (whole.size() < dict.size() + size) begin
+        int unsigned kind = $urandom_range(0, 3);
+        int unsigned len = $urandom_range(1, 300);
+        if (kind == 0) begin
+          repeat (len) whole.push_back(8'($urandom));
+        end else if (kind == 1) begin
+          byte unsigned value = 8'($urandom);
+          repeat (len) whole.push_back(value);
+        end else begin
+          int unsigned distance = $urandom_range(1, (whole.size() < 17000) ? whole.size() : 17000);
+          repeat (len) whole.push_back(whole[whole.size()-distance]);
+        end
+      end
+      data = new[size];
+      foreach (data[i]) data[i] = whole[dict.size()+i];
+
+      run_dict_job(model, inspector, $sformatf("random dictionary job %0d (%0d + %0d bytes)", job,
+                                               dict.size(), size), dict, data, framing, stream);
+      foreach (model.toks[i])
+        if (model.toks[i].len != 0 && model.toks[i].distance > model.toks[i].pos) reaching++;
+    end
+    if (reaching == 0) fail("no random dictionary job had a match into its dictionary");
+    $display("%0d random dictionary jobs checked, %0d matches reach into the dictionary", jobs,
+             reaching);
   endtask
 
   // Count the data bytes that matches of one distance cover
@@ -339,7 +387,8 @@ module tb_model;
         // Incompressible data
         noise = new[4096];
         foreach (noise[i]) noise[i] = 8'($urandom);
-        run_dict_job(model, inspector, $sformatf("dictionary %0d, noise, framing %0d", dict.size(), framing),
+        run_dict_job(model, inspector,
+                     $sformatf("dictionary %0d, noise, framing %0d", dict.size(), framing),
                      dict, noise, framing, stream);
 
         // Data that starts with the dictionary's tail and copies pieces of it
@@ -349,7 +398,8 @@ module tb_model;
           else if ((i / 50) % 2 == 0) mixed[i] = dict[(i * 13) % dict.size()];
           else mixed[i] = 8'($urandom);
         end
-        run_dict_job(model, inspector, $sformatf("dictionary %0d, copies, framing %0d", dict.size(), framing),
+        run_dict_job(model, inspector,
+                     $sformatf("dictionary %0d, copies, framing %0d", dict.size(), framing),
                      dict, mixed, framing, stream);
         if (dict.size() >= 40 && model.toks[0].len < 40 - 8)
           fail($sformatf("dictionary %0d: the dictionary's tail gave a first token of length %0d",
@@ -369,7 +419,8 @@ module tb_model;
         dict = new[lengths[l]];
         foreach (dict[i]) dict[i] = 8'($urandom);
         none = new[0];
-        run_dict_job(model, inspector, $sformatf("dictionary %0d, empty source, framing %0d", dict.size(),
+        run_dict_job(model, inspector,
+                     $sformatf("dictionary %0d, empty source, framing %0d", dict.size(),
                                       framing), dict, none, framing, stream);
         expected = (framing == ZlibFrameRaw) ? "0300" :
             $sformatf("6824%08h030000000001", abz_checksum::adler32(dict));
@@ -389,13 +440,15 @@ module tb_model;
       foreach (dict[i]) dict[i] = 8'($urandom);
       data = new[8192];
       foreach (data[i]) data[i] = dict[i];
-      run_dict_job(model, inspector, $sformatf("repeat at 16,384, framing %0d", framing), dict, data, framing, stream);
+      run_dict_job(model, inspector, $sformatf("repeat at 16,384, framing %0d", framing), dict,
+                   data, framing, stream);
       if (covered_at(model, 16384) < data.size() - 64)
         fail($sformatf("repeat at 16,384: %0d of %0d bytes matched", covered_at(model, 16384),
                        data.size()));
       data[0] = 8'($urandom);
       for (int i = 1; i < data.size(); i++) data[i] = dict[i-1];
-      run_dict_job(model, inspector, $sformatf("repeat at 16,385, framing %0d", framing), dict, data, framing, stream);
+      run_dict_job(model, inspector, $sformatf("repeat at 16,385, framing %0d", framing), dict,
+                   data, framing, stream);
       if (model.lz.match_count != 0)
         fail($sformatf("repeat at 16,385: %0d matches", model.lz.match_count));
       jobs += 2;
@@ -570,11 +623,11 @@ module tb_model;
       end
       if (zlib_ok != check_ok || (zlib_ok && checked.size() != produced)) begin
         disagree++;
-        fail($sformatf(
-             "corrupt stream %0d with a %0d-byte dictionary (framing %0d, %0d bytes): zlib %s (%0d), checker %s %s",
-             t, dict.size(), framing, stream.size(), zlib_ok ? "accepts" : "rejects", produced,
-             check_ok ? "accepts" : "rejects",
-             (inspector.errors.size() != 0) ? inspector.errors[0] : ""));
+        fail({$sformatf("corrupt stream %0d with a %0d-byte dictionary (framing %0d, %0d bytes): ",
+                        t, dict.size(), framing, stream.size()),
+              $sformatf("zlib %s (%0d), checker %s %s", zlib_ok ? "accepts" : "rejects", produced,
+                        check_ok ? "accepts" : "rejects",
+                        (inspector.errors.size() != 0) ? inspector.errors[0] : "")});
       end
     end
     inspector.max_distance = saved_distance;
@@ -808,7 +861,8 @@ module tb_model;
         piece = new[4096];
         foreach (dict[i]) dict[i] = data[base-16384+i];
         foreach (piece[i]) piece[i] = data[base+i];
-        run_dict_job(model, inspector, $sformatf("%s at %0d", name, base), dict, piece, framing, stream);
+        run_dict_job(model, inspector, $sformatf("%s at %0d", name, base), dict, piece, framing,
+                     stream);
         zlib_len = deflate_bytes_dict(framing, 1, dict, piece, zlib_out);
         if (zlib_len <= 0) fail($sformatf("%s at %0d: zlib deflate returned %0d", name, base,
                                           zlib_len));
@@ -829,9 +883,11 @@ module tb_model;
       return;
     end
     ratio = real'(model_bytes) / real'(zlib_bytes);
-    $display("RATIO model / zlib level 1 over %0d 4 KiB pieces with 16 KiB dictionaries: %0d / %0d = %0.4f (target %0.2f) %s",
-             pieces, model_bytes, zlib_bytes, ratio, DictRatioTarget,
-             (ratio <= DictRatioTarget) ? "PASS" : "FAIL");
+    $display("4 KiB pieces with 16 KiB dictionaries: %0d, model %0d bytes, zlib-1 %0d bytes",
+             pieces,
+             model_bytes, zlib_bytes);
+    $display("RATIO model / zlib level 1 with dictionaries: %0.4f (target %0.2f) %s", ratio,
+             DictRatioTarget, (ratio <= DictRatioTarget) ? "PASS" : "FAIL");
     if (ratio > DictRatioTarget) fail("compression ratio target with dictionaries missed");
   endtask
 
@@ -867,6 +923,7 @@ module tb_model;
     // Check jobs with dictionaries after the corpus, so its rule events are its own
     check_zlib_dict();
     check_dict_jobs(model, inspector);
+    run_random_dict(model, inspector, 40);
     check_dict_verdicts(inspector, 300);
     if (corpus != "") run_dict_corpus(model, inspector, corpus);
 
