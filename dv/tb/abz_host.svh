@@ -187,6 +187,21 @@ class abz_host;
       job.desc.dst_len = job.dst_buf.len;
       job.desc.dst_sg_count = job.dst_buf.sg ? job.dst_buf.sg_count : 0;
     end
+    if (job.dict_buf != null) begin
+      job.desc.flags.dict = 1'b1;
+      job.desc.dict_addr = job.dict_buf.addr;
+      job.desc.dict_len = job.dict_buf.len;
+    end
+  endfunction
+
+  // Dictionary read IDs: the compressor source client, and the decompressor's dictionary
+  // client for a decompress job or the inflate pass of a verify job
+  function int dict_id_mask(abz_job job);
+    if (job.expect_kind == abz_job::ExpectErr &&
+        (job.expect_err == ErrDescField || job.expect_err == ErrDescOpcode)) return 0;
+    if (job.opcode == OpDecompress) return 1 << RdIdDecDict;
+    if (job.verify) return (1 << RdIdCompSrc) | (1 << RdIdDecDict);
+    return 1 << RdIdCompSrc;
   endfunction
 
   // Place a job's source in memory and its descriptor in the next SQ slot
@@ -200,6 +215,11 @@ class abz_host;
     if (job.src_buf != null) begin
       job.src_buf.put(mem, job.src);
       job.src_buf.allow_read(mem);
+    end
+    if (job.dict_buf != null) begin
+      job.dict_buf.put(mem, job.dict);
+      mem.allow_dict_read(job.dict_buf.addr, job.dict_buf.len, dict_id_mask(job),
+                          $sformatf("the dictionary of job %0d", job.uid));
     end
     if (job.dst_buf != null && job.dst_buf.sg) mem.allow_read(job.dst_buf.addr, 16 * job.dst_buf.sg_count);
     if (job.dst_buf != null) begin

@@ -87,6 +87,8 @@ class abz_job;
   bytes_t          plain;
   abz_buf          src_buf;
   abz_buf          dst_buf;
+  bytes_t          dict;
+  abz_buf          dict_buf;
   desc_t           desc;
   bit              raw_desc;
 
@@ -124,9 +126,10 @@ class abz_job;
       default: framing_name = "framing 3";
     endcase
     if (verify) kind = {kind, " verify"};
-    return $sformatf("job %0d (%s q%0d %s, src %s, dst %s%s)", uid, kind, qid, framing_name,
+    return $sformatf("job %0d (%s q%0d %s, src %s, dst %s%s%s)", uid, kind, qid, framing_name,
                      src_buf == null ? "-" : src_buf.describe(),
-                     dst_buf == null ? "-" : dst_buf.describe(), label == "" ? "" : {", ", label});
+                     dst_buf == null ? "-" : dst_buf.describe(),
+                     dict_buf == null ? "" : {", dict ", dict_buf.describe()}, label == "" ? "" : {", ", label});
   endfunction
 endclass
 

@@ -50,6 +50,7 @@ class abz_mem_model;
     longint unsigned hi;
     bit [1:0]        resp;
     int unsigned     remaining;
+    int              id;
   } inject_t;
 
   virtual abz_axi_if vif;
@@ -73,6 +74,10 @@ class abz_mem_model;
   // Writes the test allows, and lines whose last write time is kept
   region_t regions[$];
   region_t readable[$];
+  region_t dict_regions[$];
+  int dict_open = -1;
+  bit dict_failed[int];
+  int unsigned dict_bursts_seen = 0;
   region_t retired[$];
   longint unsigned owner_bytes[int];
   int last_readable;
@@ -192,6 +197,72 @@ class abz_mem_model;
     readable.push_back(region);
   endfunction
 
+  // Dictionary buffers, each readable only by the read IDs in its mask
+  function void allow_dict_read(longint unsigned lo, longint unsigned len, int id_mask, string what);
+    region_t region;
+    if (len == 0) return;
+    allow_read(lo, len);
+    region.lo = lo;
+    region.hi = lo + len;
+    region.client = id_mask;
+    region.what = what;
+    dict_regions.push_back(region);
+  endfunction
+
+  // Report a burst that reads a dictionary beat under an ID that no job of that buffer expects
+  function void check_dict_id(bit [AxiIdW-1:0] id, longint unsigned lo, longint unsigned hi);
+    int mask;
+    bit hit;
+    string what;
+    mask = 0;
+    hit = 0;
+    foreach (dict_regions[i]) begin
+      if (lo < dict_regions[i].hi && hi > dict_regions[i].lo) begin
+        mask |= dict_regions[i].client;
+        what = dict_regions[i].what;
+        hit = 1;
+      end
+    end
+    if (hit && !mask[id]) begin
+      rule_error($sformatf("AR ID %0d reads 0x%0h..0x%0h of %s, expected ID mask 0x%02h", id, lo, hi - 1,
+                           what, mask));
+    end
+  endfunction
+
+  // Dictionary client rules: at most 8 bursts in flight, and one dictionary at a time, read to
+  // its end unless one of its beats failed
+  function void check_dict_client(longint unsigned lo, longint unsigned hi);
+    int region;
+    region = -1;
+    if (rd_q[RdIdDecDict].size() > 8) begin
+      rule_error($sformatf("%0d dictionary client bursts in flight, at most 8 allowed", rd_q[RdIdDecDict].size()));
+    end
+    if (rd_q[RdIdDecDict].size() > dict_bursts_seen) dict_bursts_seen = rd_q[RdIdDecDict].size();
+    foreach (dict_regions[i]) begin
+      if (lo < dict_regions[i].hi && hi > dict_regions[i].lo) begin
+        region = i;
+        break;
+      end
+    end
+    if (region < 0) return;
+    if (dict_open >= 0 && dict_open != region &&
+        (dict_regions[dict_open].lo != dict_regions[region].lo || dict_regions[dict_open].hi != dict_regions[region].hi)) begin
+      rule_error($sformatf("dictionary client reads %s before the end of %s", dict_regions[region].what,
+                           dict_regions[dict_open].what));
+    end
+    dict_open = hi >= dict_regions[region].hi || dict_failed.exists(region) ? -1 : region;
+  endfunction
+
+  // A read burst of an ID in flight that touches lo..hi-1
+  function bit reading(int id, longint unsigned lo, longint unsigned hi);
+    foreach (rd_q[id][i]) begin
+      longint unsigned first;
+      first = rd_q[id][i].addr & ~64'h1f;
+      if (first < hi && first + (rd_q[id][i].len + 1) * 32 > lo) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit beat_readable(longint unsigned beat_addr);
     if (last_readable < readable.size() && beat_addr < readable[last_readable].hi &&
         beat_addr + 32 > readable[last_readable].lo) begin
@@ -260,22 +331,24 @@ class abz_mem_model;
     return 1'b0;
   endfunction
 
-  // Error injection on the first beat or response touching lo..lo+len-1
+  // Error injection on the first beat or response touching lo..lo+len-1, under any AXI ID or
+  // only under the one given
   function void inject(bit is_write, longint unsigned lo, longint unsigned len, axi_resp_e resp,
-                       int unsigned count = 1);
+                       int unsigned count = 1, int id = -1);
     inject_t entry;
     entry.is_write = is_write;
     entry.lo = lo;
     entry.hi = lo + len;
     entry.resp = resp;
     entry.remaining = count;
+    entry.id = id;
     injects.push_back(entry);
   endfunction
 
-  function bit [1:0] take_inject(bit is_write, longint unsigned lo, longint unsigned hi);
+  function bit [1:0] take_inject(bit is_write, longint unsigned lo, longint unsigned hi, int id = -1);
     foreach (injects[i]) begin
       if (injects[i].is_write == is_write && injects[i].remaining > 0 && lo < injects[i].hi &&
-          hi > injects[i].lo) begin
+          hi > injects[i].lo && (injects[i].id < 0 || injects[i].id == id)) begin
         injects[i].remaining--;
         injected++;
         abz_info($sformatf("mem: %s injected on %s 0x%0h..0x%0h",
@@ -314,6 +387,7 @@ class abz_mem_model;
     r_locked = 0;
     b_busy = 0;
     reads_in_flight = 0;
+    dict_open = -1;
     vif.rvalid = 0;
     vif.bvalid = 0;
     vif.arready = 0;
@@ -360,6 +434,7 @@ class abz_mem_model;
     id = rd_id_e'(vif.arid);
     if (id.name() == "") rule_error($sformatf("AR ID %0d is not a read client ID", vif.arid));
     check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+    check_dict_id(burst.id, burst.addr & ~64'h1f, (burst.addr & ~64'h1f) + (burst.len + 1) * 32);
     for (int unsigned b = 0; b <= burst.len; b++) begin
       if (!beat_readable((burst.addr & ~64'h1f) + 32 * b)) begin
         rule_error($sformatf("AR ID %0d reads beat 0x%0h, which holds no byte of any buffer", burst.id,
@@ -375,6 +450,7 @@ class abz_mem_model;
       read_requests.push_back(request);
     end
     rd_q[burst.id].push_back(burst);
+    if (burst.id == RdIdDecDict) check_dict_client(burst.addr & ~64'h1f, (burst.addr & ~64'h1f) + (burst.len + 1) * 32);
     reads_in_flight++;
     if (reads_in_flight > max_reads_seen) max_reads_seen = reads_in_flight;
     if (reads_in_flight > max_reads) begin
@@ -485,6 +561,14 @@ class abz_mem_model;
     // Note when a failed beat is transferred
     if (vif.rresp != RespOkay) begin
       failed_beat_cycle[(rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32] = now();
+      if (r_id == RdIdDecDict) begin
+        longint unsigned beat_addr;
+        beat_addr = (rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32;
+        foreach (dict_regions[i]) begin
+          if (beat_addr < dict_regions[i].hi && beat_addr + 32 > dict_regions[i].lo) dict_failed[i] = 1;
+        end
+        dict_open = -1;
+      end
     end
     if (keep_reads) read_beat_cycle[(rd_q[r_id][0].addr & ~64'h1f) + rd_q[r_id][0].beat * 32] = now();
 
@@ -531,7 +615,7 @@ class abz_mem_model;
     vif.rvalid = 1;
     vif.rid = burst.id;
     vif.rdata = lines.exists(beat_addr >> 5) ? lines[beat_addr>>5] : fill_line(beat_addr >> 5);
-    vif.rresp = take_inject(1'b0, beat_addr, beat_addr + 32);
+    vif.rresp = take_inject(1'b0, beat_addr, beat_addr + 32, burst.id);
     vif.rlast = burst.beat == burst.len;
 
     // Keep the place of an injected read error inside its burst

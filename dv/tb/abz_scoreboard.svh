@@ -18,6 +18,9 @@ class abz_scoreboard;
   string verdict_misses[$];
 
   int unsigned streams_checked = 0;
+  int unsigned dict_jobs = 0;
+  int unsigned dict_inflated = 0;
+  int unsigned dict_model_compared = 0;
 
 `ifndef ABZ_TB_NO_MODEL
   abz_model_pkg::abz_deflate_model model;
@@ -47,6 +50,10 @@ class abz_scoreboard;
     write_file($sformatf("%s/job%0d_src.bin", dir, job.uid), job.src);
     write_file($sformatf("%s/job%0d_plain.bin", dir, job.uid), job.plain);
     $display("  dumped to %s/job%0d_src.bin and job%0d_plain.bin", dir, job.uid, job.uid);
+    if (job.dict_buf != null) begin
+      write_file($sformatf("%s/job%0d_dict.bin", dir, job.uid), job.dict);
+      $display("  dictionary dumped to %s/job%0d_dict.bin", dir, job.uid);
+    end
   endfunction
 
   function void write_file(string path, const ref bytes_t data);
@@ -96,10 +103,32 @@ class abz_scoreboard;
 `endif
   endfunction
 
+  // Expected compressed stream with a preset dictionary
+  function bit model_stream_dict(const ref bytes_t data, input framing_e framing, const ref bytes_t dict,
+                                 ref bytes_t stream);
+`ifndef ABZ_TB_NO_MODEL
+    byte_q_t out;
+    model.compress(data, int'(framing), out, dict);
+    stream = new[out.size()];
+    foreach (out[i]) stream[i] = out[i];
+    return 1;
+`else
+    return 0;
+`endif
+  endfunction
+
   // Inflate with zlib, returning its length or a negative code
   function int zlib_inflate(input framing_e framing, const ref bytes_t src, input int unsigned cap,
                             ref bytes_t out, output int consumed);
     return abz_zlib_dpi_pkg::inflate_bytes(int'(framing), src, cap, out, consumed);
+  endfunction
+
+  // Inflate with the job's dictionary, if it names one
+  function int zlib_inflate_job(abz_job job, const ref bytes_t src, input int unsigned cap, ref bytes_t out,
+                                output int consumed);
+    if (job.dict_buf == null) return zlib_inflate(job.framing, src, cap, out, consumed);
+    dict_inflated++;
+    return abz_zlib_dpi_pkg::inflate_bytes_dict(int'(job.framing), job.dict, src, cap, out, consumed);
   endfunction
 
   // One record arrived for a job
@@ -117,6 +146,7 @@ class abz_scoreboard;
     end
     expected.delete(job.uid);
     jobs_checked++;
+    if (job.dict_buf != null) dict_jobs++;
     job.passed = 1;
     check(job, cqe);
   endfunction
@@ -140,7 +170,7 @@ class abz_scoreboard;
       abz_job::ExpectErr, abz_job::ExpectAnyErr: want_ok = 0;
       abz_job::ExpectOkOrErr: want_ok = cqe.err == ErrNone;
       default: begin
-        zlib_rc = zlib_inflate(job.framing, job.src, job.dst_buf.len, zlib_out, zlib_consumed);
+        zlib_rc = zlib_inflate_job(job, job.src, job.dst_buf.len, zlib_out, zlib_consumed);
         want_ok = zlib_rc >= 0;
         verdict_total++;
         if (want_ok != (cqe.err == ErrNone)) begin
@@ -176,6 +206,13 @@ class abz_scoreboard;
     if (job.opcode == OpNop || cqe.err == ErrDescOpcode || cqe.err == ErrDescField) begin
       if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d bytes written by a job that does not run", mem.bytes_of(job.uid)));
     end
+
+    // A decompress job whose dictionary failed never reaches its first output byte
+    if (cqe.err == ErrDictRead && job.opcode == OpDecompress) begin
+      if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d bytes written by a decompress job with DICT_READ", mem.bytes_of(job.uid)));
+      if (cqe.bytes_produced != 0) fail(job, $sformatf("bytes_produced %0d with DICT_READ", cqe.bytes_produced));
+    end
+    if (cqe.err == ErrDictRead && job.dict_buf == null) fail(job, "DICT_READ for a job without a dictionary");
 
     // Where the output of an unexpected failure first went wrong
     if (cqe.err != ErrNone && job.expect_kind == abz_job::ExpectOk && job.opcode == OpDecompress) begin
@@ -226,8 +263,8 @@ class abz_scoreboard;
     if (cqe.crc32 != abz_crc32(job.src)) fail(job, $sformatf("crc32 0x%08h, expected 0x%08h", cqe.crc32, abz_crc32(job.src)));
     if (cqe.adler32 != abz_adler32(job.src)) fail(job, $sformatf("adler32 0x%08h, expected 0x%08h", cqe.adler32, abz_adler32(job.src)));
 
-    // Round trip through zlib
-    rc = zlib_inflate(job.framing, job.out, job.src.size() + 64, inflated, consumed);
+    // Round trip through zlib, with the job's dictionary
+    rc = zlib_inflate_job(job, job.out, job.src.size() + 64, inflated, consumed);
     inflate_checked++;
     if (rc < 0) begin
       fail(job, $sformatf("zlib cannot inflate the output (rc %0d, %0d bytes)", rc, job.out.size()));
@@ -237,12 +274,21 @@ class abz_scoreboard;
       if (consumed != job.out.size()) fail(job, $sformatf("zlib used %0d of %0d output bytes", consumed, job.out.size()));
     end
 
-    // Code invariants, then the exact stream from the reference model
+    // Code invariants, then the exact stream from the reference model. The stream checker
+    // knows no dictionary, so dictionary streams skip it and rest on zlib and the model.
     if (job.skip_model) return;
-    void'(check_stream(job, job.out));
-    if (!model_stream(job.src, job.framing, stream)) begin
-      model_not_run++;
-      return;
+    if (job.dict_buf == null) begin
+      void'(check_stream(job, job.out));
+      if (!model_stream(job.src, job.framing, stream)) begin
+        model_not_run++;
+        return;
+      end
+    end else begin
+      if (!model_stream_dict(job.src, job.framing, job.dict, stream)) begin
+        model_not_run++;
+        return;
+      end
+      dict_model_compared++;
     end
     model_compared++;
     diff = abz_first_diff(job.out, stream);
@@ -262,7 +308,7 @@ class abz_scoreboard;
     if (job.expect_kind != abz_job::ExpectZlib) begin
       bytes_t expected_out;
       int rc;
-      rc = zlib_inflate(job.framing, job.src, job.dst_buf.len, expected_out, consumed);
+      rc = zlib_inflate_job(job, job.src, job.dst_buf.len, expected_out, consumed);
       if (rc < 0) begin
         fail(job, $sformatf("engine accepts a stream that zlib rejects (rc %0d)", rc));
         return;
@@ -290,6 +336,10 @@ class abz_scoreboard;
                        jobs_checked, jobs_failed, inflate_checked, streams_checked, model_compared, stray_records));
     if (model_not_run != 0) begin
       abz_info($sformatf("scoreboard: reference model comparison NOT RUN for %0d compress jobs (model not built in)", model_not_run));
+    end
+    if (dict_jobs != 0) begin
+      abz_info($sformatf("scoreboard: %0d dictionary jobs checked, %0d zlib inflations with a dictionary, %0d streams against the model with a dictionary",
+                         dict_jobs, dict_inflated, dict_model_compared));
     end
     if (verdict_total != 0) begin
       abz_info($sformatf("scoreboard: zlib verdict matched on %0d of %0d streams", verdict_total - verdict_miss, verdict_total));

@@ -26,6 +26,7 @@ package abz_tb_pkg;
   `include "abz_tests_corner.svh"
   `include "abz_tests_fuzz.svh"
   `include "abz_tests_review.svh"
+  `include "abz_tests_dict.svh"
   `include "abz_tests_perf.svh"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -106,6 +106,103 @@ class abz_test;
     return job;
   endfunction
 
+  // Preset dictionaries
+
+  // Place a job's dictionary at a byte offset, random unless given
+  function void attach_dict(abz_job job, const ref bytes_t dict, input int offset = -1);
+    job.dict = dict;
+    job.dict_buf = env.host.plain_buf(dict.size(), offset < 0 ? rng.range(0, 63) : offset);
+  endfunction
+
+  function abz_job compress_dict_job(int unsigned q, const ref bytes_t data, const ref bytes_t dict,
+                                     input framing_e framing, bit src_sg = 0, bit dst_sg = 0,
+                                     int unsigned entries = 6, longint dst_len = -1);
+    abz_job job;
+    job = compress_job(q, data, framing, src_sg, dst_sg, entries, dst_len);
+    attach_dict(job, dict);
+    job.label = $sformatf("%0d-byte dictionary", dict.size());
+    return job;
+  endfunction
+
+  // zlib stream of the data with a preset dictionary
+  function void zlib_stream_dict(const ref bytes_t data, input framing_e framing, input int level,
+                                 const ref bytes_t dict, ref bytes_t stream);
+    int rc;
+    rc = abz_zlib_dpi_pkg::deflate_bytes_dict(int'(framing), level, dict, data, stream);
+    if (rc < 0) abz_fatal($sformatf("zlib deflate with a %0d-byte dictionary failed with %0d", dict.size(), rc));
+  endfunction
+
+  function abz_job decompress_dict_job(int unsigned q, const ref bytes_t plain, const ref bytes_t dict,
+                                       input framing_e framing, int level = 6, bit src_sg = 0,
+                                       bit dst_sg = 0, int unsigned entries = 6, longint dst_len = -1);
+    abz_job job;
+    job = new();
+    job.qid = q;
+    job.opcode = OpDecompress;
+    job.framing = framing;
+    job.plain = plain;
+    zlib_stream_dict(plain, framing, level, dict, job.src);
+    job.src_buf = make_buf(job.src.size(), src_sg, entries);
+    job.dst_buf = make_buf(dst_len < 0 ? plain.size() : dst_len, dst_sg, entries);
+    attach_dict(job, dict);
+    job.label = $sformatf("level %0d, %0d bytes, %0d-byte dictionary", level, plain.size(), dict.size());
+    return job;
+  endfunction
+
+  // Decompress job of a given stream and dictionary, judged against zlib with that dictionary
+  function abz_job stream_dict_job(int unsigned q, const ref bytes_t stream, const ref bytes_t dict,
+                                   input framing_e framing, longint unsigned dst_len);
+    abz_job job;
+    job = stream_job(q, stream, framing, dst_len);
+    attach_dict(job, dict);
+    return job;
+  endfunction
+
+  // Dictionary of a data class with slices of the job's data copied in, so that the job's
+  // matches reach into it
+  function void related_dict(abz_data::kind_e kind, abz_rng source, int unsigned len, const ref bytes_t plain,
+                             ref bytes_t dict);
+    abz_data::make(kind, source, len, dict);
+    if (plain.size() < 8 || len < 8) return;
+    for (int i = 0; i < 1 + len / 2048; i++) begin
+      int unsigned piece;
+      int unsigned from;
+      int unsigned to;
+      piece = source.range(8, plain.size() < 200 ? plain.size() : 200);
+      if (piece > len) piece = len;
+      from = source.range(0, plain.size() - piece);
+      to = source.range(0, len - piece);
+      for (int k = 0; k < piece; k++) dict[to+k] = plain[from+k];
+    end
+  endfunction
+
+  // Turn a share of the jobs into dictionary jobs. The choice and the dictionaries come from a
+  // generator of their own, so that the jobs' data stays that of the seed.
+  abz_rng dict_rng;
+
+  function void maybe_dict(abz_job job, int unsigned pct = 37);
+    bytes_t dict;
+    int unsigned len;
+    if (dict_rng == null) dict_rng = new(env.seed ^ 64'h6469_6374);
+    if (job.opcode == OpNop || job.framing == FrameGzip || !dict_rng.chance(pct)) return;
+    if (job.opcode == OpCompress) len = dict_rng.chance(15) ? CompDictMax : dict_rng.range(1, 1 << dict_rng.range(0, 14));
+    else len = dict_rng.chance(15) ? DecompDictMax : dict_rng.range(1, 1 << dict_rng.range(0, 15));
+    related_dict(abz_data::kind_e'(dict_rng.range(0, 5)), dict_rng, len, job.plain, dict);
+
+    // A decompress job gets a new stream made with the dictionary
+    if (job.opcode == OpDecompress) begin
+      int level;
+      level = dict_rng.range(1, 9);
+      zlib_stream_dict(job.plain, job.framing, level, dict, job.src);
+      if (job.src_buf.sg) job.src_buf = env.host.sg_buf(job.src.size(), job.src_buf.sg_count, 1, 0);
+      else job.src_buf = env.host.plain_buf(job.src.size(), dict_rng.range(0, 63));
+      job.label = $sformatf("level %0d, %0d bytes", level, job.plain.size());
+    end
+    job.dict = dict;
+    job.dict_buf = env.host.plain_buf(len, dict_rng.range(0, 63));
+    job.label = $sformatf("%s%s%0d-byte dictionary", job.label, abz_pick(job.label == "", "", ", "), len);
+  endfunction
+
   function void data(abz_data::kind_e kind, int unsigned len, ref bytes_t out);
     abz_data::make(kind, rng, len, out);
   endfunction

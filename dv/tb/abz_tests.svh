@@ -545,6 +545,16 @@ class abz_test_fuzz extends abz_test;
       if ((only < 0 && i >= first) || i == only) jobs.push_back(job);
       if (i == only) print_stream(stream);
     end
+
+    // Streams with dictionaries follow, from a generator of their own, so the streams above stay
+    // those of earlier runs
+    fixed = new(64'h5eed_d1c7);
+    for (int i = count; i < count + count / 4; i++) begin
+      abz_job job;
+      job = dict_stream(fixed, i);
+      if ((only < 0 && i >= first) || i == only) jobs.push_back(job);
+      if (i == only) print_stream(job.src);
+    end
     // One stream at a time when a failure has to be pinned to its stream
     if ($test$plusargs("FUZZ_SERIAL")) begin
       foreach (jobs[i]) begin
@@ -562,6 +572,52 @@ class abz_test_fuzz extends abz_test;
     figure("zlib verdict agreement", rate, "%", ">= 99", rate >= 99.0,
            $sformatf("%0d streams, %0d misses", env.sb.verdict_total, env.sb.verdict_miss));
   endtask
+
+  // A damaged stream made with a dictionary, or an undamaged one given a wrong dictionary
+  function abz_job dict_stream(abz_rng fixed, int unsigned index);
+    bytes_t plain;
+    bytes_t dict;
+    bytes_t stream;
+    framing_e framing;
+    abz_job job;
+    string how;
+    int unsigned pick;
+    framing = fixed.chance(50) ? FrameRaw : FrameZlib;
+    abz_data::make(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.range(1, 3000), plain);
+    related_dict(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.chance(20) ? 32768 : fixed.range(1, 20000), plain, dict);
+    zlib_stream_dict(plain, framing, int'(fixed.range(1, 9)), dict, stream);
+    pick = fixed.range(0, 99);
+    if (pick < 30) begin
+      int unsigned keep;
+      keep = fixed.range(0, stream.size() - 1);
+      stream = new[keep](stream);
+      how = $sformatf("truncated to %0d", keep);
+    end else if (pick < 75) begin
+      int unsigned flips;
+      flips = fixed.range(1, 3);
+      how = "flipped";
+      for (int f = 0; f < flips; f++) begin
+        int unsigned bit_index;
+        bit_index = fixed.range(0, stream.size() * 8 - 1);
+        stream[bit_index/8] ^= 8'(1 << (bit_index % 8));
+        how = $sformatf("%s %0d", how, bit_index);
+      end
+    end else if (pick < 90 || dict.size() < 2) begin
+      int unsigned at;
+      at = fixed.range(0, dict.size() - 1);
+      dict[at] ^= 8'(1 << fixed.range(0, 7));
+      how = $sformatf("dictionary byte %0d changed", at);
+    end else begin
+      int unsigned cut;
+      cut = fixed.range(1, dict.size() - 1);
+      dict = new[dict.size() - cut](dict);
+      how = $sformatf("dictionary cut to %0d bytes", dict.size());
+    end
+    job = stream_dict_job(index % 4, stream, dict, framing, plain.size() + fixed.range(0, 64));
+    job.soft_verdict = 1;
+    job.label = $sformatf("fuzz %0d, %s, %s", index, how, job.dict_buf.describe());
+    return job;
+  endfunction
 
   // Hex dump of one stream for a failure report
   function void print_stream(const ref bytes_t stream);
@@ -1098,6 +1154,7 @@ class abz_test_random extends abz_test;
         jobs.push_back(decompress_job(q, plain, framing_e'(rng.range(0, 2)), rng.range(1, 9), src_sg, dst_sg,
                                       rng.range(1, 24)));
       end
+      maybe_dict(jobs[$]);
     end
     run_jobs(jobs, "random jobs");
   endtask

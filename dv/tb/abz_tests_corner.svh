@@ -339,6 +339,19 @@ class abz_test_random_long extends abz_test;
     job.label = $sformatf("%s on %s", resp.name(), abz_err_name(job.expect_err));
   endfunction
 
+  // Fail a beat of some dictionaries of jobs that have no other planned error
+  function void maybe_dict_error(abz_job job, ref int unsigned planned);
+    axi_resp_e resp;
+    if (job.dict_buf == null || job.expect_kind != abz_job::ExpectOk || !dict_rng.chance(10)) return;
+    resp = dict_rng.chance(50) ? RespSlvErr : RespDecErr;
+    env.mem.inject(0, job.dict_buf.addr + dict_rng.range(0, job.dict_buf.len - 1), 1, resp, 1,
+                   job.opcode == OpDecompress ? RdIdDecDict : RdIdCompSrc);
+    job.expect_kind = abz_job::ExpectErr;
+    job.expect_err = ErrDictRead;
+    job.label = $sformatf("%s, %s on a dictionary beat", job.label, resp.name());
+    planned++;
+  endfunction
+
   virtual task run();
     abz_job jobs[$];
     int unsigned count;
@@ -372,7 +385,9 @@ class abz_test_random_long extends abz_test;
       end else begin
         job = decompress_job(q, plain, framing_e'(rng.range(0, 2)), rng.range(1, 9), src_sg, dst_sg, rng.range(1, 24));
       end
+      maybe_dict(job);
       maybe_axi_error(job, planned);
+      maybe_dict_error(job, planned);
 
       // Single-bit errors must be corrected without a trace in any output
       if (i % 16 == 8) begin

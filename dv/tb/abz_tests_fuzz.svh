@@ -14,6 +14,9 @@ class abz_test_fuzz_wide extends abz_test;
   } damage_e;
 
   abz_rng fixed;
+  abz_rng fixed_dict;
+  int unsigned dict_total[string];
+  int unsigned dict_rejected[string];
   int unsigned kind_total[int];
   int unsigned kind_rejected[int];
 `ifndef ABZ_TB_NO_MODEL
@@ -50,6 +53,15 @@ class abz_test_fuzz_wide extends abz_test;
       job = make_stream(i);
       if (only < 0 || i == only) jobs.push_back(job);
     end
+
+    // Streams with dictionaries follow, from a generator of their own, so the streams above stay
+    // those of earlier runs
+    fixed_dict = new(64'h5eed_d100 + env.seed);
+    for (int i = count; i < count + count / 4; i++) begin
+      abz_job job;
+      job = make_dict_stream(i);
+      if (only < 0 || i == only) jobs.push_back(job);
+    end
     run_jobs(jobs, "damaged streams");
 
     // Report the verdicts by damage kind
@@ -61,6 +73,10 @@ class abz_test_fuzz_wide extends abz_test;
       end
       if (kind == kind.last()) break;
       kind = kind.next();
+    end
+    foreach (dict_total[what]) begin
+      abz_info($sformatf("fuzz_wide: with a dictionary, %s, %0d streams, %0d rejected by zlib", what, dict_total[what],
+                         dict_rejected.exists(what) ? dict_rejected[what] : 0));
     end
     if (only >= 0) return;
     rate = env.sb.verdict_total == 0 ? 0.0 :
@@ -95,6 +111,104 @@ class abz_test_fuzz_wide extends abz_test;
     if (keep >= stream.size()) keep = stream.size() - 1;
     stream = new[keep](stream);
     how = $sformatf("%s, kept %0d bytes", how, keep);
+  endfunction
+
+  // One damaged stream made with a dictionary. The parser knows no dictionary, so the damage
+  // is placed by byte position: anywhere, the zlib header with DICTID, or the trailer. The
+  // dictionary itself may be the damage: changed, shortened, left out, or given to a stream
+  // that does not declare it.
+  function abz_job make_dict_stream(int unsigned index);
+    bytes_t plain;
+    bytes_t dict;
+    bytes_t given;
+    bytes_t stream;
+    bytes_t zlib_out;
+    framing_e framing;
+    int level;
+    int zlib_consumed;
+    int zlib_rc;
+    string what;
+    string how;
+    abz_job job;
+    longint unsigned dst_len;
+    int unsigned pick;
+    framing = fixed_dict.chance(50) ? FrameRaw : FrameZlib;
+    level = int'(fixed_dict.range(0, 9));
+    abz_data::make(abz_data::kind_e'(fixed_dict.range(0, 5)), fixed_dict,
+                   fixed_dict.chance(10) ? fixed_dict.range(3000, 40000) : fixed_dict.range(1, 3000), plain);
+    related_dict(abz_data::kind_e'(fixed_dict.range(0, 5)), fixed_dict,
+                 fixed_dict.chance(20) ? 32768 : fixed_dict.range(1, 1 << fixed_dict.range(0, 15)), plain, dict);
+    zlib_stream_dict(plain, framing, level, dict, stream);
+    given = dict;
+    how = $sformatf("level %0d, %0d-byte dictionary", level, dict.size());
+    pick = index % 7;
+    if (framing == FrameRaw && (pick == 2 || pick == 3 || pick == 5)) pick = fixed_dict.chance(50) ? 0 : 4;
+    case (pick)
+      0: begin
+        int unsigned flips;
+        what = "flip";
+        flips = fixed_dict.range(1, 3);
+        for (int f = 0; f < flips; f++) flip(stream, fixed_dict.range(0, stream.size() * 8 - 1), how);
+      end
+      1: begin
+        what = "cut";
+        cut(stream, fixed_dict.range(0, stream.size() - 1), how);
+      end
+      2: begin
+        what = "zlib header and DICTID";
+        flip(stream, fixed_dict.range(0, 47), how);
+      end
+      3: begin
+        what = "trailer";
+        if (fixed_dict.chance(30)) cut(stream, stream.size() - fixed_dict.range(1, 4), how);
+        else flip(stream, fixed_dict.range((stream.size() - 4) * 8, stream.size() * 8 - 1), how);
+      end
+      4: begin
+        int unsigned at;
+        what = "dictionary changed or shortened";
+        if (given.size() > 1 && fixed_dict.chance(40)) begin
+          int unsigned keep;
+          keep = fixed_dict.range(1, given.size() - 1);
+          if (fixed_dict.chance(50)) given = new[keep](given);
+          else begin
+            bytes_t tail;
+            tail = new[keep];
+            foreach (tail[b]) tail[b] = given[given.size()-keep+b];
+            given = tail;
+          end
+          how = $sformatf("%s, %0d bytes of it given", how, keep);
+        end else begin
+          at = fixed_dict.range(0, given.size() - 1);
+          given[at] ^= 8'(1 << fixed_dict.range(0, 7));
+          how = $sformatf("%s, byte %0d changed", how, at);
+        end
+      end
+      5: begin
+        what = "FDICT without a dictionary";
+        given.delete();
+      end
+      default: begin
+        what = "zlib without FDICT, given a dictionary";
+        framing = FrameZlib;
+        zlib_stream(plain, framing, level, stream);
+        if (fixed_dict.chance(50)) flip(stream, fixed_dict.range(16, stream.size() * 8 - 1), how);
+      end
+    endcase
+
+    dst_len = fixed_dict.chance(10) && plain.size() > 0 ? plain.size() - 1 : plain.size() + fixed_dict.range(0, 64);
+    if (given.size() == 0) job = stream_job(index % 4, stream, framing, dst_len);
+    else job = stream_dict_job(index % 4, stream, given, framing, dst_len);
+    job.soft_verdict = 1;
+    job.label = $sformatf("fuzz_wide %0d.%0d, %s, %s", env.seed, index, what, how);
+    if (!dict_total.exists(what)) dict_total[what] = 0;
+    dict_total[what]++;
+    if (given.size() == 0) zlib_rc = abz_zlib_dpi_pkg::inflate_bytes(int'(framing), stream, dst_len, zlib_out, zlib_consumed);
+    else zlib_rc = abz_zlib_dpi_pkg::inflate_bytes_dict(int'(framing), given, stream, dst_len, zlib_out, zlib_consumed);
+    if (zlib_rc < 0) begin
+      if (!dict_rejected.exists(what)) dict_rejected[what] = 0;
+      dict_rejected[what]++;
+    end
+    return job;
   endfunction
 
   // One damaged stream of a kind chosen in turn

@@ -384,6 +384,13 @@ function automatic abz_test abz_make_test(string name);
   abz_test_match_wrap match_wrap;
   abz_test_bank_wait bank_wait;
   abz_test_perf_alphabet perf_alphabet;
+  abz_test_dict_compress dict_compress;
+  abz_test_dict_decompress dict_decompress;
+  abz_test_dict_errors dict_errors;
+  abz_test_dict_verify dict_verify;
+  abz_test_dict_reset dict_reset;
+  abz_test_perf_dict_load perf_dict_load;
+  abz_test_perf_dict_latency perf_dict_latency;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -425,6 +432,13 @@ function automatic abz_test abz_make_test(string name);
     "match_wrap": begin match_wrap = new(); return match_wrap; end
     "bank_wait": begin bank_wait = new(); return bank_wait; end
     "perf_alphabet": begin perf_alphabet = new(); return perf_alphabet; end
+    "dict_compress": begin dict_compress = new(); return dict_compress; end
+    "dict_decompress": begin dict_decompress = new(); return dict_decompress; end
+    "dict_errors": begin dict_errors = new(); return dict_errors; end
+    "dict_verify": begin dict_verify = new(); return dict_verify; end
+    "dict_reset": begin dict_reset = new(); return dict_reset; end
+    "perf_dict_load": begin perf_dict_load = new(); return perf_dict_load; end
+    "perf_dict_latency": begin perf_dict_latency = new(); return perf_dict_latency; end
     default: return null;
   endcase
 endfunction
