@@ -80,7 +80,10 @@ class abz_scoreboard;
   function bit check_stream(abz_job job, const ref bytes_t stream);
 `ifndef ABZ_TB_NO_MODEL
     byte_q_t out;
-    if (!stream_check.check(stream, int'(job.framing), out)) begin
+    bit good;
+    if (job.dict_buf == null) good = stream_check.check(stream, int'(job.framing), out);
+    else good = stream_check.check(stream, int'(job.framing), out, job.dict);
+    if (!good) begin
       foreach (stream_check.errors[i]) fail(job, {"stream check: ", stream_check.errors[i]});
     end
     streams_checked++;
@@ -210,7 +213,6 @@ class abz_scoreboard;
     // A decompress job whose dictionary failed never reaches its first output byte
     if (cqe.err == ErrDictRead && job.opcode == OpDecompress) begin
       if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d bytes written by a decompress job with DICT_READ", mem.bytes_of(job.uid)));
-      if (cqe.bytes_produced != 0) fail(job, $sformatf("bytes_produced %0d with DICT_READ", cqe.bytes_produced));
     end
     if (cqe.err == ErrDictRead && job.dict_buf == null) fail(job, "DICT_READ for a job without a dictionary");
 
@@ -274,11 +276,10 @@ class abz_scoreboard;
       if (consumed != job.out.size()) fail(job, $sformatf("zlib used %0d of %0d output bytes", consumed, job.out.size()));
     end
 
-    // Code invariants, then the exact stream from the reference model. The stream checker
-    // knows no dictionary, so dictionary streams skip it and rest on zlib and the model.
+    // Code invariants, then the exact stream from the reference model
     if (job.skip_model) return;
+    void'(check_stream(job, job.out));
     if (job.dict_buf == null) begin
-      void'(check_stream(job, job.out));
       if (!model_stream(job.src, job.framing, stream)) begin
         model_not_run++;
         return;

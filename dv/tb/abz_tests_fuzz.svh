@@ -113,16 +113,17 @@ class abz_test_fuzz_wide extends abz_test;
     how = $sformatf("%s, kept %0d bytes", how, keep);
   endfunction
 
-  // One damaged stream made with a dictionary. The parser knows no dictionary, so the damage
-  // is placed by byte position: anywhere, the zlib header with DICTID, or the trailer. The
-  // dictionary itself may be the damage: changed, shortened, left out, or given to a stream
-  // that does not declare it.
+  // One damaged stream made with a dictionary: damage anywhere, in the zlib header with DICTID,
+  // the trailer, a dynamic header or a block header, or a cut at a mark. The dictionary itself
+  // may be the damage: changed, shortened, left out, or given to a stream that does not
+  // declare it.
   function abz_job make_dict_stream(int unsigned index);
     bytes_t plain;
     bytes_t dict;
     bytes_t given;
     bytes_t stream;
     bytes_t zlib_out;
+    byte_q_t parsed;
     framing_e framing;
     int level;
     int zlib_consumed;
@@ -139,9 +140,15 @@ class abz_test_fuzz_wide extends abz_test;
     related_dict(abz_data::kind_e'(fixed_dict.range(0, 5)), fixed_dict,
                  fixed_dict.chance(20) ? 32768 : fixed_dict.range(1, 1 << fixed_dict.range(0, 15)), plain, dict);
     zlib_stream_dict(plain, framing, level, dict, stream);
+`ifndef ABZ_TB_NO_MODEL
+    if (!parser.check(stream, int'(framing), parsed, dict)) begin
+      abz_error($sformatf("fuzz_wide %0d: the parser rejects an undamaged zlib stream with a %0d-byte dictionary: %s",
+                          index, dict.size(), parser.errors[0]));
+    end
+`endif
     given = dict;
     how = $sformatf("level %0d, %0d-byte dictionary", level, dict.size());
-    pick = index % 7;
+    pick = index % 10;
     if (framing == FrameRaw && (pick == 2 || pick == 3 || pick == 5)) pick = fixed_dict.chance(50) ? 0 : 4;
     case (pick)
       0: begin
@@ -186,6 +193,38 @@ class abz_test_fuzz_wide extends abz_test;
       5: begin
         what = "FDICT without a dictionary";
         given.delete();
+      end
+      7: begin
+        longint header_start;
+        longint header_end;
+        what = "dynamic header";
+        header_start = find_mark("dynamic header");
+        header_end = find_mark("dynamic codes", header_start < 0 ? 0 : header_start);
+        if (header_start < 0 || header_end <= header_start) flip(stream, first_block() + fixed_dict.range(0, 2), how);
+        else flip(stream, fixed_dict.range(header_start, header_end - 1), how);
+      end
+      8: begin
+        longint unsigned block_bits[$];
+        what = "block header";
+`ifndef ABZ_TB_NO_MODEL
+        foreach (parser.marks[i]) if (parser.marks[i].what == "block header") block_bits.push_back(parser.marks[i].bit_pos);
+`endif
+        if (block_bits.size() == 0) block_bits.push_back(0);
+        flip(stream, block_bits[fixed_dict.range(0, block_bits.size() - 1)] + fixed_dict.range(0, 2), how);
+      end
+      9: begin
+        longint unsigned mark_bit;
+        what = "cut at a mark";
+        mark_bit = 0;
+`ifndef ABZ_TB_NO_MODEL
+        if (parser.marks.size() != 0) begin
+          int unsigned at;
+          at = fixed_dict.range(0, parser.marks.size() - 1);
+          mark_bit = parser.marks[at].bit_pos;
+          how = {how, " at ", parser.marks[at].what};
+        end
+`endif
+        cut(stream, mark_bit / 8 + fixed_dict.range(0, 1), how);
       end
       default: begin
         what = "zlib without FDICT, given a dictionary";
