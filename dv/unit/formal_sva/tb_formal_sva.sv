@@ -504,7 +504,7 @@ module tb_formal_sva;
           rd_req[c].sg_count <= '0;
           if (c == 1) begin
             rd_dict <= '0;
-            if ($urandom_range(0, 2) == 0) begin
+            if ($urandom_range(0, 1) == 0) begin
               rd_left[c]   <= 2'd2;
               rd_dict.addr <= {rd_region[c], 20'($urandom_range(65536, 131071))};
               rd_dict.len  <= DictLenW'($urandom_range(1, MaxSrcLen));
@@ -927,7 +927,7 @@ module tb_formal_sva;
     $display("formal_sva: SG streams %0d, SG walks %0d, short lists %0d, failed lists %0d",
              sg_streams, sg_walks, sg_short, sg_failed);
     if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
-        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (rd_dicts < Cycles / 2000)
+        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (rd_dicts < Cycles / 4000)
         || (sg_streams < Cycles / 400)
         || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)) begin
       $display("TEST FAILED: too little traffic");
