@@ -29,7 +29,7 @@ module abz_lz_unpack
   localparam int unsigned Slots = 2;
   localparam int unsigned GroupsPerBeat = BeatBytes / Lanes;
   localparam int unsigned GrpSelW = $clog2(GroupsPerBeat);
-  localparam int unsigned SumDelay = 2;
+  localparam int unsigned SumDelay = 3;
 
   typedef struct packed {
     beat_t                beat;
@@ -227,31 +227,53 @@ module abz_lz_unpack
     slot_q <= slot_d;
   end
 
-  // Sum the dictionary bytes as they arrive, before they are aligned
+  // Sum the dictionary bytes before they are aligned, a cycle after the group leaves, to keep the
+  // sum off the group path
   logic                dict_sum_take;
   logic [SumDelay-1:0] sum_dly_q;
   logic [SumDelay-1:0] sum_used_q;
+  logic                adler_clear_q;
+  logic                adler_valid_q;
+  logic [ Lanes*8-1:0] adler_bytes_q;
+  logic [     LaneW:0] adler_nbytes_q;
 
   assign dict_sum_take = grp_take && grp_head_q && !grp_o.dict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adler_clear_q  <= 1'b0;
+      adler_valid_q  <= 1'b0;
+      adler_bytes_q  <= '0;
+      adler_nbytes_q <= '0;
+    end else begin
+      adler_clear_q <= grp_take && grp_o.dict && grp_first_q;
+      adler_valid_q <= grp_take && grp_o.dict;
+      if (grp_take && grp_o.dict) begin
+        adler_bytes_q  <= group_bytes;
+        adler_nbytes_q <= grp_bytes;
+      end
+    end
+  end
 
   abz_adler32 u_dict_adler (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (grp_take && grp_o.dict && grp_first_q),
-      .valid_i  (grp_take && grp_o.dict),
-      .data_i   (group_bytes),
-      .nbytes_i (4'(grp_bytes)),
+      .clear_i  (adler_clear_q),
+      .valid_i  (adler_valid_q),
+      .data_i   (adler_bytes_q),
+      .nbytes_i (4'(adler_nbytes_q)),
       .adler32_o(dict_sum_o)
   );
 
-  // Report the sum of every job once its head group is in, after the Adler-32 latency
+  // Report the sum of every job once its head group is in, after the Adler-32 latency and the
+  // input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_dly_q  <= '0;
       sum_used_q <= '0;
     end else begin
-      sum_dly_q  <= {sum_dly_q[0], dict_sum_take};
-      sum_used_q <= {sum_used_q[0], !grp_first_q || head_dict};
+      sum_dly_q  <= {sum_dly_q[SumDelay-2:0], dict_sum_take};
+      sum_used_q <= {sum_used_q[SumDelay-2:0], !grp_first_q || head_dict};
     end
   end
 

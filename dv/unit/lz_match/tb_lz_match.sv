@@ -1003,7 +1003,8 @@ module tb_lz_match;
     drive_all();
     wait_idle();
 
-    // Dictionary read errors, one with a source error behind it
+    // Dictionary read errors, one with a source error behind it, and source errors after a
+    // dictionary
     $display("Dictionary errors");
     j = dict_job("dict_err", 3000, 2000);
     j.dict_err = 1;
@@ -1015,6 +1016,14 @@ module tb_lz_match;
     j.dict_err   = 1;
     j.src_err    = 1;
     j.err_beat   = 10;
+    pending.push_back(j);
+    j          = dict_job("dict_src_err", 500, 2000);
+    j.src_err  = 1;
+    j.err_beat = 5;
+    pending.push_back(j);
+    j          = dict_job("dict_src_err_first", 16384, 300);
+    j.src_err  = 1;
+    j.err_beat = 0;
     pending.push_back(j);
     j = dict_job("after_dict_err", 200, 1000);
     pending.push_back(j);
