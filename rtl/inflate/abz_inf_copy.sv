@@ -31,7 +31,7 @@ module abz_inf_copy
   localparam int unsigned RowW = $clog2(HistBankWords);
   localparam int unsigned AvailW = 17;
   localparam int unsigned WordLaneW = $clog2(BeatBytes / 8);
-  localparam int unsigned SumSettle = 2;
+  localparam int unsigned SumSettle = 3;
 
   // A window below the format's 32 KiB rejects the distances it cannot hold
   localparam bit ShortWindow = HistBytes < MaxDist;
@@ -73,6 +73,7 @@ module abz_inf_copy
   err_e                                 dict_err_q;
   logic     [                1:0]           settle_q;
   logic     [               31:0]           dict_sum;
+  logic     [               31:0]           dict_sum_q;
   item_t                                item;
   logic                                 item_valid;
   logic                                 pop;
@@ -208,7 +209,7 @@ module abz_inf_copy
             pop = 1'b1;
           end else if (settle_q == '0) begin
             pop = 1'b1;
-            if (tok_i.data[31:0] != dict_sum) begin
+            if (tok_i.data[31:0] != dict_sum_q) begin
               item_valid = 1'b1;
               item.err   = ErrZlibDict;
             end
@@ -301,14 +302,20 @@ module abz_inf_copy
     end
   end
 
-  // Wait for the last dictionary word to settle in its checksum
+  // Wait for the last dictionary word to settle in its checksum. The checksum is registered
+  // once more, because its final reduction and the DICTID compare do not fit in one cycle with
+  // the generator.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (pre_q && dict_valid_i && dict_ready_o && dict_i.last) begin
-      settle_q <= 2'(SumSettle);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 2'd1;
+      settle_q   <= '0;
+      dict_sum_q <= '0;
+    end else begin
+      dict_sum_q <= dict_sum;
+      if (pre_q && dict_valid_i && dict_ready_o && dict_i.last) begin
+        settle_q <= 2'(SumSettle);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
     end
   end
 

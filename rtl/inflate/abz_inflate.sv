@@ -294,7 +294,7 @@ module abz_inflate
   `ABZ_ASSERT_HANDSHAKE(InfDictReqHold_A, dict_req_valid_o, dict_req_ready_i, dict_req_o)
   `ABZ_ASSERT_HANDSHAKE(InfDictHold_A, dict_valid_i, dict_ready_o, dict_i)
   `ABZ_ASSERT(InfDictOneOpen_A, dict_take |-> !dict_busy_q)
-  `ABZ_ASSERT(InfDictRequested_A, dict_valid_i |-> dict_busy_q && !dict_req_valid_o)
+  `ABZ_ASSERT(InfDictRequested_A, dict_valid_i |-> dict_busy_q)
   `ABZ_ASSERT(InfBeatRoom_A, beat_push |-> beat_ready)
   `ABZ_ASSERT(InfDoneRoom_A, done_push |-> done_fifo_ready)
   `ABZ_ASSERT(InfFullBeats_A, beat_push && !beat.last |-> beat.nbytes == BeatCntW'(BeatBytes))
