@@ -60,20 +60,20 @@ module abz_inf_copy
   len_t                                 pos_q;
   logic     [            8:0]           done_q;
   logic                                 drop_a_q;
-  logic     [      HistAddrW-1:0]           hist_q;
-  logic     [         AvailW-1:0]           avail_q;
-  logic     [         AvailW-1:0]           avail_next;
+  logic     [  HistAddrW-1:0]           hist_q;
+  logic     [     AvailW-1:0]           avail_q;
+  logic     [     AvailW-1:0]           avail_next;
 
   // Dictionary preload
-  logic     [       DictLenW-1:0]           dict_len_q;
+  logic     [   DictLenW-1:0]           dict_len_q;
   logic                                 pre_q;
-  logic     [          WordLaneW-1:0]           lane_q;
+  logic     [  WordLaneW-1:0]           lane_q;
   logic                                 lane_end;
   logic                                 discard;
   err_e                                 dict_err_q;
-  logic     [                1:0]           settle_q;
-  logic     [               31:0]           dict_sum;
-  logic     [               31:0]           dict_sum_q;
+  logic     [            1:0]           settle_q;
+  logic     [           31:0]           dict_sum;
+  logic     [           31:0]           dict_sum_q;
   item_t                                item;
   logic                                 item_valid;
   logic                                 pop;
@@ -126,11 +126,11 @@ module abz_inf_copy
 
   // Generator: one item of up to 8 bytes per cycle
   always_comb begin
-    logic [DistW-1:0] distance;
-    logic [      8:0] mlen;
-    logic [      8:0] left;
-    logic [      3:0] n;
-    len_t             room;
+    logic [ DistW-1:0] distance;
+    logic [       8:0] mlen;
+    logic [       8:0] left;
+    logic [       3:0] n;
+    len_t              room;
     logic [BeatCntW:0] rest;
 
     item          = '0;

@@ -248,7 +248,7 @@ module abz_inf_dec
   assign can_emit = (32'(fifo_count) + 32'(tok_stage_valid_q)) < TokDepth;
 
   // Hold a job with a dictionary while the dictionary stream of the one before is still open
-  assign take_ok = can_emit && !(job_i.dict.len != '0 && dict_busy_i);
+  assign take_ok  = can_emit && !(job_i.dict.len != '0 && dict_busy_i);
 
   // Bit helpers
   function automatic logic [31:0] bits_at(input logic [WinBits-1:0] win,

@@ -41,12 +41,12 @@ module abz_inflate
   localparam int unsigned FillW = $clog2(BeatBytes);
   localparam int unsigned CksumWait = 3;
 
-  logic   tok_valid;
-  logic   tok_ready;
-  token_t tok;
-  logic   chunk_valid;
-  logic   chunk_ready;
-  chunk_t chunk;
+  logic      tok_valid;
+  logic      tok_ready;
+  token_t    tok;
+  logic      chunk_valid;
+  logic      chunk_ready;
+  chunk_t    chunk;
 
   // Dictionary request of each job taken with one, and its open stream
   logic      dict_req_valid_q;
