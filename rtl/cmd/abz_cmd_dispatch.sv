@@ -53,40 +53,40 @@ module abz_cmd_dispatch
 
   localparam int unsigned NumClasses = 3;
 
-  logic     [         NumQueues-1:0] req_comp;
-  logic     [         NumQueues-1:0] req_decomp;
-  logic     [         NumQueues-1:0] req_local;
-  logic                              comp_free;
-  logic                              decomp_free;
-  logic                              tag_avail;
-  tag_t                              free_tag;
+  logic      [         NumQueues-1:0] req_comp;
+  logic      [         NumQueues-1:0] req_decomp;
+  logic      [         NumQueues-1:0] req_local;
+  logic                               comp_free;
+  logic                               decomp_free;
+  logic                               tag_avail;
+  tag_t                               free_tag;
 
-  logic                              comp_valid;
-  qid_t                              comp_idx;
-  logic                              decomp_valid;
-  qid_t                              decomp_idx;
-  logic     [         NumQueues-1:0] local_gnt;
-  qid_t                              local_idx;
+  logic                               comp_valid;
+  qid_t                               comp_idx;
+  logic                               decomp_valid;
+  qid_t                               decomp_idx;
+  logic      [         NumQueues-1:0] local_gnt;
+  qid_t                               local_idx;
 
-  logic     [        NumClasses-1:0] class_req;
-  logic     [        NumClasses-1:0] class_gnt;
-  logic     [$clog2(NumClasses)-1:0] class_idx;
-  logic                              fire;
-  qid_t                              qid;
-  head_t                             head;
+  logic      [        NumClasses-1:0] class_req;
+  logic      [        NumClasses-1:0] class_gnt;
+  logic      [$clog2(NumClasses)-1:0] class_idx;
+  logic                               fire;
+  qid_t                               qid;
+  head_t                              head;
 
-  logic                              cjob_valid_q;
-  logic                              csrc_valid_q;
-  logic                              cdst_valid_q;
-  cjob_t                             cjob_q;
-  csrc_req_t                         csrc_q;
-  buf_req_t                          cdst_q;
-  logic                              djob_valid_q;
-  logic                              dsrc_valid_q;
-  logic                              ddst_valid_q;
-  djob_t                             djob_q;
-  buf_req_t                          dsrc_q;
-  buf_req_t                          ddst_q;
+  logic                               cjob_valid_q;
+  logic                               csrc_valid_q;
+  logic                               cdst_valid_q;
+  cjob_t                              cjob_q;
+  csrc_req_t                          csrc_q;
+  buf_req_t                           cdst_q;
+  logic                               djob_valid_q;
+  logic                               dsrc_valid_q;
+  logic                               ddst_valid_q;
+  djob_t                              djob_q;
+  buf_req_t                           dsrc_q;
+  buf_req_t                           ddst_q;
 
   // Lowest free tag
   always_comb begin
@@ -249,8 +249,7 @@ module abz_cmd_dispatch
         cjob_q.verify <= head.verify;
         cjob_q.src_len <= head.src_len;
         cjob_q.dict <= head.dict;
-        csrc_q.src <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg,
-                             head.src_sg_count);
+        csrc_q.src <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
         csrc_q.dict <= head.dict;
         cdst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end

@@ -129,6 +129,14 @@ module abz_top
   logic                            dwr_done_ready;
   wr_done_t                        dwr_done;
 
+  // Decompressor dictionaries
+  logic                            ddict_req_valid;
+  logic                            ddict_req_ready;
+  dict_ref_t                       ddict_req;
+  logic                            ddict_valid;
+  logic                            ddict_ready;
+  beat_t                           ddict;
+
   // Completion records
   logic                            rec_req_valid;
   logic                            rec_req_ready;
@@ -240,11 +248,6 @@ module abz_top
   logic     ddst_ext_ready;
   extent_t  ddst_ext;
 
-  // The read engine takes no dictionary yet
-  logic unused_csrc_dict;
-
-  assign unused_csrc_dict = ^csrc_req.dict;
-
   abz_dma_rd u_dma_rd (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -269,7 +272,7 @@ module abz_top
       .sqe_o            (sqe),
       .csrc_req_valid_i (csrc_req_valid),
       .csrc_req_ready_o (csrc_req_ready),
-      .csrc_req_i       (csrc_req.src),
+      .csrc_req_i       (csrc_req),
       .csrc_valid_o     (csrc_valid),
       .csrc_ready_i     (csrc_ready),
       .csrc_o           (csrc),
@@ -279,6 +282,12 @@ module abz_top
       .dsrc_valid_o     (dsrc_valid),
       .dsrc_ready_i     (dsrc_ready),
       .dsrc_o           (dsrc),
+      .ddict_req_valid_i(ddict_req_valid),
+      .ddict_req_ready_o(ddict_req_ready),
+      .ddict_req_i      (ddict_req),
+      .ddict_valid_o    (ddict_valid),
+      .ddict_ready_i    (ddict_ready),
+      .ddict_o          (ddict),
       .cdst_walk_valid_i(cdst_walk_valid),
       .cdst_walk_ready_o(cdst_walk_ready),
       .cdst_walk_i      (cdst_walk),
@@ -451,24 +460,30 @@ module abz_top
   );
 
   abz_inflate u_inflate (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_sync_n),
-      .job_valid_i   (inf_job_valid),
-      .job_ready_o   (inf_job_ready),
-      .job_i         (inf_job),
-      .src_valid_i   (inf_src_valid),
-      .src_ready_o   (inf_src_ready),
-      .src_i         (inf_src),
-      .out_valid_o   (inf_out_valid),
-      .out_ready_i   (inf_out_ready),
-      .out_o         (inf_out),
-      .done_valid_o  (inf_done_valid),
-      .done_ready_i  (inf_done_ready),
-      .done_o        (inf_done),
-      .hist_ecc_inj_i(ecc_inj[MemHistory]),
-      .hist_ecc_evt_o(ecc_evt[MemHistory]),
-      .tab_par_inj_i (ecc_inj[MemDecTab].single || ecc_inj[MemDecTab].dual),
-      .tab_par_evt_o (tab_par_evt)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .job_valid_i     (inf_job_valid),
+      .job_ready_o     (inf_job_ready),
+      .job_i           (inf_job),
+      .src_valid_i     (inf_src_valid),
+      .src_ready_o     (inf_src_ready),
+      .src_i           (inf_src),
+      .dict_req_valid_o(ddict_req_valid),
+      .dict_req_ready_i(ddict_req_ready),
+      .dict_req_o      (ddict_req),
+      .dict_valid_i    (ddict_valid),
+      .dict_ready_o    (ddict_ready),
+      .dict_i          (ddict),
+      .out_valid_o     (inf_out_valid),
+      .out_ready_i     (inf_out_ready),
+      .out_o           (inf_out),
+      .done_valid_o    (inf_done_valid),
+      .done_ready_i    (inf_done_ready),
+      .done_o          (inf_done),
+      .hist_ecc_inj_i  (ecc_inj[MemHistory]),
+      .hist_ecc_evt_o  (ecc_evt[MemHistory]),
+      .tab_par_inj_i   (ecc_inj[MemDecTab].single || ecc_inj[MemDecTab].dual),
+      .tab_par_evt_o   (tab_par_evt)
   );
 
   // Count decode-table parity errors as uncorrectable
