@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the architecture. They worked concrete cases through it and
 reported the faults they could show. A second reading of the architecture later
 added four cases (R2 rows), and a reading of the move of storage into RAM
-macros added five (R3 rows). Every fix below is part of the design you receive.
+macros added five (R3 rows). The preset-dictionary feature had a review of its
+own, with the same rules, before its design work (DR-13 to DR-19). Every fix below is part of the design you receive.
 The last column names the test or run that covers the case. A test name is a
 top-level test selected with ``+TEST`` unless it names a unit testbench.
 
@@ -242,3 +243,89 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - ``inflate`` unit testbench (header and table cycles of the dynamic
        blocks reported, and a failure if no table start meets the last length
        write or one comes before it); ``perf_decompress`` (cycles reported)
+   * - DR-13
+     - A zlib job with a 16 KiB dictionary follows a 64 KiB job. Checksums
+       taken behind the match finder never see a dictionary byte, so DICTID
+       comes out as 0x00000001. Tapping the match finder's input instead mixes
+       the next job's dictionary into the previous job's sum while its last
+       groups are still in flight.
+     - serious
+     - The match finder keeps an Adler-32 of its own at its input, fed with
+       dictionary bytes only, and passes each job's sum to the encoder in job
+       order. The decompressor has a second Adler-32 on its dictionary stream.
+     - ``dict_compress`` and ``dict_decompress`` (zlib dictionary jobs right
+       behind long jobs without one, every compressed output inflated by zlib
+       with its dictionary); ``lz_match`` unit testbench (back-to-back jobs
+       with and without dictionaries)
+   * - DR-14
+     - A 13-byte dictionary ahead of 4 KiB of random data in raw framing. The
+       last dictionary bytes share a group with the first data bytes, the
+       stored block starts on a raw-ring row that holds five dictionary bytes
+       and sends them as data, and raw framing has no check to notice. The
+       shared group also needs two Adler-32 sums at once and moves the 64 KiB
+       block cut.
+     - serious
+     - The dictionary is aligned to its end with pad lanes that are neither
+       hashed nor inserted, so data always starts in lane 0 of a new group and
+       nothing behind the match finder sees a dictionary byte.
+     - ``dict_compress`` (dictionary lengths 1 to 9, 16,383 and 16,384 with
+       incompressible data, raw and zlib, compared with the reference model
+       and inflated by zlib); ``dict_errors`` (gzip with a dictionary rejected
+       with ``DESC_FIELD``); ``model`` and ``lz_match`` unit testbenches
+   * - DR-15
+     - 64 KiB compress jobs on one queue beside 4 KiB decompress jobs with
+       32 KiB dictionaries on another. The compressor source and the
+       dictionary client each want about 10 bursts of the port's 16, plain
+       round-robin gives each about 8, and the compressor falls to about
+       6.6 bytes a cycle.
+     - serious
+     - The compressor source wins read arbitration over the dictionary
+       client, which has at most 8 bursts in flight.
+     - ``perf_dict_load`` (the compressor's 64 KiB figure beside that
+       decompress load, against 7 bytes a cycle); the in-flight bound as an
+       assertion and a formal property of the read engine
+   * - DR-16
+     - A raw decompress job with a 16 KiB dictionary fails at once with
+       ``BLOCK_TYPE`` while most of its dictionary is still arriving. The next
+       raw job with another dictionary loads the rest of the first one as its
+       history, copies wrong bytes and reports ``NONE``. A cancelled verify
+       stream whose dictionary read had started does the same.
+     - serious
+     - A started dictionary stream is always taken to its last beat. The
+       copier discards the rest of a failed job's dictionary before it ends
+       the job, and the next load starts only after that beat. Only a verify
+       stream whose first word already carries its failure skips its read.
+     - ``dict_errors`` (header and source errors in raw dictionary jobs, each
+       followed by a job with another dictionary); ``dict_verify`` (verify
+       streams that fail after their dictionary read started, each followed
+       by decompress and verify jobs with other dictionaries); ``inflate``
+       unit testbench
+   * - DR-17
+     - A zlib compress job with a 64-byte dictionary and ``src_len`` 0. Only
+       dictionary groups reach the match finder, no group with the job's last
+       flag reaches the token buffer, the encoder never writes the final block
+       or the trailer, and the job never completes.
+     - serious
+     - A dictionary job with an empty source ends with one empty data group
+       that is the last of its block and of its job.
+     - ``dict_compress`` (empty sources with dictionaries, raw and zlib,
+       compared with the reference model and with the zlib form of an empty
+       job); ``lz_match`` unit testbench
+   * - DR-18
+     - A decompress job's dictionary fetched at dispatch, as its source is,
+       fills the dictionary buffer while a verify stream ahead of it in the
+       decompressor's order waits for its own dictionary.
+     - minor
+     - The dictionary client reads one job's dictionary at a time, in the
+       order in which the decompressor takes its jobs and verify streams.
+     - ``dict_verify`` (verify jobs with dictionaries between decompress jobs
+       with dictionaries, under long memory latency)
+   * - DR-19
+     - A dictionary read error meets a stream error found in the same job,
+       and which code the record carries depends on memory timing.
+     - minor
+     - ``DICT_READ`` takes precedence over every stream error of its job, and
+       the verify outcome table has a row for it.
+     - ``dict_errors`` (dictionary beat errors on streams with header, DICTID
+       and source errors); ``dict_verify`` (a failed dictionary beat in the
+       inflate pass of a verify job)
