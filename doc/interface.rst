@@ -473,11 +473,13 @@ before its first output byte.
 A dictionary costs time. Priming takes ``ceil(dict_len / 8)`` cycles of the
 compressor's front end, so a 4 KiB job with a 16 KiB dictionary spends 2,560
 front-end cycles where it spent 512. The priming of one job overlaps the back
-end of the job before it. A decompress job's dictionary is loaded at least 8
-bytes a cycle, starting when the previous job's last history write is done.
-The dictionary client always loses read arbitration to the compressor's
-source, so a load runs at about 5 bytes a cycle while the compressor streams
-and at the client's full rate otherwise. Jobs without a dictionary are not
+end of the job before it. A decompress job's dictionary is loaded as fast as
+its read client delivers it, because the copier writes 8 bytes a cycle or more
+into the history. The load starts when the previous job's last history write
+is done. The client has at most 8 bursts (1 KiB) in flight, which delivers
+about 6.4 bytes a cycle at a memory latency of 150 cycles, and it always loses
+read arbitration to the compressor's source, so a load runs at about 5 bytes a
+cycle while the compressor streams. Jobs without a dictionary are not
 slowed by dictionary jobs of the other direction beyond that shared port.
 
 Interrupts and coalescing
