@@ -198,9 +198,11 @@ module abz_lz_match
   );
 
 `ifndef SYNTHESIS
-  // Track each job's output position and dictionary length for the start checks
-  logic [LenW-1:0] out_pos_q;
-  logic [LenW-1:0] tag_dict_len[NumTags];
+  // Track each job's output position and dictionary length for the start checks. The lengths
+  // are kept in job order, because a testbench may give jobs in flight the same tag.
+  logic        [LenW-1:0] out_pos_q;
+  logic        [LenW-1:0] out_dict_len;
+  int unsigned            dict_lens    [$];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,10 +212,21 @@ module abz_lz_match
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) begin
-      tag_dict_len[job_i.tag] <= LenW'(job_i.dict.len);
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dict_lens.delete();
+    end else begin
+      if (grp_valid_o && grp_ready_i && grp_o.job_last && dict_lens.size() != 0) begin
+        void'(dict_lens.pop_front());
+      end
+      if (job_valid_i && job_ready_o) begin
+        dict_lens.push_back(int'(job_i.dict.len));
+      end
     end
+  end
+
+  always_comb begin
+    out_dict_len = (dict_lens.size() != 0) ? LenW'(dict_lens[0]) : '0;
   end
 
   for (genvar slot = 0; slot < MaxMatchStarts; slot++) begin : g_start_checks
@@ -228,7 +241,7 @@ module abz_lz_match
                                                           && start.distance <= MatchDistW'(WindowSize))
     `ABZ_ASSERT(StartInJob_A,
                 grp_valid_o && start.valid |-> LenW'(start.distance)
-                                       <= out_pos_q + LenW'(start.lane) + tag_dict_len[grp_o.tag])
+                                       <= out_pos_q + LenW'(start.lane) + out_dict_len)
     `ABZ_ASSERT(StartNotLiteral_A, grp_valid_o && start.valid |-> !grp_o.lit_mask[start.lane])
   end
 `endif
