@@ -1041,8 +1041,13 @@ module tb_lz_match;
     j.inj_in_dict = 1;
     j.inj_group   = 200;
     pending.push_back(j);
-    drive_all();
-    wait_idle();
+    begin
+      int unsigned uncorr_before;
+      uncorr_before = win_uncorr_seen;
+      drive_all();
+      wait_idle();
+      if (win_uncorr_seen != uncorr_before) fail("a dictionary group used a window word");
+    end
     if (sums_expected.size() != 0) fail("dictionary sums missing");
 
     // Match-count cut at a small threshold
