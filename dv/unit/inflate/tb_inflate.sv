@@ -2449,6 +2449,26 @@ module tb_inflate #(
     end
     dict_delay = 0;
 
+    // Damaged streams with dictionaries against zlib's verdicts
+    first = cases.size();
+    for (int k = 0; k < 40; k++) begin
+      int framing;
+      framing = k % 2;
+      text_data($urandom_range(1, 32768), dict);
+      dict_data(dict, $urandom_range(1, 6000), d);
+      if (deflate_dict(framing, $urandom_range(1, 9), d, dict, s) < 0) begin
+        $fatal(1, "zlib deflate with a dictionary failed");
+      end
+      for (int f = 0; f < $urandom_range(1, 3); f++) begin
+        int bit_pos;
+        bit_pos      = $urandom_range(0, s.size() * 8 - 1);
+        s[bit_pos/8] = s[bit_pos/8] ^ byte'(1 << (bit_pos % 8));
+      end
+      if ($urandom_range(0, 3) == 0) s = new[$urandom_range(0, s.size())](s);
+      add_dict($sformatf("dict_flip_%0d", k), framing, s, dict, d.size() + 100, AnyError);
+    end
+    run_batch(first, cases.size(), 10);
+
     // One request for each dictionary job, and every stream taken to its end
     $display("dictionary requests: %0d for %0d dictionary jobs, %0d streams open", 
              dict_requests - requests, dict_jobs(start), dict_open.size());
