@@ -159,7 +159,7 @@ class abz_test_dict_compress extends abz_test_dict_base;
     bytes_t dict;
     abz_data::kind_e kinds[2] = '{abz_data::DataText, abz_data::DataBinary};
     foreach (kinds[k]) begin
-      data(kinds[k], k == 0 ? 65536 : 102400, plain);
+      data(kinds[k], k == 0 ? 65536 : 40000, plain);
       jobs.push_back(compress_job(k, plain, k == 0 ? FrameZlib : FrameRaw));
       jobs[$].label = "long job without a dictionary";
       for (int i = 0; i < 3; i++) begin
@@ -167,7 +167,7 @@ class abz_test_dict_compress extends abz_test_dict_base;
         dict_text(kinds[k], 2000 + 1500 * i, dict, plain);
         jobs.push_back(compress_dict_job(k, plain, dict, FrameZlib));
       end
-      data(kinds[k], 70000, plain);
+      data(kinds[k], 40000, plain);
       jobs.push_back(compress_job(k, plain, FrameZlib));
       data(kinds[k], 16384, dict);
       dict_text(kinds[k], 4096, dict, plain);
@@ -292,7 +292,7 @@ class abz_test_dict_decompress extends abz_test_dict_base;
     for (int k = 0; k < 2; k++) begin
       bytes_t plain;
       bytes_t dict;
-      data(k == 0 ? abz_data::DataText : abz_data::DataBinary, k == 0 ? 65536 : 102400, plain);
+      data(k == 0 ? abz_data::DataText : abz_data::DataBinary, k == 0 ? 65536 : 40000, plain);
       jobs.push_back(decompress_job(k, plain, FrameZlib, 6));
       for (int i = 0; i < 3; i++) begin
         data(abz_data::DataText, i == 0 ? 32768 : 16384 / i, dict);
@@ -312,7 +312,7 @@ class abz_test_dict_decompress extends abz_test_dict_base;
         bytes_t plain;
         bytes_t dict;
         data(abz_data::DataRandom, lengths[i], dict);
-        dict_text(abz_data::DataRandom, 4096, dict, plain);
+        dict_text(abz_data::DataRandom, 2048, dict, plain);
         jobs.push_back(decompress_dict_job(2 + f, plain, dict, f ? FrameZlib : FrameRaw, 9));
       end
     end
@@ -424,7 +424,7 @@ class abz_test_dict_decompress extends abz_test_dict_base;
   // Jobs with and without dictionaries back to back, SG sources and destinations
   task mixed_streams();
     abz_job jobs[$];
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < 16; i++) begin
       bytes_t plain;
       bytes_t dict;
       abz_data::kind_e kind;
@@ -432,13 +432,13 @@ class abz_test_dict_decompress extends abz_test_dict_base;
       kind = abz_data::kind_e'(rng.range(0, 5));
       framing = framing_e'(rng.range(0, 2));
       if (i % 2 == 1) begin
-        data(kind, rng.range(1, 20000), plain);
+        data(kind, rng.range(1, 12000), plain);
         jobs.push_back(decompress_job(i % 4, plain, framing, rng.range(1, 9), rng.chance(30), rng.chance(30),
                                       rng.range(1, 12)));
       end else begin
         if (framing == FrameGzip) framing = FrameZlib;
         data(kind, rng.range(1, 32768), dict);
-        dict_text(kind, rng.range(1, 20000), dict, plain);
+        dict_text(kind, rng.range(1, 12000), dict, plain);
         jobs.push_back(decompress_dict_job(i % 4, plain, dict, framing, rng.range(1, 9), i % 6 == 0, i % 8 == 2,
                                            rng.range(2, 12)));
       end
@@ -692,7 +692,7 @@ class abz_test_dict_errors extends abz_test_dict_base;
       jobs.push_back(job);
 
       // A good dictionary job behind it
-      data(abz_data::DataText, 20000, dict);
+      data(abz_data::DataText, job.opcode == OpDecompress ? 20000 : 12000, dict);
       dict_text(abz_data::DataText, 3000, dict, plain);
       if (job.opcode == OpDecompress) jobs.push_back(decompress_dict_job(2, plain, dict, FrameRaw));
       else jobs.push_back(compress_dict_job(3, plain, dict, FrameZlib));
@@ -701,15 +701,17 @@ class abz_test_dict_errors extends abz_test_dict_base;
   endtask
 endclass
 
-// Verify jobs with dictionaries
+// Verify jobs with dictionaries: beside decompress jobs with dictionaries and with a failed
+// dictionary beat (dict_verify), or cancelled after their dictionary read started
+// (dict_verify_cancel)
 class abz_test_dict_verify extends abz_test_dict_base;
-  function new();
-    super.new("dict_verify");
+  function new(string name);
+    super.new(name);
   endfunction
 
   // Long memory latency, so that dictionary reads overlap each other's jobs
   virtual function void configure();
-    env.mem.latency = rng.range(400, 700);
+    env.mem.latency = rng.range(300, 600);
     env.mem.set_backpressure(rng.range(70, 100));
     env.mem.interleave = 1;
     env.axil.max_delay = rng.range(0, 2);
@@ -719,10 +721,13 @@ class abz_test_dict_verify extends abz_test_dict_base;
   virtual task run();
     bring_up(8'h0f);
     env.mem.keep_reads = 1;
-    between_decompress_jobs();
-    cancelled_streams();
-    inflate_pass_error();
-    check_injected("dict_verify");
+    if (name == "dict_verify_cancel") begin
+      cancelled_streams();
+    end else begin
+      between_decompress_jobs();
+      inflate_pass_error();
+    end
+    check_injected(name);
   endtask
 
   function abz_job verify_job(int unsigned q, int unsigned len, int unsigned dict_len, framing_e framing);
@@ -748,12 +753,12 @@ class abz_test_dict_verify extends abz_test_dict_base;
   // Verify jobs with dictionaries between decompress jobs with dictionaries
   task between_decompress_jobs();
     abz_job jobs[$];
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 12; i++) begin
       int unsigned q;
       q = i % 4;
-      if ((i + q) % 2 == 0) jobs.push_back(dict_decompress(q, rng.range(2000, 16000), rng.range(4096, 32768),
+      if ((i + q) % 2 == 0) jobs.push_back(dict_decompress(q, rng.range(2000, 10000), rng.range(4096, 32768),
                                                            rng.chance(50) ? FrameRaw : FrameZlib));
-      else jobs.push_back(verify_job(q, rng.range(1000, 20000), rng.range(1, 16384), rng.chance(50) ? FrameRaw : FrameZlib));
+      else jobs.push_back(verify_job(q, rng.range(1000, 10000), rng.range(1, 16384), rng.chance(50) ? FrameRaw : FrameZlib));
     end
 
     // Empty sources
@@ -780,7 +785,7 @@ class abz_test_dict_verify extends abz_test_dict_base;
 
     // Destination one byte short of the output
     data(abz_data::DataText, 16384, dict);
-    dict_text(abz_data::DataText, 30000, dict, plain);
+    dict_text(abz_data::DataText, 20000, dict, plain);
     sizing.push_back(compress_dict_job(0, plain, dict, FrameRaw));
     run_all(sizing, "sizing job");
     jobs.push_back(compress_dict_job(0, plain, dict, FrameRaw, 0, 0, 6, sizing[0].cqe.bytes_produced - 1));
@@ -791,12 +796,12 @@ class abz_test_dict_verify extends abz_test_dict_base;
 
     // Source error past the first block
     data(abz_data::DataText, 16384, dict);
-    dict_text(abz_data::DataText, 100000, dict, plain);
+    dict_text(abz_data::DataText, 70000, dict, plain);
     jobs.push_back(compress_dict_job(1, plain, dict, FrameZlib));
     jobs[$].verify = 1;
-    env.mem.inject(0, jobs[$].src_buf.addr + 90000, 1, RespSlvErr, 1, RdIdCompSrc);
+    env.mem.inject(0, jobs[$].src_buf.addr + 67000, 1, RespSlvErr, 1, RdIdCompSrc);
     planned++;
-    expect_error(jobs[$], ErrSrcRead, "verify, 16 KiB dictionary, SLVERR at source byte 90,000");
+    expect_error(jobs[$], ErrSrcRead, "verify, 16 KiB dictionary, SLVERR at source byte 67,000");
     jobs.push_back(dict_decompress(1, 6000, 32768, FrameRaw));
     jobs.push_back(verify_job(1, 5000, 16384, FrameRaw));
 

@@ -435,7 +435,7 @@ function automatic abz_test abz_make_test(string name);
     "dict_compress": begin dict_compress = new(); return dict_compress; end
     "dict_decompress": begin dict_decompress = new(); return dict_decompress; end
     "dict_errors": begin dict_errors = new(); return dict_errors; end
-    "dict_verify": begin dict_verify = new(); return dict_verify; end
+    "dict_verify", "dict_verify_cancel": begin dict_verify = new(name); return dict_verify; end
     "dict_reset": begin dict_reset = new(); return dict_reset; end
     "perf_dict_load": begin perf_dict_load = new(); return perf_dict_load; end
     "perf_dict_latency": begin perf_dict_latency = new(); return perf_dict_latency; end
