@@ -359,6 +359,17 @@ class abz_mem_model;
     return RespOkay;
   endfunction
 
+  // Whether kept read requests of an ID cover every 32-byte line of lo..hi-1
+  function bit lines_read(int id, longint unsigned lo, longint unsigned hi);
+    bit seen[longint unsigned];
+    foreach (read_requests[i]) begin
+      if (read_requests[i].id != id) continue;
+      for (int unsigned b = 0; b <= read_requests[i].len; b++) seen[(read_requests[i].addr >> 5) + b] = 1;
+    end
+    for (longint unsigned line = lo >> 5; line <= (hi - 1) >> 5; line++) if (!seen.exists(line)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Kept read requests touching lo..hi-1 and taken after a cycle
   function int unsigned reads_after(longint unsigned lo, longint unsigned hi, longint unsigned after);
     int unsigned count;

@@ -127,6 +127,13 @@ class abz_test_dict_base extends abz_test;
   int unsigned planned;
   int unsigned optional;
 
+  // Check that the decompressor's dictionary client read a job's whole dictionary
+  function void check_dict_read(abz_job job);
+    if (!env.mem.lines_read(RdIdDecDict, job.dict_buf.addr, job.dict_buf.addr + job.dict_buf.len)) begin
+      abz_error($sformatf("%s: the dictionary client did not read the whole dictionary", job.describe()));
+    end
+  endfunction
+
   function void check_injected(string what);
     abz_info($sformatf("%s: %0d injected errors reached, %0d planned and %0d more that may be skipped", what,
                        env.mem.injected, planned, optional));
@@ -180,7 +187,7 @@ class abz_test_dict_compress extends abz_test_dict_base;
   // the same short lengths with data that repeats the dictionary
   task short_dictionaries();
     abz_job jobs[$];
-    int unsigned lengths[11] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 16383, 16384};
+    int unsigned lengths[12] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 16383, 16384};
     framing_e framings[2] = '{FrameRaw, FrameZlib};
     foreach (lengths[i]) begin
       foreach (framings[f]) begin
@@ -190,7 +197,7 @@ class abz_test_dict_compress extends abz_test_dict_base;
         data(abz_data::DataRandom, 4096, plain);
         jobs.push_back(compress_dict_job(1 + f, plain, dict, framings[f]));
         jobs[$].label = $sformatf("%0d-byte dictionary, random data", lengths[i]);
-        if (i < 9) begin
+        if (i < 10) begin
           bytes_t repeated;
           repeated = new[300 + i * 7];
           foreach (repeated[b]) repeated[b] = b < 40 ? dict[b%dict.size()] : rng.chance(70) ? repeated[b-lengths[i]-3] : rng.byte_val();
@@ -617,7 +624,10 @@ class abz_test_dict_errors extends abz_test_dict_base;
       jobs.push_back(decompress_dict_job(i, plain, other, FrameRaw, 9));
       jobs[$].label = "raw job after a failed dictionary job";
     end
+    env.mem.keep_reads = 1;
     run_all(jobs, "failed dictionary jobs followed by others");
+    foreach (jobs[i]) check_dict_read(jobs[i]);
+    env.mem.keep_reads = 0;
   endtask
 
   // Dictionary read errors: on streams with header, DICTID and source errors, on a good
@@ -817,6 +827,10 @@ class abz_test_dict_verify extends abz_test_dict_base;
     jobs.push_back(dict_decompress(2, 6000, 20000, FrameRaw));
     jobs.push_back(verify_job(2, 5000, 3000, FrameRaw));
     run_all(jobs, "cancelled verify streams with dictionaries");
+
+    // A stream that started reads its whole dictionary, whatever its end says
+    check_dict_read(jobs[0]);
+    check_dict_read(jobs[3]);
 
     id7_reads = 0;
     foreach (env.mem.read_requests[i]) begin
