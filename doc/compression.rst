@@ -420,13 +420,20 @@ Ports
      - Function
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
-     - Compress job (``cjob_t``). Only the tag is used; the source stream gives the length
+     - Compress job (``cjob_t``). Only the tag and ``dict.len`` are used; the source stream
+       gives the length
    * - ``src_valid_i``, ``src_ready_o``, ``src_i``
      - in
-     - Source bytes (``beat_t``), one stream per job in job order
+     - Bytes (``beat_t``) in job order: the dictionary stream of a job that has one, then its
+       source stream, each ending with ``last``
    * - ``grp_valid_o``, ``grp_ready_i``, ``grp_o``
      - out
      - Groups (``lz_group_t``)
+   * - ``dict_sum_valid_o``, ``dict_sum_used_o``, ``dict_sum_o``
+     - out
+     - One pulse per job, in job order, three cycles after the job's first data group (or its
+       ``ErrDictRead`` error group) enters. ``used`` is set when the job has a dictionary, and
+       ``dict_sum_o`` is then the dictionary's Adler-32
    * - ``win_ecc_inj_i``, ``hash_ecc_inj_i``
      - in
      - ECC injection requests
