@@ -857,7 +857,26 @@ class abz_test_dict_verify extends abz_test_dict_base;
       jobs.push_back(dict_decompress(i, 4000, 8000, FrameRaw));
       jobs.push_back(verify_job(i, 4000, 4000, FrameZlib));
     end
-    run_all(jobs, "dictionary errors in the inflate pass");
+
+    // A failed dictionary beat on the compressor's read fails the job before its stream starts
+    begin
+      abz_job job;
+      int unsigned reads;
+      job = verify_job(2, 6000, 9000, FrameZlib);
+      env.mem.inject(0, job.dict_buf.addr + 4000, 1, RespSlvErr, 1, RdIdCompSrc);
+      planned++;
+      expect_error(job, ErrDictRead, "verify, dictionary error on the compressor's read, 9,000-byte dictionary");
+      jobs.push_back(job);
+      jobs.push_back(verify_job(2, 4000, 4000, FrameRaw));
+      run_all(jobs, "dictionary errors in the inflate pass and on the compressor's read");
+      reads = 0;
+      foreach (env.mem.read_requests[i]) begin
+        if (env.mem.read_requests[i].id == RdIdDecDict && env.mem.read_requests[i].addr < job.dict_buf.addr + job.dict_buf.len &&
+            env.mem.read_requests[i].addr + 32 * (env.mem.read_requests[i].len + 1) > job.dict_buf.addr) reads++;
+      end
+      abz_info($sformatf("dict_verify: the verify job with DICT_READ on the compressor's read had %0d dictionary client bursts",
+                         reads));
+    end
   endtask
 endclass
 
