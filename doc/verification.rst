@@ -3,7 +3,7 @@ Verification
 
 The engine is verified in Verilator by a class-based SystemVerilog testbench at
 the top level and by unit testbenches for the hardest units (match finder, tree
-builder, decompressor). Expected values come from a transaction-level reference
+builder, decompressor, read engine). Expected values come from a transaction-level reference
 model written from the specification and from zlib, called through DPI-C,
 never from the design. ``make test`` runs every unit testbench and every test
 in ``dv/tb/tests.list`` and prints a closing count.
@@ -65,6 +65,17 @@ three starts per group and 16,384 matches per block). The match count of the blo
 parameter. Set ``abz_lz_model::trace_fd`` to a file descriptor to get one line per group with the
 candidate length and distance of every lane.
 
+A job can carry a preset dictionary. ``abz_deflate_model.compress()``, ``encode()``,
+``abz_lz_model::run()`` and ``abz_lz_model::check_tokens()`` take it as a last argument
+(``dict``, empty by default), so a call without it behaves as before. The match finder model places
+the dictionary ahead of the data as groups with negative indices, hashes its positions like
+those of the data, and lets a match reach back into it as far as the 16,384-byte window allows.
+The token check then accepts a distance over the bytes covered plus the dictionary. In zlib
+framing the header becomes ``68 24`` followed by DICTID, which the model keeps in
+``dict_adler32``. A dictionary of more than 16,384 bytes, or one given with gzip framing, is a
+``DESC_FIELD`` job, and the model raises ``$error`` on it but still writes a stream. The trace
+writes each dictionary group as ``G <negative group> dictionary`` without lane values.
+
 Stream checker
 ~~~~~~~~~~~~~~
 
@@ -87,6 +98,12 @@ header end, block header, stored LEN, stored data, dynamic header, dynamic codes
 trailer and stream end), the number of matches at each distance (``distance_count()``) and, for
 every code it checked, the used symbols, the longest length and the Kraft sum in units of 2^-15
 (``code_notes``).
+
+``check(stream, framing, out, dict)`` also takes a preset dictionary. It is in force for a raw
+stream, and for a zlib stream only when FDICT is set, in which case DICTID must equal the
+dictionary's Adler-32. A zlib stream with FDICT and no dictionary fails on its header. While the
+dictionary is in force, a distance may reach back over the bytes produced plus the dictionary,
+and ``max_distance`` still applies. The dictionary is not part of the returned bytes.
 
 zlib bridge
 ~~~~~~~~~~~
@@ -112,11 +129,28 @@ and inflate. Link with ``-LDFLAGS -lz`` and put the C file on the simulator's co
      - Checksums of the first ``src_len`` bytes
    * - ``deflate_bytes``, ``inflate_bytes``, ``crc32_bytes``, ``adler32_bytes``
      - The same operations on dynamic arrays, sized to the result
+   * - ``abz_zlib_dict_clear``, ``abz_zlib_dict_put8``
+     - Clear the staged preset dictionary, or append up to 8 bytes of a word to it
+   * - ``abz_zlib_stage_deflate_dict``, ``abz_zlib_stage_inflate_dict``
+     - Deflate or inflate the staged input with the staged dictionary, through
+       ``deflateSetDictionary`` and ``inflateSetDictionary``
+   * - ``deflate_bytes_dict``, ``inflate_bytes_dict``
+     - The same on dynamic arrays, with the dictionary as an argument. An empty
+       dictionary calls ``deflate_bytes`` or ``inflate_bytes``
 
 Framing 0 is raw deflate, 1 zlib and 2 gzip. The simulator cannot pass a dynamic array or queue
 to a DPI open array, so call the imported functions only with fixed-size arrays. Class code
 should use the wrappers, which move the bytes through a buffer on the C side 8 bytes a call and
 have no size limit.
+
+The deflate side sets the dictionary before the first call, and zlib refuses one with gzip
+framing (``ZlibStreamError``). The inflate side sets it before the first call for a raw stream,
+and for a zlib stream when inflate stops at DICTID. It returns ``ZlibNeedDict`` (2) when a zlib
+stream sets FDICT and no dictionary is staged, and ``ZlibDataError`` when the dictionary does not
+match DICTID. Only callers of the C function see ``ZlibNeedDict``, because ``inflate_bytes_dict``
+with an empty dictionary is ``inflate_bytes``, which gives ``ZlibDataError`` for such a stream.
+``consumed`` is counted from the input pointer, because zlib's ``total_in`` leaves out the 6
+header bytes when inflate returns for a dictionary.
 
 Corpus
 ~~~~~~
@@ -202,6 +236,32 @@ and it fails if one of them never occurs. Pass
 the corpus folder with ``+corpus=<folder>``. A missing or unreadable corpus fails the test. The
 build takes about 20 seconds and the run about 5.
 
+Jobs with preset dictionaries run after the corpus, so the rule events above are counted on jobs
+without one. The testbench first checks the dictionary calls of the zlib bridge. The directed
+cases then run in raw and zlib framing:
+
+* dictionaries of 1 to 9, 13, 16,383 and 16,384 bytes, each with 4 KiB of noise and with 3,000
+  bytes that start with the dictionary's tail and copy pieces of it,
+* an empty source with each of those dictionaries, whose stream must be exactly ``03 00`` (raw)
+  or ``68 24``, DICTID and ``03 00 00 00 00 01`` (zlib),
+* data that repeats the dictionary at distance 16,384, where all but at most 64 bytes must be
+  covered by matches at that distance, and at 16,385, where no match may occur.
+
+40 random jobs follow, with dictionaries of 1 to 16,384 bytes and 0 to 140,000 bytes of data
+whose copies may start in the dictionary, so some jobs cross the 64 KiB block cut. Every
+dictionary job is checked for its zlib header and DICTID, the token limits with distances into
+the dictionary, zlib inflation with the same dictionary and the stream checker with it. Its
+count of hashed positions must be D + n - 3 for a dictionary of D bytes and n bytes of data
+(0 when that is not positive), which shows that no pad lane is hashed. 300 raw and zlib streams
+made with dictionaries of 1 to 32,768 bytes are damaged by bit flips and cuts, and the stream
+checker must give zlib's verdict on each.
+
+The dictionary ratio is measured on every whole corpus file of at least 20,480 bytes. Each full
+4 KiB piece from offset 16,384 on is compressed with the 16,384 bytes before it as its
+dictionary, by the model and by zlib level 1 (``deflate_bytes_dict``), in raw and zlib framing in
+turn. Nothing is sampled. The ``piece4k`` and ``piece64k`` files are left out, because they
+repeat bytes of the whole files. The test fails if the model's total over zlib's exceeds 1.10.
+
 Results
 ~~~~~~~
 
@@ -242,6 +302,29 @@ with zlib to its input and passed the checker and the token check. The largest b
 matches. With seed 1, 18 codes needed the length limit, and of the 400 corrupted zlib streams
 zlib rejected 310 and the stream checker gave the same verdict on all 400. The runs with seeds 1
 to 4 passed.
+
+With dictionaries, ``make test-model`` gives the same figures at 8925400, b05a9e2 and 0f70912:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Check
+     - Result
+     - Target
+   * - Model against zlib level 1, 301 pieces of 4 KiB with 16 KiB dictionaries
+     - 1.0319 (687,108 against 665,854 bytes)
+     - At most 1.10
+   * - zlib inflation of every model stream with its dictionary
+     - 301 pieces, 76 directed and 40 random jobs
+     - Every stream
+   * - Checker verdicts against zlib, damaged streams with dictionaries
+     - 0 of 300 differ (175 rejected by zlib)
+     - None differ
+
+The weakest files are ``syn_runs_64k`` (1.426) and ``syn_short_match_64k`` (1.209). The run log
+of the jobs and corpus without dictionaries is the same line for line as at 935b742, apart from the
+lines that the dictionary cases add. The whole run takes about 28 s.
 
 Limits
 ~~~~~~
@@ -367,8 +450,13 @@ specification that it can see:
      - Valid dropped or payload changed before ready, or X on a valid channel
        (concurrent assertions in the bundle)
    * - Reads
-     - A read beat that holds no byte of an SQ ring, a source buffer or an SG
-       list
+     - A read beat that holds no byte of an SQ ring, a source buffer, an SG
+       list or a dictionary
+   * - Dictionary reads
+     - A dictionary beat read with an ID that no job of that buffer uses, more
+       than 8 dictionary client bursts in flight, or a burst of the dictionary
+       client into another dictionary before the current one has been read to
+       its end (a dictionary with a failed beat may stop early)
    * - Writes
      - A strobed byte outside every buffer the test allows, or inside a buffer
        of another write client (compressor output in a decompress destination
@@ -431,6 +519,16 @@ zlib's verdict on the stream.
    * - Decompress
      - The output equals zlib's, ``bytes_consumed`` equals the bytes zlib
        consumed, and the checksums are those of the output
+
+A job with a preset dictionary is checked the same way with that dictionary:
+zlib inflates the output or the source through ``inflate_bytes_dict``, and the
+model and the stream checker are given it too. A decompress job that fails
+with ``DICT_READ`` must have written no output byte, and ``DICT_READ`` on a
+job without a dictionary is an error. The ``bytes_consumed`` of a
+``DICT_READ`` record is not checked, because the specification does not fix
+it. At the end of a test the scoreboard prints how many dictionary jobs it
+checked, how many it inflated with zlib and how many it compared with the
+model.
 
 The memory model counts the bytes that each job writes into its destination.
 A job that succeeds must have written exactly ``bytes_produced`` bytes, an
@@ -564,7 +662,12 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
      - 40 jobs (``+RANDOM_JOBS``) of random direction, framing, zlib level,
        data class and size up to 100 KiB, with random SG lists on either side,
        verify on some compress jobs, over all eight queues with random weights
-       and completion modes and small rings
+       and completion modes and small rings. About 37% of the compress and
+       decompress jobs without gzip framing get a preset dictionary (1 to
+       16,384 bytes for compress and 1 to 32,768 for decompress, the largest
+       in 15% of them), from a generator of its own so that the data of a seed
+       stays as it was. A decompress job then gets a new stream made with that
+       dictionary
    * - ``ring_wrap``
      - SQ and CQ rings of 2 to 8 slots wrapped many times, the phase bit, and
        ``Q_CQ_TAIL`` and ``Q_SQ_HEAD`` against the host's view
@@ -586,8 +689,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        transferred and fails if there are more than 20
    * - ``bad_desc``
      - Invalid opcode, framing 3, reserved bits set, an SG flag with a count
-       of 0 and verify on a decompress job, each completing with
-       ``DESC_OPCODE`` or ``DESC_FIELD`` between good jobs of the same queue
+       of 0, verify on a decompress job, and the dictionary cases (a
+       dictionary on a no-operation job, of length 0, of 16,385 bytes on a
+       compress and 32,769 on a decompress job, an address or a length
+       without the flag, a dictionary with gzip, and opcode 0x03 with a
+       dictionary of length 0, which must give ``DESC_OPCODE``), each
+       completing with ``DESC_OPCODE`` or ``DESC_FIELD`` between good jobs of
+       the same queue
    * - ``dst_exact``
      - Destinations of exactly the output size, which succeed, and one byte
        short, which fail with ``DST_OVERFLOW`` after writing every byte that
@@ -608,7 +716,12 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        decoder's window check fired. A length whose distance code is unused
        met a full token FIFO, and its bits left the window count without the
        window moving. They pass since the decoder waits for room first, and
-       stay in the list. The simulator seed changed no result in that run
+       stay in the list. The simulator seed changed no result in that run.
+       60 more streams follow from a generator of their own, so the first
+       240 stay as they were. Each is made by zlib with a preset dictionary
+       of 1 to 20,000 bytes (32,768 in 20%) that shares pieces with the data,
+       and is then cut or flipped, or given a dictionary with one byte
+       changed or cut short
    * - ``reset_traffic``
      - Reset in mid-traffic with the memory model reset too, twice, each time
        followed by bring-up and a round of jobs that must pass
@@ -716,7 +829,10 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        came from a run of new seeds, in which one compress job each got a code
        that was not a Huffman code of its counts. The tree builder's node queue
        wrapped short of its banks there. They pass since that fix and stay in
-       the list. A second run of new seeds on the fixed tree builder passed
+       the list. Jobs get dictionaries as in ``random``, and one in ten of the
+       dictionary jobs without another planned error draws SLVERR or DECERR
+       on a dictionary beat and must fail with ``DICT_READ``. A second run of
+       new seeds on the fixed tree builder passed
        all 221 runs: ``random_long`` seeds 1061 to 1131, ``random`` 1061 to
        1130, and ``fuzz``, ``sg``, ``verify_mix`` and ``long_short`` 1061 to
        1080, each run as ``build/top/Vtb_top +verilator+rand+reset+2
@@ -732,7 +848,14 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        LEN with a matching NLEN, trailer flips and cuts, framing header flips,
        and BFINAL or BTYPE flips. One destination in ten is one byte short.
        Each slice must agree with zlib on at least 99% and prints every miss
-       and a count per damage kind
+       and a count per damage kind. 62 streams made with dictionaries follow
+       in each slice, from a generator of their own, in raw and zlib framing
+       at levels 0 to 9, with dictionaries of up to 32,768 bytes. Their
+       damage rotates over flips, cuts, the zlib header with DICTID, the
+       trailer, a dictionary changed or shortened, FDICT without a
+       dictionary, a zlib stream without FDICT given a dictionary, the
+       dynamic header, a block header and a cut at a structure boundary. The
+       stream checker must accept every undamaged stream with its dictionary
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while
        two verify jobs (raw and zlib) run alone. Both must complete with
@@ -773,6 +896,66 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        queue, every output against the model. The long job's last output
        write must come at least 3,000 cycles after the first short job's last
        source beat, which leaves the tree of that job waiting for a code bank
+   * - ``dict_compress``
+     - Compress jobs with preset dictionaries, each against the model and
+       inflated by zlib with its dictionary. zlib jobs with dictionaries
+       directly behind long jobs without one, so that DICTID must come from
+       the right job. Dictionaries of 1 to 9, 13, 16,383 and 16,384 bytes in
+       raw and zlib framing on random data, and the short ones with data that
+       repeats the dictionary. Empty sources with dictionaries of 1 to 16,384
+       bytes, where a zlib job must write exactly ``68 24``, DICTID,
+       ``03 00 00 00 00 01``. Jobs with and without dictionaries back to back,
+       with SG sources and destinations, dictionaries at every offset of a
+       beat and one 8 KiB dictionary buffer named by four jobs
+   * - ``dict_decompress``
+     - Decompress jobs with preset dictionaries against zlib. zlib jobs with
+       dictionaries behind long jobs without one, dictionaries of 1 to 9,
+       16,383, 16,384, 32,767 and 32,768 bytes in raw and zlib framing, and
+       hand-made fixed-code streams whose distance reaches exactly the
+       dictionary's first byte, which must pass, and the same with the
+       dictionary one byte shorter, which must fail with ``DIST_TOO_FAR``.
+       Matches that start in the dictionary and run on into the output. zlib
+       streams without FDICT given a dictionary, which must decode with an
+       empty history, and one whose distance would reach into that
+       dictionary, which must fail with ``DIST_TOO_FAR``. Jobs with and without
+       dictionaries back to back with SG buffers
+   * - ``dict_errors``
+     - One descriptor for each ``DESC_FIELD`` case of a dictionary (gzip on
+       both directions and with verify, the flag on a no-operation job,
+       16,385 and 32,768 bytes on a compress job, 32,769 on a decompress job,
+       length 0, address or length without the flag, and bytes 52, 57 and 63
+       set), each followed by a good dictionary job, and the longest
+       dictionary of each direction. FDICT with a dictionary wrong in its last
+       byte, with another 32 KiB dictionary, one byte short and with none, each
+       ``ZLIB_DICT``. Header errors and a failed first source beat in jobs with
+       dictionaries of 2,000 to 32,768 bytes, each followed by a job with another
+       dictionary, and the dictionary client must have read each dictionary
+       whole. SLVERR and DECERR on the first, middle or last beat of
+       dictionaries of decompress jobs with a header error, a wrong dictionary,
+       a source error, a good zlib stream without FDICT and a good raw stream,
+       and of compress jobs (one with a 13-byte dictionary and an SG source,
+       one with a source error too), each ``DICT_READ`` and followed by a good
+       dictionary job. The test counts the injected errors that were reached
+   * - ``dict_verify``
+     - Verify jobs with dictionaries of 1 to 16,384 bytes between decompress
+       jobs with dictionaries of 4 KiB to 32 KiB, on four queues with a memory
+       latency of 300 to 600 cycles, so that dictionary reads of different
+       jobs overlap, and verify jobs with empty sources. A failed beat of the
+       dictionary in the inflate pass (dictionary client) must fail the verify
+       job with ``DICT_READ``, and the jobs behind it must pass
+   * - ``dict_verify_cancel``
+     - Verify jobs with dictionaries whose stream fails after its dictionary
+       read started: a destination one byte short, SLVERR at source byte
+       67,000 and DECERR on the first source beat, each followed by a
+       decompress job and a verify job with other dictionaries. A stream that
+       started must have had its whole dictionary read by the dictionary
+       client, and the test prints the dictionary client bursts of the job
+       whose first source beat failed, which may skip its dictionary
+   * - ``dict_reset``
+     - Reset of the engine and the memory model while a decompress job's
+       dictionary is being loaded, then while a compress job's dictionary is
+       being read, each with eight dictionary jobs outstanding, followed by a
+       bring-up and eight dictionary jobs that must pass
 
 A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
 functional tests from ``smoke`` to ``match_wrap`` in the order of the test list
@@ -871,6 +1054,68 @@ target of their own.
        drawn again until the model confirms the count. The full-alphabet data
        of ``perf_latency`` uses 275
      - At most 3,000
+   * - ``perf_dict_load``
+     - Compressor input bytes per cycle over 32 jobs of 64 KiB of text on
+       queues 0 to 3, while queues 4 to 7 each keep two 4 KiB zlib decompress
+       jobs with 32 KiB dictionaries queued. Also the output bytes per cycle of
+       the decompress jobs that completed in the same time (reported), and the
+       most dictionary client bursts in flight
+     - At least 7
+   * - ``perf_dict_latency``
+     - Cycles from doorbell to record for one 4 KiB zlib compress and one
+       decompress job with a 4 KiB and with a 16 KiB dictionary, and the bytes
+       per cycle of 32 such jobs over the eight queues, from the first doorbell
+       to the last record (all reported)
+     - None
+
+The dictionary figures below come from ``make test`` at b05a9e2 (``make
+perf`` runs the same tests). Each job's data is text that copies pieces of
+its dictionary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure (test)
+     - Measured
+     - Target
+   * - Compressor, 32 jobs of 64 KiB beside 32 KiB-dictionary decompress jobs
+       (``perf_dict_load``)
+     - 7.523 B/cycle (278,780 cycles)
+     - At least 7
+   * - Decompress jobs completed in the same time (``perf_dict_load``)
+     - 0.544 B/cycle (37 jobs of 4 KiB)
+     - Reported
+   * - 4 KiB compress job, 4 KiB and 16 KiB dictionary (``perf_dict_latency``)
+     - 2,689 and 4,235 cycles
+     - Reported
+   * - 4 KiB decompress job, 4 KiB and 16 KiB dictionary
+       (``perf_dict_latency``)
+     - 2,022 and 3,936 cycles
+     - Reported
+   * - 32 compress jobs of 4 KiB, 4 KiB and 16 KiB dictionaries
+       (``perf_dict_latency``)
+     - 3.342 and 1.568 B/cycle (39,221 and 83,590 cycles)
+     - Reported
+   * - 32 decompress jobs of 4 KiB, 4 KiB and 16 KiB dictionaries
+       (``perf_dict_latency``)
+     - 2.415 and 1.134 B/cycle (54,264 and 115,562 cycles)
+     - Reported
+
+In ``perf_dict_load`` the dictionary client held at most 8 bursts in flight.
+The two compress latencies differ by 1,546 cycles, close to the 1,536
+priming cycles that 12 KiB more of dictionary take at 8 bytes a cycle
+(interface specification, Preset dictionaries).
+
+In the same run every dictionary test passed except ``dict_errors``, which
+failed on its own stimulus. Its read-error section gave three compress jobs a
+20,000-byte dictionary and expected success, and the engine answered
+``DESC_FIELD``, as the specification requires for a compress dictionary over
+16,384 bytes. The test now uses at most 16,384 bytes there and has not been
+run again at the top level since. ``dict_verify_cancel`` was split from
+``dict_verify`` after that run and was not part of it. In the passing tests
+the scoreboard compared 72 dictionary streams of ``dict_compress`` with the
+model bit for bit, and 66 of ``perf_dict_latency``, with no difference.
 
 Decompressor cycles of a 4 KiB job
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -930,6 +1175,145 @@ piece. A shorter table build would pay more. Filling 16 primary entries a
 cycle instead of 8 would save 64 cycles a block (about 4% of a piece), but it
 needs twice the table write ports and was not made.
 
+Unit testbenches
+----------------
+
+Each folder under ``dv/unit`` holds one unit testbench, which ``make
+test-<folder>`` builds and runs and ``make test`` runs with the others. The
+``model``, ``formal_sva`` and ``prim_macro`` testbenches are described with
+the reference model, the formal checks and the macro path. This section gives
+the read engine's testbench and the preset-dictionary cases of the match
+finder and decompressor testbenches.
+
+Read engine
+~~~~~~~~~~~
+
+``dv/unit/dma_rd`` runs ``abz_dma_rd`` with its compressor source and the
+decompressor's dictionary client in use, and binds the read engine checker
+(``abz_dma_rd_sva``) onto it. Memory bytes are made from the address and the
+read ID, with SG lists written over them, and bursts are answered in AR order
+after their latency, at most one beat a cycle. Every source and dictionary
+stream is compared byte for byte with the buffer it names, and a stream that
+meets a failed beat must end with the code that the beat gives: ``DICT_READ``
+on a dictionary, and the source's own code otherwise.
+
+The test runs three phases. Two random phases send jobs to both clients, first
+without and then with failed beats: compressor source jobs with dictionaries
+of every length class up to 16,384 bytes on two jobs in three, plain and SG
+sources and empty ones, and dictionary client jobs of up to 32,768 bytes. The
+rate phase sends six 64 KiB compressor source jobs, every other one behind a
+16 KiB dictionary, to a consumer that takes 8 bytes a cycle, with a 150-cycle
+memory, while the dictionary client always has a 32 KiB read to make. The
+dictionary client is then timed alone. The test fails if the compressor source
+is starved in any cycle of the rate phase, if the dictionary client never
+reaches 8 bursts in flight or exceeds that count, or if no dictionary lost
+arbitration to the compressor source, no dictionary failed or no source was
+delivered after a failed dictionary.
+
+Match finder
+~~~~~~~~~~~~
+
+``dv/unit/lz_match`` compares the match finder with ``abz_lz_model::run()``
+group by group, and its dictionary jobs are given the same dictionary. The
+dictionary cases are:
+
+* dictionaries of 1 to 9, 13, 40, 4,096, 16,383 and 16,384 bytes, so every
+  pad count occurs, with data that repeats them. The test fails if no match
+  reaches into a dictionary,
+* a repeat of the dictionary 16,384 bytes back, which must be matched, and
+  16,385 bytes back, which must not,
+* empty sources behind each of those dictionaries, and jobs with and without
+  dictionaries back to back, some of whose dictionaries end in an empty beat,
+* dictionary read errors alone, on a 5-byte dictionary and with a source error
+  behind, each ``DICT_READ`` with no data, source errors after a dictionary,
+  and a good job after them,
+* a double-bit error injected into a window word written by a dictionary
+  group, which must raise no ECC event, because dictionary groups compare no
+  window word,
+* four back-to-back 4 KiB jobs with 16 KiB dictionaries, timed.
+
+Decompressor
+~~~~~~~~~~~~
+
+``dv/unit/inflate`` takes its expected results for dictionary jobs from zlib,
+through a DPI file of its own (``dv/unit/inflate/tb_inflate_dict.c``), which
+counts ``bytes_consumed`` from the input pointer as the zlib bridge does. The
+dictionary cases are:
+
+* zlib and raw streams made with dictionaries of 1, 8, 9, 4,096 and 32,768
+  bytes,
+* distances that reach exactly the dictionary's first byte and one byte past
+  it, in raw framing and in a zlib stream with FDICT,
+* FDICT with a dictionary wrong in one byte, with one of the wrong length and
+  with none, each ``ZLIB_DICT``,
+* zlib streams without FDICT given a dictionary, decoded correctly and with a
+  distance too far for the empty history,
+* 24 back-to-back jobs that alternate with and without dictionaries,
+* the same dictionary jobs again with 30% stalls and a dictionary stream that
+  starts 60 cycles after its request,
+* 8 pairs of a failed raw job (BTYPE 3) followed by a job with another 16 KiB
+  dictionary, and 8 such pairs with a zlib header error, the dictionary stream
+  starting at once or 300 cycles late,
+* ``DICT_READ`` alone, with BTYPE 3, with a wrong dictionary, with a truncated
+  stream and with a source error, each followed by a good job, and a source
+  error after a good dictionary,
+* 40 damaged streams with dictionaries, whose verdicts must match zlib's.
+
+The testbench also counts the dictionary requests against the dictionary
+jobs, in take order and with no stream left open, the preload rate while a
+beat is waiting, and the dictionary beats discarded for failed jobs.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Figure
+     - Result
+     - Make target
+   * - Read engine: compressor source, six 64 KiB jobs at 8 bytes a cycle
+       beside 32 KiB dictionary reads
+     - 8.00 B/cycle, no starved cycle
+     - ``make test-dma_rd``
+   * - Read engine: dictionary client alone, 150-cycle memory
+     - 6.44 B/cycle
+     - ``make test-dma_rd``
+   * - Read engine: streams checked
+     - 1,342 source and 416 dictionary streams, 408 failed beats, 235
+       dictionaries failed, 131 sources delivered after a failed dictionary
+     - ``make test-dma_rd``
+   * - Match finder: four 4 KiB jobs with 16 KiB dictionaries
+     - 10,256 cycles, 2,564 a job (2,048 priming and 512 data groups)
+     - ``make test-lz_match``
+   * - Decompressor: verdicts against zlib
+     - 551 of 551 match
+     - ``make test-inflate``
+   * - Decompressor: dictionary requests
+     - 172 for 172 dictionary jobs, in take order, none left open
+     - ``make test-inflate``
+   * - Decompressor: preload rate with a beat waiting
+     - 8.00 B/cycle (354,960 bytes in 44,387 cycles)
+     - ``make test-inflate``
+   * - Decompressor: dictionary beats discarded for failed jobs
+     - 8,192
+     - ``make test-inflate``
+
+Every figure above was printed at 0f70912, with seed 1, and the read engine's
+and the match finder's are the same in the run of ``make test`` at b05a9e2.
+That run matched 511 of 511 decompressor verdicts, before the 40 damaged
+streams with dictionaries were added. With the compressor source's priority
+over the dictionary client removed in a copy of the RTL, the read engine's
+rate phase gave 6.94 B/cycle with 10,107 starved cycles and failed. The match
+finder passed with seeds 2 to 11 too. Jobs without a dictionary gave the same groups as before the
+change in the match finder (75,465, 75,473 and 75,467 groups for seeds 1 to 3,
+compared with a script outside the make targets), and the same decompressor
+log cycle for cycle in builds without coverage instrumentation. With coverage
+instrumentation, as ``make test-inflate`` builds it, one long-header job of
+the last group takes 8 cycles more than before, which follows from the order
+of the random draws in that build and not from the RTL.
+
 Formal verification
 -------------------
 
@@ -964,8 +1348,10 @@ The concurrent versions run in two places:
   each, and a few B responses fail. The read engine runs the descriptor and both
   source clients on plain buffers. The memory model fills every byte with a
   value made from its address and the reading ID, so the checker can compare
-  each delivered byte with the byte it stands for. R beats fail only after the
-  mid-traffic reset, one in 64. A client's checks stop at its first failed beat
+  each delivered byte with the byte it stands for. The read engine also runs
+  the decompressor's dictionary client, and every other compressor source job
+  carries a dictionary, which the checker follows ahead of its source stream.
+  R beats fail only after the mid-traffic reset, one in 64. A client's checks stop at its first failed beat
   and start again at the next reset, because a failed job may read ahead of its
   stream. A second read engine runs SG jobs on the compressor source and the
   compressor destination walk, up to two open at a time on each, with lists of
@@ -1016,6 +1402,16 @@ This shows that each byte reaches its own client, once and in order, across
 the byte rotation of unaligned buffers. The mark is one bit per byte, which
 keeps the 256-bit data path small in the model. The simulation checker uses a
 full byte.
+
+The dictionary tasks (``dma_rd_dict.sby``) run the same harness with the
+decompressor's dictionary client (ID 7) in place of the decompressor source,
+and give compressor source jobs a free dictionary. The tracker follows such a
+request as two jobs, the dictionary and then the source, so the burst order,
+job end and data proofs cover the dictionary client and a source stream behind
+its dictionary. Their flight task checks the client's own limit of 8 bursts
+from AR handshake to ``RLAST``, and their shape task allows only ``ErrNone``
+and ``ErrDictRead`` on a dictionary stream with failed beats. In a copy of the
+RTL with the limit of 8 removed, the flight proof fails at step 12.
 
 The limit of 16 reads in flight is checked in its own task, in which the
 memory model withholds every R beat. Reads then pile up until a limit stops
@@ -1093,7 +1489,9 @@ most of the weight for long traffic:
   of the data proof delivered its first data beat at cycle 11, so the job-end
   and data proofs at depth 12 see only the first beats of a job, and the burst
   order proof at depth 10 sees the first few bursts. No cover run shows that
-  16 bursts in flight are reached within depth 22.
+  16 bursts in flight are reached within depth 22. In the dictionary tasks,
+  the cover run at depth 22 reaches 8 dictionary bursts in flight, a failed
+  dictionary and a source stream that follows its dictionary.
 * Read engine with SG lists: a list read can be presented 5 cycles after
   reset. The cover run of a destination walk (depth 14) reaches the end of a
   job with bytes from two entries at cycle 12, the same on a short list at
@@ -1138,6 +1536,9 @@ The harnesses constrain their inputs to legal traffic only:
   proof runs the compressor source alone. R beats come only for bursts in
   flight on their own ID, in AR order per ID, with any interleaving of the
   two IDs.
+* Read engine with dictionaries: as above, with the dictionary client in
+  place of the decompressor source, so the two are never present together.
+  Only the shape and cover tasks have failed R beats.
 * Read engine with SG lists: the engine is built without the descriptor fetch
   and the decompressor clients (``SqeRead 0``, ``DecompRead 0``, and
   ``DstWalks 0`` in the source proofs). Only the compressor source or only the
@@ -1322,6 +1723,45 @@ and 175 s for that task.
      - Cover, smtbmc yices, depth 20
      - Reached
      - 49 s
+   * - ``abz_dma_rd`` (dictionary client in place of the decompressor
+       source, compressor source jobs with dictionaries, lengths below 256
+       bytes)
+     - Each AR of a client starts at the next beat of its oldest unread job,
+       a dictionary counting as a job ahead of its source, and ends at the
+       end of the block or of the buffer
+     - Bounded, abc bmc3, depth 10
+     - Proved to depth 10
+     - 79 s
+   * - ``abz_dma_rd`` (as above)
+     - Each delivered beat belongs to an open job, is full unless last, and
+       the last beat ends the job at exactly its length
+     - Bounded, abc bmc3, depth 12
+     - Proved to depth 12
+     - 60 s
+   * - ``abz_dma_rd`` (as above)
+     - Every delivered byte, dictionary bytes included, equals the mark of
+       the buffer byte at its stream offset, read with the client's own ID
+     - Bounded, abc bmc3, depth 12
+     - Proved to depth 12
+     - 150 s
+   * - ``abz_dma_rd`` (as above, R withheld)
+     - At most 8 dictionary client bursts in flight from AR handshake to
+       ``RLAST``
+     - Bounded, abc bmc3, depth 22
+     - Proved to depth 22
+     - 53 s
+   * - ``abz_dma_rd`` (as above, lengths below 4 KiB, failed beats)
+     - Burst shape as for the two source clients, and a dictionary stream
+       carries only ``ErrNone`` or ``ErrDictRead``
+     - Bounded, abc bmc3, depth 14
+     - Proved to depth 14
+     - 38 s
+   * - ``abz_dma_rd`` (as above)
+     - Cover: 8 dictionary bursts in flight, a failed dictionary and a source
+       stream behind its dictionary
+     - Cover, smtbmc yices, depth 22
+     - Reached
+     - 35 s
    * - ``abz_cmd`` (full size, queues 0 and 1 with four-entry rings)
      - A record request addresses the CQ slot of the next record its queue
        owes, only while the queue is enabled, not in its error state and
@@ -1331,6 +1771,20 @@ and 175 s for that task.
      - Bounded, abc bmc3, depth 27
      - Proved to depth 27
      - 92 s
+
+The six dictionary rows were timed in a run of ``make formal`` at 11ba42d
+with four parallel jobs on a busy machine, in which all 29 tasks passed in
+487 s. ``make formal`` at bb0bf32 (three parallel jobs) passed all tasks in
+722 s, the dictionary tasks in 49 to 224 s each.
+
+The dictionary client is outside the progress proof, because it may wait as
+long as the compressor source has work. The simulation checker's progress
+bound for it counts only cycles in which the compressor source has no open
+job, and the checker stops following a client that opens more than two jobs
+at once. The command processor's harness sends no descriptor with a
+dictionary, so the dictionary checks of the descriptor are covered by the
+``bad_desc`` and ``dict_errors`` simulations only. The decompressor and the
+match finder have no formal harness.
 
 Same-cycle disable
 ~~~~~~~~~~~~~~~~~~
@@ -1517,6 +1971,35 @@ the run at 35d5f4a hit all 22 (the RTL holds 25, three of them outside the plan)
 counts the cycles in which the header parser drops waiting code-length symbols whose bits had
 not all arrived. ``make test-inflate`` hits it 2,891 times, 2,837 of them in the batch of long
 dynamic headers from a bursty source.
+
+The test plan now lists 26 points. Four of them belong to preset dictionaries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Module
+     - Cover point
+     - Event
+   * - ``abz_lz_unpack``
+     - ``DictPadLanes_C``
+     - The first dictionary group of a job leaves with pad lanes, because the
+       dictionary's length is not a multiple of 8
+   * - ``abz_lz_select``
+     - ``MatchIntoDict_C``
+     - A match is pushed whose distance reaches into the dictionary
+   * - ``abz_inf_copy``
+     - ``DictDiscarded_C``
+     - A dictionary beat waits during a preload whose job's end token is
+       already at the head of the token FIFO, so the beat is dropped unwritten
+   * - ``abz_dma_rd``
+     - ``DictLostArbitration_C``
+     - The dictionary client requests the read port in a cycle in which the
+       compressor source is granted it
+
+``abz_dma_rd`` also holds ``DictFlightFull_C`` (8 dictionary bursts in flight), which the plan
+does not list. Whether the four points are hit in the whole regression has not been measured
+yet.
 
 Not measured
 ~~~~~~~~~~~~
