@@ -67,8 +67,8 @@ candidate length and distance of every lane.
 
 A job can carry a preset dictionary. ``abz_deflate_model.compress()``, ``encode()``,
 ``abz_lz_model::run()`` and ``abz_lz_model::check_tokens()`` take it as a last argument
-(``dict``, empty by default), so a call without it behaves as before. The match finder model places
-the dictionary ahead of the data as groups with negative indices, hashes its positions like
+(``dict``, empty by default), so a call without it behaves as before. The match finder model
+places the dictionary ahead of the data as groups with negative indices, hashes its positions like
 those of the data, and lets a match reach back into it as far as the 16,384-byte window allows.
 The token check then accepts a distance over the bytes covered plus the dictionary. In zlib
 framing the header becomes ``68 24`` followed by DICTID, which the model keeps in
@@ -323,8 +323,8 @@ With dictionaries, ``make test-model`` gives the same figures at 8925400, b05a9e
      - None differ
 
 The weakest files are ``syn_runs_64k`` (1.426) and ``syn_short_match_64k`` (1.209). The run log
-of the jobs and corpus without dictionaries is the same line for line as at 935b742, apart from the
-lines that the dictionary cases add. The whole run takes about 28 s.
+of the jobs and corpus without dictionaries is the same line for line as at 935b742, apart
+from the lines that the dictionary cases add. The whole run takes about 28 s.
 
 Limits
 ~~~~~~
@@ -1193,9 +1193,9 @@ decompressor's dictionary client in use, and binds the read engine checker
 (``abz_dma_rd_sva``) onto it. Memory bytes are made from the address and the
 read ID, with SG lists written over them, and bursts are answered in AR order
 after their latency, at most one beat a cycle. Every source and dictionary
-stream is compared byte for byte with the buffer it names, and a stream that
-meets a failed beat must end with the code that the beat gives: ``DICT_READ``
-on a dictionary, and the source's own code otherwise.
+stream is compared byte for byte with the buffer it names. A dictionary stream
+that meets a failed beat must end with ``DICT_READ``, and a source stream with
+its own read error code.
 
 The test runs three phases. Two random phases send jobs to both clients, first
 without and then with failed beats: compressor source jobs with dictionaries
@@ -1306,10 +1306,11 @@ That run matched 511 of 511 decompressor verdicts, before the 40 damaged
 streams with dictionaries were added. With the compressor source's priority
 over the dictionary client removed in a copy of the RTL, the read engine's
 rate phase gave 6.94 B/cycle with 10,107 starved cycles and failed. The match
-finder passed with seeds 2 to 11 too. Jobs without a dictionary gave the same groups as before the
-change in the match finder (75,465, 75,473 and 75,467 groups for seeds 1 to 3,
-compared with a script outside the make targets), and the same decompressor
-log cycle for cycle in builds without coverage instrumentation. With coverage
+finder passed with seeds 2 to 11 too. Jobs without a dictionary gave the same
+groups in the match finder as before the change (75,465, 75,473 and 75,467
+groups for seeds 1 to 3, compared with a script outside the make targets), and
+the same decompressor log cycle for cycle in builds without coverage
+instrumentation. With coverage
 instrumentation, as ``make test-inflate`` builds it, one long-header job of
 the last group takes 8 cycles more than before, which follows from the order
 of the random draws in that build and not from the RTL.
@@ -1351,7 +1352,8 @@ The concurrent versions run in two places:
   each delivered byte with the byte it stands for. The read engine also runs
   the decompressor's dictionary client, and every other compressor source job
   carries a dictionary, which the checker follows ahead of its source stream.
-  R beats fail only after the mid-traffic reset, one in 64. A client's checks stop at its first failed beat
+  R beats fail only after the mid-traffic reset, one in 64. A client's checks
+  stop at its first failed beat
   and start again at the next reset, because a failed job may read ahead of its
   stream. A second read engine runs SG jobs on the compressor source and the
   compressor destination walk, up to two open at a time on each, with lists of
@@ -1411,7 +1413,7 @@ job end and data proofs cover the dictionary client and a source stream behind
 its dictionary. Their flight task checks the client's own limit of 8 bursts
 from AR handshake to ``RLAST``, and their shape task allows only ``ErrNone``
 and ``ErrDictRead`` on a dictionary stream with failed beats. In a copy of the
-RTL with the limit of 8 removed, the flight proof fails at step 12.
+RTL with the limit of 8 removed, the flight proof failed at step 12.
 
 The limit of 16 reads in flight is checked in its own task, in which the
 memory model withholds every R beat. Reads then pile up until a limit stops
@@ -1998,8 +2000,8 @@ The test plan now lists 26 points. Four of them belong to preset dictionaries:
        compressor source is granted it
 
 ``abz_dma_rd`` also holds ``DictFlightFull_C`` (8 dictionary bursts in flight), which the plan
-does not list. Whether the four points are hit in the whole regression has not been measured
-yet.
+does not list. Whether the four new points are hit over the whole regression has not been
+measured yet.
 
 Not measured
 ~~~~~~~~~~~~
