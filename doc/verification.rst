@@ -1068,9 +1068,9 @@ target of their own.
        to the last record (all reported)
      - None
 
-The dictionary figures below come from ``make test`` at b05a9e2 (``make
-perf`` runs the same tests). Each job's data is text that copies pieces of
-its dictionary.
+The dictionary figures below come from ``make test`` at b05a9e2, and ``make
+test-top`` on the same tests gave the same figures at 0f70912 (``make perf``
+runs them too). Each job's data is text that copies pieces of its dictionary.
 
 .. list-table::
    :header-rows: 1
@@ -1107,15 +1107,17 @@ The two compress latencies differ by 1,546 cycles, close to the 1,536
 priming cycles that 12 KiB more of dictionary take at 8 bytes a cycle
 (interface specification, Preset dictionaries).
 
-In the same run every dictionary test passed except ``dict_errors``, which
-failed on its own stimulus. Its read-error section gave three compress jobs a
-20,000-byte dictionary and expected success, and the engine answered
+In the run at b05a9e2 every dictionary test passed except ``dict_errors``,
+which failed on its own stimulus. Its read-error section gave three compress
+jobs a 20,000-byte dictionary and expected success, and the engine answered
 ``DESC_FIELD``, as the specification requires for a compress dictionary over
-16,384 bytes. The test now uses at most 16,384 bytes there and has not been
-run again at the top level since. ``dict_verify_cancel`` was split from
-``dict_verify`` after that run and was not part of it. In the passing tests
-the scoreboard compared 72 dictionary streams of ``dict_compress`` with the
-model bit for bit, and 66 of ``perf_dict_latency``, with no difference.
+16,384 bytes. The test now uses at most 16,384 bytes there. At 0f70912 ``make
+test-top`` passed all eight dictionary tests, ``dict_errors`` and
+``dict_verify_cancel`` among them. The scoreboard compared 76 dictionary
+streams of ``dict_compress`` (72 at b05a9e2) and 66 of ``perf_dict_latency``
+with the model bit for bit, with no difference. The ``random``,
+``random_long``, ``fuzz`` and ``fuzz_wide`` seeds of the test list, which now
+carry dictionary jobs, passed at b05a9e2 and were not run at 0f70912.
 
 Decompressor cycles of a 4 KiB job
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

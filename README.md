@@ -134,8 +134,9 @@ built at 7ca5280 with the same RTL) and `make test-top-macro` passed.
 
 ### Preset dictionaries
 
-The `make perf` figures are from `make test` at b05a9e2. There the RTL matched
-the model bit for bit on all 72 dictionary streams of `dict_compress`, so the
+The `make perf` figures are from `make test` at b05a9e2 and were the same in
+`make test-top` at 0f70912, where every dictionary test passed. The RTL matched
+the model bit for bit on all 76 dictionary streams of `dict_compress`, so the
 model's ratio holds for the RTL on the same data.
 
 | Figure | Measured | Target | Make target (test) |
@@ -298,7 +299,7 @@ here as KNOWN and does not fail on it.
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, with nothing else running, `.ci/run` on a clean clone of 93e049a (the RTL of the release candidate) with an empty HOME took 1,315 s (lint 16 s, test 539 s, elab 52 s, coverage 4 s, formal 152 s, mutants 543 s), 82 tests passed, coverage 99.6% and 98.7% with 22 of 22 cover points, mutants 35 killed, 4 proved equivalent, 1 waived. After it only the README changed. No 2-core run was made of the release candidate. The last one, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
-| Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The same proofs but progress run with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, with the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
+| Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
@@ -306,4 +307,4 @@ here as KNOWN and does not fail on it.
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, synthesis | not measured for the whole engine | The synthesis table is of 7dde25e, without dictionaries. Of the dictionary RTL only three units were synthesized alone at 3 ns (`make synth SYN_TOP=<unit>`), with WC slack of +1,100.5 ps for `abz_lz_unpack` (6,963 cells), +859.6 ps for `abz_inf_copy` (27,185 cells) and +269.7 ps for `abz_inf_dec` (216,290 cells). The changes to `abz_lz_select` and `abz_enc_ctrl` were not timed again |
-| Preset dictionaries, checks | not complete | `dict_errors` failed at b05a9e2 on its own stimulus, a compress dictionary over the 16,384-byte limit that the engine rejected with `DESC_FIELD` as specified, and was corrected but not run again. Whether the four dictionary cover points of the test plan are hit over the whole regression is not measured. The command processor's formal harness sends no descriptor with a dictionary, and the dictionary client is outside the read engine's progress proof. The decompressor and the match finder have no formal harness. `make mutants` was not run on the dictionary RTL. The `bytes_consumed` of a `DICT_READ` record is not fixed by the specification and not checked |
+| Preset dictionaries, checks | not complete | Whether the four dictionary cover points of the test plan are hit over the whole regression is not measured. The command processor's formal harness sends no descriptor with a dictionary, and the dictionary client is outside the read engine's progress proof. The decompressor and the match finder have no formal harness. `make mutants` was not run on the dictionary RTL. The `bytes_consumed` of a `DICT_READ` record is not fixed by the specification and not checked |
