@@ -1115,9 +1115,12 @@ jobs a 20,000-byte dictionary and expected success, and the engine answered
 test-top`` passed all eight dictionary tests, ``dict_errors`` and
 ``dict_verify_cancel`` among them. The scoreboard compared 76 dictionary
 streams of ``dict_compress`` (72 at b05a9e2) and 66 of ``perf_dict_latency``
-with the model bit for bit, with no difference. The ``random``,
-``random_long``, ``fuzz`` and ``fuzz_wide`` seeds of the test list, which now
-carry dictionary jobs, passed at b05a9e2 and were not run at 0f70912.
+with the model bit for bit, with no difference. The 30 entries of the test
+list for ``random``, ``random_long``, ``fuzz`` and ``fuzz_wide``, which now
+carry dictionary jobs, passed at b05a9e2 and again at 0f70912 (``make
+test-top``). In the second run no verdict differed from zlib's among the 2,100
+``fuzz`` and 2,808 ``fuzz_wide`` streams, 420 and 558 of them made with
+dictionaries.
 
 Decompressor cycles of a 4 KiB job
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -306,5 +306,5 @@ here as KNOWN and does not fail on it.
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
-| Preset dictionaries, synthesis | not measured for the whole engine | The synthesis table is of 7dde25e, without dictionaries. Of the dictionary RTL only three units were synthesized alone at 3 ns (`make synth SYN_TOP=<unit>`), with WC slack of +1,100.5 ps for `abz_lz_unpack` (6,963 cells), +859.6 ps for `abz_inf_copy` (27,185 cells) and +269.7 ps for `abz_inf_dec` (216,290 cells). The changes to `abz_lz_select` and `abz_enc_ctrl` were not timed again |
+| Preset dictionaries, synthesis | not measured for the whole engine | The synthesis table is of 7dde25e, without dictionaries. Of the dictionary RTL only three units were synthesized alone at 3 ns (`make synth SYN_TOP=<unit>`), with WC slack of +1,100.5 ps for `abz_lz_unpack` (6,963 cells), +859.6 ps for `abz_inf_copy` (27,185 cells) and +269.7 ps for `abz_inf_dec` (216,290 cells). Those runs were made before the units were merged, and their commits were not recorded. The changes to `abz_lz_select` and `abz_enc_ctrl` were not timed again |
 | Preset dictionaries, checks | not complete | Whether the four dictionary cover points of the test plan are hit over the whole regression is not measured. The command processor's formal harness sends no descriptor with a dictionary, and the dictionary client is outside the read engine's progress proof. The decompressor and the match finder have no formal harness. `make mutants` was not run on the dictionary RTL. The `bytes_consumed` of a `DICT_READ` record is not fixed by the specification and not checked |
