@@ -1105,7 +1105,9 @@ runs them too). Each job's data is text that copies pieces of its dictionary.
 In ``perf_dict_load`` the dictionary client held at most 8 bursts in flight.
 The two compress latencies differ by 1,546 cycles, close to the 1,536
 priming cycles that 12 KiB more of dictionary take at 8 bytes a cycle
-(interface specification, Preset dictionaries).
+(interface specification, Preset dictionaries). The two decompress latencies
+differ by 1,914 cycles, about 6.4 bytes a cycle for the same 12 KiB, which is
+the dictionary client's rate with a 150-cycle memory.
 
 In the run at b05a9e2 every dictionary test passed except ``dict_errors``,
 which failed on its own stimulus. Its read-error section gave three compress
@@ -1120,7 +1122,10 @@ list for ``random``, ``random_long``, ``fuzz`` and ``fuzz_wide``, which now
 carry dictionary jobs, passed at b05a9e2 and again at 0f70912 (``make
 test-top``). In the second run no verdict differed from zlib's among the 2,100
 ``fuzz`` and 2,808 ``fuzz_wide`` streams, 420 and 558 of them made with
-dictionaries.
+dictionaries. On the RTL of b05a9e2 with the testbench of e2cff00, built
+without coverage, the dictionary tests also passed with seeds 101 to 127,
+``random`` with 201 to 204, ``random_long`` with 301 to 303, ``fuzz_wide``
+with slices 9 and 10 and ``fuzz`` with seed 13.
 
 Decompressor cycles of a 4 KiB job
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
