@@ -156,6 +156,22 @@ class abz_test_dict_compress extends abz_test_dict_base;
     short_dictionaries();
     empty_sources();
     mixed_streams();
+    slow_outputs();
+  endtask
+
+  // zlib jobs with dictionaries back to back, each writing incompressible data through a
+  // destination list of many short pieces, so that the output queue is still full when the next
+  // job's header with its DICTID is due
+  task slow_outputs();
+    abz_job jobs[$];
+    for (int i = 0; i < 8; i++) begin
+      bytes_t plain;
+      bytes_t dict;
+      data(abz_data::DataRandom, 4096, plain);
+      data(abz_data::DataText, rng.range(1, 4096), dict);
+      jobs.push_back(compress_dict_job(0, plain, dict, FrameZlib, 0, 1, 160));
+    end
+    run_all(jobs, "zlib headers behind a slow destination");
   endtask
 
   // zlib jobs with dictionaries right behind long jobs without, so that DICTID must come from
