@@ -43,7 +43,7 @@ done
 
 # Start the longest proofs first, so that no long one is left alone at the end. The list
 # holds the tasks of over a minute, longest first, and the others follow in file order.
-first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd_sg data"
+first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd_dict data" "dma_rd_sg data"
   "dma_rd_sg ends" "dma_rd shape" "dma_rd flight" "dma_rd_sg walk" "dma_wr shape"
   "dma_rd_stream ends" "dma_rd_sg progress" "dma_rd_sg lists" "dma_rd_sg walk_order"
   "dma_rd_sg cover" "dma_wr cover" "dma_wr strobe")
