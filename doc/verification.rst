@@ -906,7 +906,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        bytes, where a zlib job must write exactly ``68 24``, DICTID,
        ``03 00 00 00 00 01``. Jobs with and without dictionaries back to back,
        with SG sources and destinations, dictionaries at every offset of a
-       beat and one 8 KiB dictionary buffer named by four jobs
+       beat and one 8 KiB dictionary buffer named by four jobs. Eight zlib
+       dictionary jobs of random data through destination lists of 160 short
+       pieces, so that each job's header waits for room in the output queue
    * - ``dict_decompress``
      - Decompress jobs with preset dictionaries against zlib. zlib jobs with
        dictionaries behind long jobs without one, dictionaries of 1 to 9,
@@ -2022,7 +2024,7 @@ Toggle and expression coverage are not collected. Coverage of the formal testben
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 40 deliberate one-line faults, each a test bug applied to a
+``dv/mutants/mutants.tsv`` holds 50 deliberate one-line faults, each a test bug applied to a
 copy of the tree and never a switch in the design. The first 30 rows were drawn once by
 ``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an operator, half of
 them in control logic. Ten rows were added by the same script over the command processor,
@@ -2035,6 +2037,17 @@ same operator change: M10, M14 and M37 into retimed code, and M22 into the hash 
 match finder's size parameters rewrote it. Draws after the first 40 rows pass over
 simulation-only code (``ifndef SYNTHESIS`` blocks and assertion and cover statements). The rows
 drawn before that rule, M26 and M30 among them, stay.
+
+Rows M41 to M50 cover the preset-dictionary feature. They were drawn by the same script with
+``--since 935b742``, which keeps only the lines added or changed since the commit before the
+feature, over the match finder, the compressor top, the encoder, the decompressor, the read
+engine, the command processor and the verify path, at least one row each. ``--test`` named the
+catching test of each unit for that draw: the ``lz_match``, ``inflate`` and ``dma_rd`` unit
+testbenches, and ``dict_compress``, ``dict_errors`` and ``dict_verify`` at the top. M41 lets the
+encoder issue a zlib header with its DICTID while the output queue is full. It survived
+``dict_compress`` until that test gained zlib dictionary jobs writing incompressible data through
+destination lists of 160 short pieces, which fill the output queue at the next job's header.
+``IssueOnlyWithRoom_A`` in the encoder then fails.
 
 A row names the cheapest test that kills it. M05, M07 and M18 moved from top-level tests to the
 ``formal_sva`` unit testbench, and M21 and M38 from ``smoke`` to the decompressor unit
@@ -2062,6 +2075,17 @@ reason), or if a row did not run.
      - ``eqy`` proves the mutant equal to the unchanged unit: a bound where both arms give 8,
        two loops one index past the end, and an Adler-32 reduction compare whose equal case
        cannot occur
+   * - M45, M47
+     - proved equivalent
+     - M45 is in the read engine's branch for a build without the decompressor, which the engine
+       does not elaborate. M47 changes the default of the copier's discard flag, which every
+       cycle that uses the flag assigns again
+   * - M50
+     - waived
+     - The room check of the dictionary-sum queue in ``abz_deflate`` never binds in the engine,
+       because at most 15 jobs can lie between the match finder and the encoder and the queue
+       holds 16. ``DictNeverHolds_A`` checks this in every simulation. A proof of the module
+       alone cannot show it, because the bound comes from the units around the queue
    * - M30
      - waived
      - The line is in a simulation-only checker of the write engine, and the extra loop pass
