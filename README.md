@@ -300,7 +300,7 @@ here as KNOWN and does not fail on it.
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, with nothing else running, `.ci/run` on a clean clone of 93e049a (the RTL of the release candidate) with an empty HOME took 1,315 s (lint 16 s, test 539 s, elab 52 s, coverage 4 s, formal 152 s, mutants 543 s), 82 tests passed, coverage 99.6% and 98.7% with 22 of 22 cover points, mutants 35 killed, 4 proved equivalent, 1 waived. After it only the README changed. No 2-core run was made of the release candidate. The last one, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
-| Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine |
+| Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M50 changes the room check of the dictionary-sum queue in `abz_deflate`, which cannot bind in the engine (at most 15 jobs in flight against 16 entries, checked by `DictNeverHolds_A` in every simulation); no test can reach it and a proof of the module alone cannot show it |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
