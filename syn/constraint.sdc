@@ -65,8 +65,8 @@ dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
 # abz_rr_arb at N 7: make pnr-latency at e8d7e19
 dict set insertion_delay {abz_rr_arb N 7} {50 25}
-# abz_tok_hist: provisional
-dict set insertion_delay abz_tok_hist {290 190}
+# abz_tok_hist: make pnr-latency at 2c2885f
+dict set insertion_delay abz_tok_hist {387 266}
 set design [current_design]
 set variant $design
 if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
