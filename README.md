@@ -192,6 +192,24 @@ before the release candidate, among them the one at 76618b8, the unit runs
 that followed it and the two changes of the RAM rule are given in the
 verification document (Earlier runs).
 
+The preset-dictionary RTL was synthesized the same way at d88a5d4. The RTL of
+the head differs from it only in a simulation-only check of the match finder,
+so the synthesized design is the same. Yosys took 46 min at a peak of 6.0 GB
+and the timing report 16 min. No path fails: the worst setup slack is +341.2 ps
+at WC, on the same header-parse path as before, and the worst hold slack before
+clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
+
+| Unit | Cells, 7dde25e | Cells, d88a5d4 | Macros, d88a5d4 | Slack (ps), d88a5d4 |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 278,818 | 284,430 | 387 | +1,135.8 |
+| `abz_enc` | 95,172 | 93,879 | 40 | +1,055.3 |
+| `abz_inf_dec` | 216,825 | 216,231 | 8 | +341.2 |
+| `abz_inf_copy` | 23,185 | 27,651 | 64 | +1,293.6 |
+| `abz_dma_rd` | 175,938 | 189,703 | 16 | +955.0 |
+| `abz_cmd` | 91,206 | 96,951 | 0 | +1,092.3 |
+| `abz_verify` | 21,863 | 28,640 | 0 | +1,556.7 |
+| `abz_top` | 1,354,005 | 1,394,747 | 887 | +341.2 |
+
 ### Layout
 
 Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` under the
@@ -240,11 +258,16 @@ line as its flow figure.
 | `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 966 | 4 | 1,078 of 1,078, 0 | +1,376.0, +1,657.4 | +134.2, +59.5 | 154, 105 | 7ed66ff | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 1,132 | 1 | 1,271 of 1,271, 0 | +1,347.6, +1,692.9 | +107.1, +87.4 | 102, 62 | 381d799 | passes |
+| `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
 | `abz_cmd_fetch`, block of `abz_cmd` | engine | 15,841 | 0 | 16,627 of 16,627, 0 | +1,445.1, +1,658.7 | +1.3, -45.3 | 330, 228 | fbad627 | fails |
 
-The decoder's distance table had no layout before this flow. Its run took
+The token buffer's history block was laid out later, on RTL that is the same
+at 7dde25e and at the head. Its first run, with the provisional figure, missed
+output hold at BC by 29.0 ps at 34 endpoints under its measured line. The
+second run took that line as its flow figure and passes, in 43 min at a peak
+of 11.3 GB. The decoder's distance table had no layout before this flow. Its run took
 64 min at a peak of 9.34 GB on three cores, and the other runs of the first fourteen
 between 3 and 39 min at up to 7.74 GB. The window lane peaked at 16.45 GB in
 detailed routing, and the completion block took 58 min at 15.10 GB.
@@ -295,7 +318,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 18 blocks of the release candidate 7dde25e pass and three fail (Layout, the release table). The window lane misses setup by 55.0 ps on its compare feedthrough under the default budget, which needs a budget section from `make synth-budgets` on an engine run. The window lane and the completion and fetch blocks miss output hold (-55.6, -52.1 and -45.3 ps at BC) under insertion-delay lines that the clock tree stage puts 97 to 187 ps above the routed clock arrival. The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and, by its memory, the window lane), and the blocks with a default budget have no budget section from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
+| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 19 blocks of the RTL of the release candidate 7dde25e pass and three fail (Layout, the release table). The window lane misses setup by 55.0 ps on its compare feedthrough under the default budget, which needs a budget section from `make synth-budgets` on an engine run. The window lane and the completion and fetch blocks miss output hold (-55.6, -52.1 and -45.3 ps at BC) under insertion-delay lines that the clock tree stage puts 97 to 187 ps above the routed clock arrival. The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and, by its memory, the window lane), and the blocks with a default budget have no budget section from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, with nothing else running, `.ci/run` on a clean clone of 93e049a (the RTL of the release candidate) with an empty HOME took 1,315 s (lint 16 s, test 539 s, elab 52 s, coverage 4 s, formal 152 s, mutants 543 s), 82 tests passed, coverage 99.6% and 98.7% with 22 of 22 cover points, mutants 35 killed, 4 proved equivalent, 1 waived. After it only the README changed. No 2-core run was made of the release candidate. The last one, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
@@ -306,5 +329,4 @@ here as KNOWN and does not fail on it.
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
-| Preset dictionaries, synthesis | not measured for the whole engine | The synthesis table is of 7dde25e, without dictionaries. Of the dictionary RTL only three units were synthesized alone at 3 ns (`make synth SYN_TOP=<unit>`), with WC slack of +1,100.5 ps for `abz_lz_unpack` (6,963 cells), +859.6 ps for `abz_inf_copy` (27,185 cells) and +269.7 ps for `abz_inf_dec` (216,290 cells). Those runs were made before the units were merged, and their commits were not recorded. The changes to `abz_lz_select` and `abz_enc_ctrl` were not timed again |
 | Preset dictionaries, checks | not complete | Whether the four dictionary cover points of the test plan are hit over the whole regression is not measured. The command processor's formal harness sends no descriptor with a dictionary, and the dictionary client is outside the read engine's progress proof. The decompressor and the match finder have no formal harness. `make mutants` was not run on the dictionary RTL. The `bytes_consumed` of a `DICT_READ` record is not fixed by the specification and not checked |
