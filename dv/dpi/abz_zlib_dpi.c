@@ -300,44 +300,6 @@ long long abz_zlib_stage_get8(int index) {
   return (long long)word;
 }
 
-int abz_zlib_stage_deflate(int framing, int level) {
-  z_stream strm;
-  uLong bound;
-  int bits;
-  int rc;
-
-  bits = abz_window_bits(framing);
-  free(stage_out);
-  stage_out = NULL;
-  stage_out_len = 0;
-  if (bits == 0) {
-    return Z_STREAM_ERROR;
-  }
-  memset(&strm, 0, sizeof(strm));
-  rc = deflateInit2(&strm, level, Z_DEFLATED, bits, 8, Z_DEFAULT_STRATEGY);
-  if (rc != Z_OK) {
-    return rc;
-  }
-  bound = deflateBound(&strm, (uLong)stage_in_len) + 64;
-  stage_out = (unsigned char *)malloc(bound);
-  if (stage_out == NULL) {
-    deflateEnd(&strm);
-    return Z_MEM_ERROR;
-  }
-  strm.next_in = stage_in;
-  strm.avail_in = (uInt)stage_in_len;
-  strm.next_out = stage_out;
-  strm.avail_out = (uInt)bound;
-  rc = deflate(&strm, Z_FINISH);
-  stage_out_len = strm.total_out;
-  deflateEnd(&strm);
-  if (rc != Z_STREAM_END) {
-    stage_out_len = 0;
-    return rc < 0 ? rc : Z_BUF_ERROR;
-  }
-  return (int)stage_out_len;
-}
-
 int abz_zlib_stage_inflate(int framing, int dst_cap, int *consumed) {
   z_stream strm;
   int bits;
@@ -413,7 +375,8 @@ int abz_zlib_dict_put8(long long word, int count) {
   return Z_OK;
 }
 
-int abz_zlib_stage_deflate_dict(int framing, int level) {
+/* Deflate the staged input, behind a preset dictionary when dict_len is not 0 */
+static int abz_stage_deflate(int framing, int level, const unsigned char *dict, size_t dict_len) {
   z_stream strm;
   uLong bound;
   int bits;
@@ -433,8 +396,8 @@ int abz_zlib_stage_deflate_dict(int framing, int level) {
   }
 
   /* Set the dictionary before the first call; gzip refuses one with Z_STREAM_ERROR */
-  if (stage_dict_len != 0) {
-    rc = deflateSetDictionary(&strm, stage_dict, (uInt)stage_dict_len);
+  if (dict_len != 0) {
+    rc = deflateSetDictionary(&strm, dict, (uInt)dict_len);
     if (rc != Z_OK) {
       deflateEnd(&strm);
       return rc;
@@ -459,6 +422,14 @@ int abz_zlib_stage_deflate_dict(int framing, int level) {
     return rc < 0 ? rc : Z_BUF_ERROR;
   }
   return (int)stage_out_len;
+}
+
+int abz_zlib_stage_deflate(int framing, int level) {
+  return abz_stage_deflate(framing, level, NULL, 0);
+}
+
+int abz_zlib_stage_deflate_dict(int framing, int level) {
+  return abz_stage_deflate(framing, level, stage_dict, stage_dict_len);
 }
 
 /* Returns 2 (Z_NEED_DICT) when a zlib stream asks for a dictionary and none is staged, and
