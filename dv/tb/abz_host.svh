@@ -189,7 +189,7 @@ class abz_host;
     end
     if (job.dict_buf != null) begin
       job.desc.flags.dict = 1'b1;
-      job.desc.dict_addr = job.dict_buf.addr;
+      job.desc.load_addr = job.dict_buf.addr;
       job.desc.dict_len = job.dict_buf.len;
     end
   endfunction

@@ -359,18 +359,18 @@ class abz_test_bad_desc extends abz_test;
       case (i)
         0: begin job.desc.opcode = opcode_e'(8'h07); code = ErrDescOpcode; what = "opcode 0x07"; end
         1: begin job.desc.framing = FrameRsvd; what = "framing 3"; end
-        2: begin job.desc.reserved[95] = 1'b1; what = "reserved byte set"; end
-        3: begin job.desc.flags.reserved = 5'h4; what = "reserved flag set"; end
+        2: begin job.desc.stream_seq[31] = 1'b1; what = "reserved byte set"; end
+        3: begin job.desc.flags.reserved = 2'h1; what = "reserved flag set"; end
         4: begin job.desc.reserved_ctl = 14'h1; what = "reserved control bits"; end
         5: begin job.desc.src_sg_count = 0; what = "SG flag with count 0"; end
         6: begin job.desc.flags.verify = 1'b1; what = "verify on a decompress job"; end
-        8: begin job.desc.opcode = OpNop; job.desc.flags.dict = 1'b1; job.desc.dict_addr = 64'h1000; job.desc.dict_len = 64; what = "dictionary on a no-operation job"; end
-        9: begin job.desc.flags.dict = 1'b1; job.desc.dict_addr = 64'h1000; what = "dictionary of length 0"; end
-        10: begin job.desc.flags.dict = 1'b1; job.desc.dict_addr = 64'h1000; job.desc.dict_len = CompDictMax + 1; what = "compress dictionary over 16 KiB"; end
-        11: begin job.desc.flags.dict = 1'b1; job.desc.dict_addr = 64'h1000; job.desc.dict_len = DecompDictMax + 1; what = "decompress dictionary over 32 KiB"; end
-        12: begin job.desc.dict_addr = 64'h1000; what = "dictionary address without the flag"; end
+        8: begin job.desc.opcode = OpNop; job.desc.flags.dict = 1'b1; job.desc.load_addr = 64'h1000; job.desc.dict_len = 64; what = "dictionary on a no-operation job"; end
+        9: begin job.desc.flags.dict = 1'b1; job.desc.load_addr = 64'h1000; what = "dictionary of length 0"; end
+        10: begin job.desc.flags.dict = 1'b1; job.desc.load_addr = 64'h1000; job.desc.dict_len = CompDictMax + 1; what = "compress dictionary over 16 KiB"; end
+        11: begin job.desc.flags.dict = 1'b1; job.desc.load_addr = 64'h1000; job.desc.dict_len = DecompDictMax + 1; what = "decompress dictionary over 32 KiB"; end
+        12: begin job.desc.load_addr = 64'h1000; what = "dictionary address without the flag"; end
         13: begin job.desc.dict_len = 64; what = "dictionary length without the flag"; end
-        14: begin job.desc.framing = FrameGzip; job.desc.flags.dict = 1'b1; job.desc.dict_addr = 64'h1000; job.desc.dict_len = 64; what = "dictionary with gzip framing"; end
+        14: begin job.desc.framing = FrameGzip; job.desc.flags.dict = 1'b1; job.desc.load_addr = 64'h1000; job.desc.dict_len = 64; what = "dictionary with gzip framing"; end
         15: begin job.desc.opcode = opcode_e'(8'h03); job.desc.flags.dict = 1'b1; code = ErrDescOpcode; what = "opcode 0x03 and dictionary of length 0"; end
         default: begin job.desc.opcode = opcode_e'(8'hff); job.desc.framing = FrameRsvd; code = ErrDescOpcode; what = "opcode 0xff and framing 3"; end
       endcase

@@ -540,10 +540,10 @@ class abz_test_dict_errors extends abz_test_dict_base;
         7: begin job.desc.dict_len = 0; what = "decompress, dictionary length 0"; end
         8: begin job.desc.dict_len = 0; what = "compress, dictionary length 0"; end
         9: begin job.desc.flags.dict = 1'b0; job.desc.dict_len = 0; what = "decompress, address with the flag clear"; end
-        10: begin job.desc.flags.dict = 1'b0; job.desc.dict_addr = 0; what = "compress, length with the flag clear"; end
-        11: begin job.desc.reserved[7:0] = 8'h01; what = "decompress, byte 52 set"; end
-        12: begin job.desc.reserved[47:40] = 8'h80; what = "compress, byte 57 set"; end
-        default: begin job.desc.reserved[95:88] = 8'h10; what = "decompress, byte 63 set"; end
+        10: begin job.desc.flags.dict = 1'b0; job.desc.load_addr = 0; what = "compress, length with the flag clear"; end
+        11: begin job.desc.ctx_out_addr[7:0] = 8'h01; what = "decompress, byte 52 set"; end
+        12: begin job.desc.ctx_out_addr[47:40] = 8'h80; what = "compress, byte 57 set"; end
+        default: begin job.desc.stream_seq[31:24] = 8'h10; what = "decompress, byte 63 set"; end
       endcase
       job.raw_desc = 1;
       job.label = what;

@@ -171,7 +171,8 @@ module abz_cmd_fetch
       || (desc.opcode == OpDecompress);
   assign field_err = dict_err || (desc.framing == FrameRsvd) || (desc.flags.reserved != '0)
       || (desc.reserved_ctl != '0) || (desc.reserved_src != '0) || (desc.reserved_dst != '0)
-      || (desc.reserved != '0) || (desc.flags.src_sg && desc.src_sg_count == '0)
+      || (desc.ctx_out_addr != '0) || (desc.stream_seq != '0)
+      || (desc.flags.cont || desc.flags.more) || (desc.flags.src_sg && desc.src_sg_count == '0)
       || (desc.flags.dst_sg && desc.dst_sg_count == '0)
       || (desc.flags.verify && desc.opcode != OpCompress);
 
@@ -180,7 +181,7 @@ module abz_cmd_fetch
       ? ((desc.opcode == OpNop) || (desc.framing == FrameGzip) || (desc.dict_len == '0)
          || ((desc.opcode == OpCompress) && (desc.dict_len > 32'(CompDictMax)))
          || ((desc.opcode == OpDecompress) && (desc.dict_len > 32'(DecompDictMax))))
-      : ((desc.dict_addr != '0) || (desc.dict_len != '0));
+      : ((desc.load_addr != '0) || (desc.dict_len != '0));
 
   // Decode the head
   always_comb begin
@@ -198,7 +199,7 @@ module abz_cmd_fetch
     decoded.dst_len      = desc.dst_len;
     decoded.dst_sg_count = desc.dst_sg_count;
     // A job that passes the checks without the flag has both dictionary fields zero
-    decoded.dict.addr    = desc.dict_addr;
+    decoded.dict.addr    = desc.load_addr;
     decoded.dict.len     = DictLenW'(desc.dict_len);
     if (!opcode_ok) begin
       decoded.err  = ErrDescOpcode;

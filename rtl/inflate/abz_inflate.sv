@@ -186,6 +186,7 @@ module abz_inflate
     done.bytes_produced = produced_q;
     done.crc32          = crc32;
     done.adler32        = adler32;
+    done.stream         = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

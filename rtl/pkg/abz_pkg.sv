@@ -94,6 +94,15 @@ package abz_pkg;
   localparam int unsigned DecompDictMax = HistoryBytes;
   localparam int unsigned DictLenW = $clog2(DecompDictMax + 1);
 
+  // Stream contexts: a state block, then the history area with the history at its end
+  localparam int unsigned CtxStateBytes = 64;
+  localparam int unsigned CtxHistBytes = HistoryBytes;
+  localparam int unsigned CtxBytes = CtxStateBytes + CtxHistBytes;
+  localparam int unsigned CompHistMax = WindowBytes;
+  localparam int unsigned DecompHistMax = HistoryBytes;
+  localparam logic [31:0] CtxMagic = 32'h435a_4241;
+  localparam logic [7:0] CtxVersion = 8'd1;
+
   // AXI IDs, reads
   typedef enum logic [AxiIdW-1:0] {
     RdIdSqe       = 4'd0,
@@ -110,7 +119,9 @@ package abz_pkg;
   typedef enum logic [AxiIdW-1:0] {
     WrIdCompOut   = 4'd0,
     WrIdDecompOut = 4'd1,
-    WrIdRecord    = 4'd2
+    WrIdRecord    = 4'd2,
+    WrIdCompCtx   = 4'd3,
+    WrIdDecompCtx = 4'd4
   } wr_id_e;
 
   // AXI response codes
@@ -149,6 +160,7 @@ package abz_pkg;
     ErrDstOverflow   = 8'h13,
     ErrSgShort       = 8'h14,
     ErrDictRead      = 8'h15,
+    ErrCtx           = 8'h16,
     // integrity
     ErrEccUncorr     = 8'h20,
     ErrParity        = 8'h21,
@@ -193,7 +205,9 @@ package abz_pkg;
 
   // Job descriptor flags
   typedef struct packed {
-    logic [3:0] reserved;
+    logic [1:0] reserved;
+    logic       more;
+    logic       cont;
     logic       dict;
     logic       verify;
     logic       dst_sg;
@@ -201,10 +215,12 @@ package abz_pkg;
   } desc_flags_t;
 
   // Job descriptor, 64 bytes, byte 0 in the low bits
+  // Bytes 40 to 47 hold dict_addr for a dict job and ctx_in_addr for a cont job
   typedef struct packed {
-    logic [95:0] reserved;
+    logic [31:0] stream_seq;
+    addr_t       ctx_out_addr;
     logic [31:0] dict_len;
-    addr_t       dict_addr;
+    addr_t       load_addr;
     logic [15:0] reserved_dst;
     logic [15:0] dst_sg_count;
     len_t        dst_len;
@@ -282,6 +298,58 @@ package abz_pkg;
     logic [DictLenW-1:0] len;
   } dict_ref_t;
 
+  // Context state block, 64 bytes, byte 0 in the low bits
+  typedef struct packed {
+    logic [31:0]  crc;
+    logic [175:0] reserved;
+    logic [7:0]   bits;
+    logic [7:0]   bit_count;
+    logic [31:0]  hist_adler32;
+    logic [63:0]  total_len;
+    logic [31:0]  adler32;
+    logic [31:0]  crc32;
+    logic [31:0]  hist_len;
+    logic [31:0]  seq;
+    logic [7:0]   flags;
+    logic [7:0]   framing;
+    logic [7:0]   direction;
+    logic [7:0]   version;
+    logic [31:0]  magic;
+  } ctx_state_t;
+
+  localparam int unsigned CtxFlagEnded = 0;
+
+  // Stream fields of a datapath job. The history of a cont job travels as its dictionary.
+  typedef struct packed {
+    logic        cont;
+    logic        more;
+    logic        save;
+    addr_t       ctx_addr;
+    logic [31:0] crc32;
+    logic [31:0] adler32;
+    logic [63:0] total_len;
+    logic [31:0] hist_adler32;
+    logic [2:0]  bit_count;
+    logic [6:0]  bits;
+  } stream_t;
+
+  // Context history save, from the unit that holds the history to the write engine
+  typedef struct packed {
+    tag_t                tag;
+    addr_t               addr;
+    logic [DictLenW-1:0] len;
+  } ctx_req_t;
+
+  // What a stream job leaves for the next one
+  typedef struct packed {
+    logic [63:0]         total_len;
+    logic [DictLenW-1:0] hist_len;
+    logic [31:0]         hist_adler32;
+    logic                ended;
+    logic [2:0]          bit_count;
+    logic [6:0]          bits;
+  } stream_end_t;
+
   // Compressor source with the dictionary read ahead of it
   typedef struct packed {
     buf_req_t  src;
@@ -295,6 +363,7 @@ package abz_pkg;
     logic      verify;
     len_t      src_len;
     dict_ref_t dict;
+    stream_t   stream;
   } cjob_t;
 
   // Decompress job
@@ -304,6 +373,7 @@ package abz_pkg;
     len_t      src_len;
     len_t      dst_len;
     dict_ref_t dict;
+    stream_t   stream;
   } djob_t;
 
   // Datapath result for one job
@@ -314,6 +384,7 @@ package abz_pkg;
     len_t        bytes_produced;
     logic [31:0] crc32;
     logic [31:0] adler32;
+    stream_end_t stream;
   } job_done_t;
 
   // Match start inside a group
