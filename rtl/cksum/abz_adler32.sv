@@ -8,6 +8,7 @@ module abz_adler32
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        clear_i,
+    input  logic [31:0] seed_i,
     input  logic        valid_i,
     input  logic [63:0] data_i,
     input  logic [ 3:0] nbytes_i,
@@ -40,6 +41,7 @@ module abz_adler32
 
   // Input stage
   logic                 clear_q;
+  logic [         31:0] seed_q;
   logic                 valid_q;
   logic [          3:0] nbytes_q;
   logic [     SumW-1:0] sum_q;
@@ -65,12 +67,14 @@ module abz_adler32
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_q    <= 1'b0;
+      seed_q     <= '0;
       valid_q    <= 1'b0;
       nbytes_q   <= '0;
       sum_q      <= '0;
       weighted_q <= '0;
     end else begin
       clear_q <= clear_i;
+      if (clear_i) seed_q <= seed_i;
       valid_q <= valid_i;
       if (valid_i) begin
         nbytes_q   <= nbytes_clamped;
@@ -91,8 +95,8 @@ module abz_adler32
 
   // Add the word to both sums
   always_comb begin
-    a_base = clear_q ? adler_t'(1) : a_q;
-    b_base = clear_q ? adler_t'(0) : b_q;
+    a_base = clear_q ? adler_t'(seed_q[15:0]) : a_q;
+    b_base = clear_q ? adler_t'(seed_q[31:16]) : b_q;
 
     b_sum  = 21'(b_base) + 21'(a_base) * 21'(nbytes_q) + 21'(weighted_q);
     a_d    = a_base;

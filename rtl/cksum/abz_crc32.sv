@@ -8,6 +8,7 @@ module abz_crc32
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        clear_i,
+    input  logic [31:0] seed_i,
     input  logic        valid_i,
     input  logic [63:0] data_i,
     input  logic [ 3:0] nbytes_i,
@@ -36,6 +37,7 @@ module abz_crc32
 
   // Input stage
   logic        clear_q;
+  logic [31:0] seed_q;
   logic        valid_q;
   logic [ 3:0] nbytes_q;
   logic [31:0] crc_data_q;
@@ -54,11 +56,13 @@ module abz_crc32
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_q    <= 1'b0;
+      seed_q     <= '0;
       valid_q    <= 1'b0;
       nbytes_q   <= '0;
       crc_data_q <= '0;
     end else begin
       clear_q <= clear_i;
+      if (clear_i) seed_q <= seed_i;
       valid_q <= valid_i;
       if (valid_i) begin
         nbytes_q   <= nbytes_clamped;
@@ -75,7 +79,7 @@ module abz_crc32
 
   // Advance the state over nbytes zero bytes
   always_comb begin
-    crc_base    = clear_q ? CrcInit : crc_q;
+    crc_base    = clear_q ? ~seed_q : crc_q;
 
     crc_shifted = crc_base;
     for (int unsigned n = 0; n <= WordBytes; n++) begin

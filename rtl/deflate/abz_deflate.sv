@@ -128,6 +128,8 @@ module abz_deflate
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (grp_take && job_first_q),
+      .crc32_seed_i  (32'd0),
+      .adler32_seed_i(32'd1),
       .valid_i  (grp_take),
       .data_i   (grp.bytes),
       .nbytes_i (4'(grp.nbytes)),
@@ -184,12 +186,13 @@ module abz_deflate
   logic                     dict_in_ready;
   logic                     dict_valid;
   logic                     dict_ready;
-  dict_sum_t                dict_in;
-  dict_sum_t                dict_head;
+  job_head_t                dict_in;
+  job_head_t                dict_head;
   logic      [DictCntW-1:0] dict_count;
   logic      [DictCntW-1:0] dict_owed_q;
 
-  assign dict_in   = '{used: dict_sum_used, adler32: dict_sum};
+  assign dict_in   = '{used: dict_sum_used, adler32: dict_sum, cont: 1'b0, more: 1'b0, ctx_bad: 1'b0,
+                      total_len: '0};
   assign dict_room = (dict_count + dict_owed_q) < DictCntW'(DictDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,7 +205,7 @@ module abz_deflate
   end
 
   abz_fifo #(
-      .T    (dict_sum_t),
+      .T    (job_head_t),
       .Depth(DictDepth)
   ) u_dict_fifo (
       .clk_i      (clk_i),

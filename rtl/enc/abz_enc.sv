@@ -39,7 +39,7 @@ module abz_enc
     // Dictionary of each job
     input  logic      dict_valid_i,
     output logic      dict_ready_o,
-    input  dict_sum_t dict_i,
+    input  job_head_t dict_i,
 
     // Compressed stream and job results
     output logic      out_valid_o,

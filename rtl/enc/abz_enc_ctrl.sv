@@ -38,7 +38,7 @@ module abz_enc_ctrl
     // Dictionary of each job
     input  logic      dict_valid_i,
     output logic      dict_ready_o,
-    input  dict_sum_t dict_i,
+    input  job_head_t dict_i,
 
     // Job ends to the packer
     output logic        flush_push_o,

@@ -76,11 +76,16 @@ package abz_enc_pkg;
     len_t        bytes_consumed;
   } job_sum_t;
 
-  // Dictionary of each job, for the zlib header
+  // What the encoder needs of a job before its header: the dictionary for the zlib header and
+  // the stream fields. ctx_bad marks a cont job whose history differs from its state block.
   typedef struct packed {
     logic        used;
     logic [31:0] adler32;
-  } dict_sum_t;
+    logic        cont;
+    logic        more;
+    logic        ctx_bad;
+    logic [63:0] total_len;
+  } job_head_t;
 
   // Length symbol, index from 257
   typedef struct packed {

@@ -323,6 +323,7 @@ module abz_inf_copy
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (tok_valid_i && tok_ready_o && tok_i.kind == TokStart),
+      .seed_i   (32'd1),
       .valid_i  (b_fire && b_q.dict && b_q.nbytes != '0),
       .data_i   (b_q.lits),
       .nbytes_i (b_q.nbytes),

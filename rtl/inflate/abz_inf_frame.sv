@@ -59,6 +59,7 @@ module abz_inf_frame
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (start_i),
+      .seed_i  (32'd0),
       .valid_i (hcrc_valid),
       .data_i  (bits_i),
       .nbytes_i(hcrc_nbytes),

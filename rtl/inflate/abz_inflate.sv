@@ -250,6 +250,8 @@ module abz_inflate
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (ck_clear),
+      .crc32_seed_i  (32'd0),
+      .adler32_seed_i(32'd1),
       .valid_i  (ck_valid_q),
       .data_i   (ck_data_q),
       .nbytes_i (ck_nbytes_q),

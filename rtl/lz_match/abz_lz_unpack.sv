@@ -259,6 +259,7 @@ module abz_lz_unpack
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (adler_clear_q),
+      .seed_i   (32'd1),
       .valid_i  (adler_valid_q),
       .data_i   (adler_bytes_q),
       .nbytes_i (4'(adler_nbytes_q)),
