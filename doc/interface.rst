@@ -482,6 +482,255 @@ read arbitration to the compressor's source, so a load runs at about 5 bytes a
 cycle while the compressor streams. Jobs without a dictionary are not
 slowed by dictionary jobs of the other direction beyond that shared port.
 
+Streams across jobs
+~~~~~~~~~~~~~~~~~~~
+
+A stream is a sequence of jobs of one direction in one queue whose data forms
+one DEFLATE stream, so that each job can match against, or copy from, the bytes
+of the jobs before it. A host write that arrives in pieces can then be
+compressed piece by piece with the ratio of the whole, and a long compressed
+file can be read back in pieces. The engine keeps nothing between the jobs of a
+stream. What one job leaves for the next is written to a context buffer in host
+memory and read back by the next job, so streams interleave freely with other
+jobs and with each other, and a reset needs nothing new.
+
+You mark the jobs of a stream with two flags. ``flags.more`` says that the
+stream goes on after the job, so the job saves its context at ``ctx_out_addr``.
+``flags.cont`` says that the job continues a stream, so it loads the context at
+``ctx_in_addr`` that the job before it saved. The first job of a stream has
+``more`` alone, a middle job both flags and the last job ``cont`` alone. A job
+with neither flag is a whole stream, as before. ``stream_seq`` of a cont job is
+the number of jobs of the stream before it, so the second job of a stream has
+``stream_seq`` 1.
+
+The descriptor bytes 40 to 63 serve the flags as follows. A field that the
+table leaves empty for a job's flags must be 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Bytes
+     - ``dict``
+     - ``cont``
+     - ``more``
+     - none of them
+   * - 40 to 47
+     - ``dict_addr``
+     - ``ctx_in_addr``
+     -
+     - 0
+   * - 48 to 51
+     - ``dict_len``
+     -
+     -
+     - 0
+   * - 52 to 59
+     -
+     -
+     - ``ctx_out_addr``
+     - 0
+   * - 60 to 63
+     -
+     - ``stream_seq``
+     -
+     - 0
+
+``dict`` and ``cont`` exclude each other, because the history of a cont job
+takes the place of a dictionary. A stream's first job can have a dictionary,
+which then counts as history. Context addresses are 64-byte aligned and not 0.
+A job with both flags loads one buffer and saves to another, and the two must
+not overlap. You therefore use two buffers in turn, and a job that fails can
+be run again from the context before it. ``cont`` and ``more`` can be set with
+every framing and on jobs with ``verify``.
+
+Context buffer
+^^^^^^^^^^^^^^
+
+A context is 32,832 bytes: a 64-byte state block followed by a 32 KiB history
+area. The history is the last ``hist_len`` bytes of the stream's uncompressed
+data so far, placed at the end of the area, so it starts at
+context + 64 + 32,768 − ``hist_len``. Bytes of the area in front of it are not
+written. The state block is little endian (``ctx_state_t`` in ``abz_pkg``,
+``struct abz_ctx_state`` in the register header):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0 to 3
+     - ``magic``
+     - 0x435A4241 (the bytes ``ABZC``)
+   * - 4
+     - ``version``
+     - 1
+   * - 5
+     - ``direction``
+     - Opcode of the stream's jobs, 0x01 compress or 0x02 decompress
+   * - 6
+     - ``framing``
+     - Framing of the stream's jobs
+   * - 7
+     - ``flags``
+     - Bit 0 ``ended``: the stream's final block and trailer have been
+       decompressed. Bits 7:1 are 0
+   * - 8 to 11
+     - ``seq``
+     - Number of jobs of the stream so far, ``stream_seq`` + 1 of the job that
+       saved the context
+   * - 12 to 15
+     - ``hist_len``
+     - Length of the history, at most 16,384 for a compress stream and 32,768
+       for a decompress stream
+   * - 16 to 19
+     - ``crc32``
+     - CRC-32 of the stream's uncompressed data so far
+   * - 20 to 23
+     - ``adler32``
+     - Adler-32 of the stream's uncompressed data so far
+   * - 24 to 31
+     - ``total_len``
+     - Number of uncompressed bytes of the stream so far
+   * - 32 to 35
+     - ``hist_adler32``
+     - Adler-32 of the ``hist_len`` history bytes (1 when ``hist_len`` is 0)
+   * - 36
+     - ``bit_count``
+     - Decompress only: 0 to 7 input bits after the last block that the job
+       did not consume. 0 for compress
+   * - 37
+     - ``bits``
+     - Those bits, the first in bit 0, zero above ``bit_count``
+   * - 38 to 59
+     - ``reserved``
+     - 0
+   * - 60 to 63
+     - ``crc``
+     - CRC-32 of bytes 0 to 59
+
+The history of a compress stream includes a first job's dictionary. That of a
+decompress stream includes it only where the dictionary is in force (see
+`Preset dictionaries`_), so a zlib stream without FDICT leaves it out and a
+later job cannot reach into bytes that zlib would not use.
+
+Dispatch and load
+^^^^^^^^^^^^^^^^^
+
+A job with ``cont`` or ``more`` is dispatched only when its queue has no job
+in flight, that is, when every earlier job of the queue has its record
+written. A context written by the job before is therefore in memory before the
+next job reads it. Only that queue waits. The weighted round-robin passes it
+over, and other queues and the other datapath go on. The jobs of one stream
+must be in one queue.
+
+When a cont job is the head of its queue and the queue has no job in flight,
+the engine reads its state block with one 64-byte read through the descriptor
+client and checks it. The job fails with ``CTX`` (0x16) without entering a
+datapath, like a descriptor error, when any of these holds:
+
+* ``magic``, ``version`` or ``crc`` is wrong,
+* ``direction`` differs from the job's opcode or ``framing`` from its framing,
+* ``seq`` differs from ``stream_seq``,
+* ``hist_len`` exceeds the limit of the direction,
+* ``ended`` is set,
+* ``bit_count`` exceeds 7, or is not 0 on a compress stream.
+
+The sequence check rejects a context left behind by an earlier job of the
+stream when a later one failed before its save. An SLVERR or DECERR on the
+state block fails the job with ``DICT_READ``, also without a datapath. Neither
+puts the queue in its error state.
+
+A job that passes enters its datapath as a job whose dictionary is the history
+(``hist_len`` bytes at context + 64 + 32,768 − ``hist_len``), read and loaded
+exactly as a preset dictionary is. For a cont job the history is always in
+force, whatever the framing. The job also starts its checksums and byte count
+from the state block, and a decompress job starts with the leftover bits ahead
+of its first source byte. A ``hist_len`` of 0 reads no history. The Adler-32 of
+the history bytes, which both datapaths compute for dictionaries, is compared
+with ``hist_adler32`` before the job's first output byte. A mismatch fails the
+job with ``CTX``, and it writes no output.
+
+Compress streams
+^^^^^^^^^^^^^^^^
+
+A cont job writes no framing header, because the first job of the stream wrote
+it, and never sets FDICT. A more job ends its last block with BFINAL clear and
+follows it with an empty stored block, as zlib's ``Z_SYNC_FLUSH`` does, so its
+output ends on a byte boundary. It writes no trailer. The job without ``more``
+writes BFINAL and the trailer over the whole stream, with gzip's ISIZE taken
+from the stream's total length. The compression specification (section
+Streams) gives the exact bits. The output is still a function of the stream's
+bytes, its dictionary and the job boundaries, so a stream compressed in pieces
+inflates in one pass of zlib's inflate.
+
+Decompress streams
+^^^^^^^^^^^^^^^^^^
+
+A cont job expects no framing header. A more job must end within 7 bits after
+the end of a block, or right after the framing header. There it completes
+without error with ``bytes_consumed`` equal to ``src_len``, and the bits it did
+not consume go into the context. Input that ends anywhere else fails with
+``TRUNCATED``, as before. A more job that meets the final block checks the
+trailer, completes normally and saves a context with ``ended`` set, which a
+later cont job rejects. A job without ``more`` must reach the final block and
+its trailer, as before. Zlib streams that were made with ``Z_SYNC_FLUSH`` and
+are split at the flush points can be decompressed in pieces this way. The
+decompression specification (section Streams) gives the rules in full.
+
+Save
+^^^^
+
+After a more job's last input, the unit that holds the history writes it into
+the context through a context client of the write engine of its own
+direction. The compressor's match finder reads its window, the decompressor's
+copier its history, each at 16 bytes a cycle or more, and each holds its next
+job until the read is done. The saved length is
+
+* ``hist_len'`` = min(16,376 + *k*, 16,384, ``hist_len`` + ``src_len``) for a
+  compress job, where *k* is the number of bytes in the job's last 8-byte group
+  (``src_len`` mod 8, or 8 when that is 0 and ``src_len`` is not, or 0 for an
+  empty job), because the empty lanes of that group overwrite the oldest
+  window slots,
+* ``hist_len'`` = min(32,768, ``hist_len`` + ``bytes_produced``) for a
+  decompress job,
+
+where ``hist_len`` is the history the job loaded, or for a first job its
+dictionary length where the dictionary is in force, else 0. The state block is
+written last, with one 64-byte write through the record client, after every
+history write of the job has its response. The record is written only after
+the state block's response. The engine writes nothing outside the 32,832 bytes
+at ``ctx_out_addr`` for the context. An SLVERR or DECERR on a history or state
+block write fails the job with ``DST_WRITE`` and leaves the state block
+unwritten, so the next job's history check rejects a history that was partly
+overwritten. A job that fails for any reason writes no state block.
+
+Verify on streams
+^^^^^^^^^^^^^^^^^
+
+The inflate pass of a verify job that is part of a stream loads the same
+history, with the same Adler-32 check, expects no header for a cont job and a
+block boundary at the end for a more job, and compares its running CRC-32,
+started from the same value, with the compressor's. It saves no context.
+
+Rules for you
+^^^^^^^^^^^^^
+
+Two uses of a context are undefined, and the engine does not detect them:
+naming one context in jobs of two queues at once, and reusing a buffer (as a
+source, destination or context) before the record of every job that names it
+has been written. The record of a stream job carries the stream's running
+CRC-32 and Adler-32 up to the end of the job, as zlib reports them, and the
+job's own byte counts.
+
+Streams cost time. A cont job loads its history as a dictionary of
+``hist_len`` bytes. A save reads the history at 16 bytes a cycle or more and
+holds the datapath's next job meanwhile. The figures are given in the README
+(``perf_stream``). Jobs without the flags are slowed by streams of the other
+direction only through the shared port.
+
 Interrupts and coalescing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -931,7 +1180,16 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
      - ``flags.dict``
      - The job has a preset dictionary at ``dict_addr``. See `Preset dictionaries`_
    * -
-     - 15:12
+     - 12
+     - ``flags.cont``
+     - The job continues a stream and loads its context. See `Streams across
+       jobs`_
+   * -
+     - 13
+     - ``flags.more``
+     - The stream goes on after the job, which saves its context
+   * -
+     - 15:14
      - ``flags.reserved``
      - Must be 0
    * - 2
@@ -980,17 +1238,23 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
      - Must be 0
    * - 40 to 47
      - 383:320
-     - ``dict_addr``
-     - Dictionary buffer address (used when ``dict`` is set, else must be 0)
+     - ``dict_addr`` or ``ctx_in_addr``
+     - Dictionary buffer address when ``dict`` is set, context to load when
+       ``cont`` is set, else must be 0
    * - 48 to 51
      - 415:384
      - ``dict_len``
      - Dictionary length in bytes: 1 to 16,384 for a compress job, 1 to 32,768
        for a decompress job (used when ``dict`` is set, else must be 0)
-   * - 52 to 63
-     - 511:416
-     - ``reserved``
-     - Must be 0
+   * - 52 to 59
+     - 479:416
+     - ``ctx_out_addr``
+     - Context to save when ``more`` is set, else must be 0
+   * - 60 to 63
+     - 511:480
+     - ``stream_seq``
+     - Number of jobs of the stream before this one when ``cont`` is set, else
+       must be 0
 
 Addresses and lengths may have any byte alignment. A compress job of
 ``src_len`` 0 is valid and produces the framing of an empty stream. A no-operation
@@ -1105,7 +1369,12 @@ The fields hold these values:
 * A dictionary is never counted. For a job with a dictionary,
   ``bytes_consumed`` counts source bytes only, and ``bytes_produced`` and the
   checksums cover the job's data alone, as for a job without one.
-* For a no-operation job or an invalid descriptor, ``bytes_consumed``,
+* For a job of a stream, ``crc32`` and ``adler32`` are those of the stream's
+  uncompressed data up to the end of the job, and the byte counts are the
+  job's own. A more decompress job that ends after a block has
+  ``bytes_consumed`` equal to ``src_len``.
+* For a no-operation job, an invalid descriptor, or a ``CTX`` or
+  ``DICT_READ`` failure of a state block, ``bytes_consumed``,
   ``bytes_produced``, ``crc32`` and ``adler32`` are 0.
 * For other errors, ``bytes_consumed``, ``bytes_produced`` and the checksums tell
   you how far the job got, and you must not rely on their values.
@@ -1137,7 +1406,12 @@ the datapath's code.
        compress job. For dictionaries: ``dict`` is set on a no-operation job or
        with gzip framing, ``dict_len`` is 0 or over the limit of the job's
        direction, or ``dict_addr`` or ``dict_len`` is non-zero with ``dict``
-       clear. The job does not run. ``DESC_OPCODE`` takes precedence
+       clear. For streams: ``cont`` or ``more`` is set on a no-operation job,
+       ``cont`` is set with ``dict``, a context address is 0 or not a multiple
+       of 64, the two contexts of a job with both flags overlap, or a field of
+       bytes 40 to 63 is non-zero where the job's flags leave it unused (see
+       `Streams across jobs`_). The job does not run. ``DESC_OPCODE`` takes
+       precedence
    * - 0x10
      - ``SRC_READ``
      - SLVERR or DECERR on a beat of source data
@@ -1159,6 +1433,13 @@ the datapath's code.
      - SLVERR or DECERR on a beat of the job's dictionary. It takes precedence
        over every other code of the datapath for the job, stream errors
        included. See `Preset dictionaries`_
+   * - 0x16
+     - ``CTX``
+     - A cont job's state block fails its checks, or its history bytes do not
+       match the state block's ``hist_adler32``. It takes precedence over every
+       other code of the datapath except ``DICT_READ``, which also covers
+       SLVERR or DECERR on the state block or the history. See `Streams across
+       jobs`_
    * - 0x20
      - ``ECC_UNCORR``
      - A double-bit ECC error in a word used from the window, the raw ring, the
@@ -1233,6 +1514,20 @@ resource. Where it says that the order is free, a test must accept either outcom
      - Its stream ends with the failed word, the decompressor discards it and
        takes the decompress jobs in their order. The verify job's record carries
        its own error
+   * - A job with ``cont`` or ``more`` is the head of a queue that has jobs in
+       flight
+     - It waits until every earlier job of the queue has its record written.
+       Other queues and the other datapath are dispatched meanwhile
+   * - A cont job loads the context that the job before it in the queue saved
+     - The state block is read only after that job's record, so it is the new
+       one. The record of the saving job follows its state block's response
+   * - Two jobs of different queues name the same context, or a context is
+       reused before the records of the jobs that name it
+     - Undefined. See `Streams across jobs`_
+   * - A stream job fails in the middle of a stream
+     - It writes no state block. The next job of the stream, run with the
+       context before it, fails with ``CTX`` on its ``seq`` check unless you
+       run the failed job again first
    * - ``Q_CTRL.ENABLE`` cleared with jobs in flight
      - See `Disabling a queue`_. The jobs run to completion, their output is
        written, their records are discarded and counted, and ``BUSY`` clears when

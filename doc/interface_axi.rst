@@ -59,7 +59,14 @@ Each client uses exactly one ID, given below by the ``rd_id_e`` and
      - Decompressor output
    * - 2
      - ``WrIdRecord``
-     - Completion records (32 bytes to a completion ring slot)
+     - Completion records (32 bytes to a completion ring slot) and context
+       state blocks (64 bytes at ``ctx_out_addr``)
+   * - 3
+     - ``WrIdCompCtx``
+     - History of a compress more job, into its context
+   * - 4
+     - ``WrIdDecompCtx``
+     - History of a decompress more job, into its context
 
 Bursts
 ------
@@ -221,6 +228,18 @@ past it. The job then fails with ``ErrDstOverflow``, and the rest of its
 output is taken and discarded so that the compressor or decompressor can
 finish the job. An output of exactly the destination length is not an
 overflow. The decompressor also stops at the destination length on its own.
+
+Context end
+-----------
+
+A context is a second destination of a more job. Its history client writes
+exactly the ``hist_len'`` bytes that end at ``ctx_out_addr`` + 32,832, with
+the burst rules above, and the record client writes the 64-byte state block
+at ``ctx_out_addr``. Nothing else is written inside the context, and nothing
+of the job's context is written outside those 32,832 bytes. A history write
+that fails (SLVERR or DECERR) fails the job with ``ErrDstWrite``. The client
+then takes and discards the rest of the history, and the state block is not
+written.
 
 Errors
 ------
