@@ -6,7 +6,9 @@ requirements and the architecture. They worked concrete cases through it and
 reported the faults they could show. A second reading of the architecture later
 added four cases (R2 rows), and a reading of the move of storage into RAM
 macros added five (R3 rows). The preset-dictionary feature had a review of its
-own, with the same rules, before its design work (DR-13 to DR-19). Every fix below is part of the design you receive.
+own, with the same rules, before its design work (DR-13 to DR-19), and so
+did streams across jobs (DR-20 to DR-27). Every fix below is part of the
+design you receive.
 The last column names the test or run that covers the case. A test name is a
 top-level test selected with ``+TEST`` unless it names a unit testbench.
 
@@ -329,3 +331,79 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - ``dict_errors`` (dictionary beat errors on streams with header, DICTID
        and source errors); ``dict_verify`` (a failed dictionary beat in the
        inflate pass of a verify job)
+   * - DR-20
+     - A decompress stream uses two context buffers in turn. Job 4 loads the
+       first buffer and fails before its save, so the second still holds the
+       context of job 2, which passes every other check. Job 5 loads it and
+       completes without error and with wrong bytes.
+     - serious
+     - The state block carries ``seq``, the number of jobs the stream has had,
+       and a cont descriptor gives ``stream_seq``, the number it expects. A
+       mismatch fails the job with ``CTX``.
+     - ``stream_errors`` (a failed job followed by the next job of its stream,
+       with one and with two buffers, in both directions)
+   * - DR-21
+     - A compress job with cont, more and verify loads and saves one buffer.
+       The save overwrites the history before the inflate pass of verify reads
+       it, so a good job fails with ``CTX`` and the stream cannot resume. A
+       new stream that reuses a buffer an earlier job of its queue has still
+       to read fails the same way.
+     - serious
+     - A job with both flags names two contexts that must not overlap
+       (``DESC_FIELD`` otherwise), and every job with ``cont`` or ``more`` is
+       dispatched only when its queue has no job in flight.
+     - ``stream_verify`` (verify on cont and more jobs with full histories
+       while the decompressor is busy, and a new stream right behind the last
+       job of another on the same buffers)
+   * - DR-22
+     - A compress more job of 16,387 bytes. Its last group holds three bytes,
+       and the group's five empty lanes overwrite window slots that still hold
+       bytes 3 to 7 of the job. The save writes those five wrong bytes at the
+       start of a 16,384-byte history with a matching Adler-32, the next job
+       matches into them, and verify passes on a stream that zlib inflates to
+       other bytes.
+     - serious
+     - When the job's last group holds *k* bytes, the saved history is at most
+       16,376 + *k* bytes. The reference model follows the same rule.
+     - ``stream_compress`` (more jobs whose lengths leave every *k* from 0 to
+       7, with histories at the limit, inflated whole by zlib)
+   * - DR-23
+     - The stream ratio target was set for every file. A file that repeats at
+       distances of 16 to 32 KiB comes out near twice zlib's size with a
+       16 KiB window, whatever the design does.
+     - serious
+     - The ratio is summed over the corpus as for single jobs, and the worst
+       file is reported beside it.
+     - ``make test-model`` (stream ratio over the corpus)
+   * - DR-24
+     - The dictionary rules make a non-zero address in bytes 40 to 47 without
+       ``dict`` a ``DESC_FIELD``, and keep bytes 52 to 63 reserved, so every
+       cont and every more job would fail its descriptor check.
+     - minor
+     - One table gives what bytes 40 to 63 hold for each flag and which must be
+       0.
+     - ``stream_errors`` (descriptor checks over every combination of
+       ``dict``, ``cont`` and ``more``)
+   * - DR-25
+     - A zlib decompress job with a 1 KiB dictionary, FDICT clear and ``more``
+       saves the unused dictionary as history, and the next job accepts a
+       distance into it that zlib rejects.
+     - minor
+     - The history includes a dictionary only where it is in force.
+     - ``stream_errors`` (that stream followed by a cont job with a distance
+       into the unused dictionary, against zlib's verdict)
+   * - DR-26
+     - Compress streams on four queues and 64 KiB jobs on the other four bring
+       the plain jobs to about 5.6 bytes a cycle, because priming and saving
+       hold the match finder.
+     - minor
+     - The earlier targets hold beside streams of the other direction, and the
+       figures beside streams of the same direction are reported.
+     - ``perf_stream`` (both figures)
+   * - DR-27
+     - A more job writes up to 32,832 bytes at ``ctx_out_addr``, outside its
+       destination, which the memory model fails.
+     - minor
+     - The context is a second destination of the job, bounded by the write
+       engine and known to the memory model.
+     - ``stream_errors`` (a context save next to guarded memory on both sides)
