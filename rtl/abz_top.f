@@ -64,6 +64,7 @@ rtl/dma/abz_dma_rd_src.sv
 rtl/dma/abz_dma_sg_walk.sv
 rtl/dma/abz_dma_wr.sv
 rtl/dma/abz_dma_wr_chan.sv
+rtl/dma/abz_dma_wr_ctx.sv
 rtl/cmd/abz_cmd.sv
 rtl/cmd/abz_cmd_cpl.sv
 rtl/cmd/abz_cmd_dispatch.sv

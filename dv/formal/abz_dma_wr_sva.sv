@@ -14,6 +14,16 @@ module abz_dma_wr_sva
     input logic                    rec_req_valid_i,
     input logic                    rec_req_ready_o,
     input buf_req_t                rec_req_i,
+    input logic                    cctx_req_valid_i,
+    input logic                    cctx_req_ready_o,
+    input ctx_req_t                cctx_req_i,
+    input logic                    cctx_done_valid_o,
+    input logic                    cctx_done_ready_i,
+    input logic                    dctx_req_valid_i,
+    input logic                    dctx_req_ready_o,
+    input ctx_req_t                dctx_req_i,
+    input logic                    dctx_done_valid_o,
+    input logic                    dctx_done_ready_i,
     input logic                    m_axi_awvalid_o,
     input logic                    m_axi_awready_i,
     input logic     [  AxiIdW-1:0] m_axi_awid_o,
@@ -25,24 +35,31 @@ module abz_dma_wr_sva
     input logic                    m_axi_wready_i,
     input logic     [AxiDataW-1:0] m_axi_wdata_o,
     input logic     [AxiStrbW-1:0] m_axi_wstrb_o,
-    input logic                    m_axi_wlast_o
+    input logic                    m_axi_wlast_o,
+    input logic                    m_axi_bvalid_i,
+    input logic                    m_axi_bready_o,
+    input logic     [  AxiIdW-1:0] m_axi_bid_i
 );
 
   `include "abz_assert.svh"
   `ABZ_ASSERT_RESET_SEEN
 
-  localparam int unsigned NumIds = 3;
+  localparam int unsigned NumIds = 5;
+  localparam int unsigned IdxW = $clog2(NumIds);
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
   localparam int unsigned CompIdx = int'(WrIdCompOut);
   localparam int unsigned DecompIdx = int'(WrIdDecompOut);
   localparam int unsigned RecordIdx = int'(WrIdRecord);
+  localparam int unsigned CompCtxIdx = int'(WrIdCompCtx);
+  localparam int unsigned DecompCtxIdx = int'(WrIdDecompCtx);
+  localparam int unsigned CountW = 8;
 
   logic  [   NumIds-1:0] dst_load;
   addr_t [   NumIds-1:0] dst_addr;
   len_t  [   NumIds-1:0] dst_len;
   logic  [QueueCntW-1:0] queue_count;
-  logic  [          1:0] w_id;
+  logic  [     IdxW-1:0] w_id;
   logic                  w_last;
   logic  [ AxiStrbW-1:0] w_allowed;
   logic                  w_after_prev;
@@ -57,6 +74,14 @@ module abz_dma_wr_sva
   assign dst_load[RecordIdx] = rec_req_valid_i && rec_req_ready_o;
   assign dst_addr[RecordIdx] = rec_req_i.addr;
   assign dst_len[RecordIdx]  = rec_req_i.len;
+
+  // Take each context save's whole history area as its destination
+  assign dst_load[CompCtxIdx]   = cctx_req_valid_i && cctx_req_ready_o;
+  assign dst_addr[CompCtxIdx]   = cctx_req_i.addr + addr_t'(CtxStateBytes);
+  assign dst_len[CompCtxIdx]    = len_t'(CtxHistBytes);
+  assign dst_load[DecompCtxIdx] = dctx_req_valid_i && dctx_req_ready_o;
+  assign dst_addr[DecompCtxIdx] = dctx_req_i.addr + addr_t'(CtxStateBytes);
+  assign dst_len[DecompCtxIdx]  = len_t'(CtxHistBytes);
 
   abz_dma_wr_track #(
       .QueueDepth(QueueDepth),
@@ -100,6 +125,49 @@ module abz_dma_wr_sva
   `ABZ_ASSERT(WrWLast_A, m_axi_wvalid_o |-> m_axi_wlast_o == w_last)
   `ABZ_ASSERT(WrStrbInDst_A, m_axi_wvalid_o |-> (m_axi_wstrb_o & ~w_allowed) == '0)
   `ABZ_ASSERT(WrNoRewrite_A, m_axi_wvalid_o && (m_axi_wstrb_o != '0) |-> w_after_prev)
+
+  // Count open saves and the bursts of each context ID awaiting their response
+  logic                   aw_take;
+  logic                   b_take;
+  logic [1:0]             save_start;
+  logic [1:0]             save_end;
+  logic [1:0]             ctx_aw;
+  logic [1:0]             ctx_b;
+  logic [1:0][CountW-1:0] open_q;
+  logic [1:0][CountW-1:0] unanswered_q;
+
+  assign aw_take       = m_axi_awvalid_o && m_axi_awready_i;
+  assign b_take        = m_axi_bvalid_i && m_axi_bready_o;
+  assign save_start[0] = cctx_req_valid_i && cctx_req_ready_o;
+  assign save_start[1] = dctx_req_valid_i && dctx_req_ready_o;
+  assign save_end[0]   = cctx_done_valid_o && cctx_done_ready_i;
+  assign save_end[1]   = dctx_done_valid_o && dctx_done_ready_i;
+  assign ctx_aw[0]     = aw_take && (m_axi_awid_o == AxiIdW'(WrIdCompCtx));
+  assign ctx_aw[1]     = aw_take && (m_axi_awid_o == AxiIdW'(WrIdDecompCtx));
+  assign ctx_b[0]      = b_take && (m_axi_bid_i == AxiIdW'(WrIdCompCtx));
+  assign ctx_b[1]      = b_take && (m_axi_bid_i == AxiIdW'(WrIdDecompCtx));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= '0;
+      unanswered_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        open_q[s]       <= open_q[s] + CountW'(save_start[s]) - CountW'(save_end[s]);
+        unanswered_q[s] <= unanswered_q[s] + CountW'(ctx_aw[s]) - CountW'(ctx_b[s]);
+      end
+    end
+  end
+
+  // Check that a save writes only while it is open, and gives its result after every response.
+  // The second check holds while each context client has one save at a time, as in the
+  // testbench that binds this module.
+  `ABZ_ASSERT(WrCctxAwInSave_A,
+              m_axi_awvalid_o && (m_axi_awid_o == AxiIdW'(WrIdCompCtx)) |-> open_q[0] != '0)
+  `ABZ_ASSERT(WrDctxAwInSave_A,
+              m_axi_awvalid_o && (m_axi_awid_o == AxiIdW'(WrIdDecompCtx)) |-> open_q[1] != '0)
+  `ABZ_ASSERT(WrCctxDoneAfterB_A, cctx_done_valid_o |-> unanswered_q[0] == '0)
+  `ABZ_ASSERT(WrDctxDoneAfterB_A, dctx_done_valid_o |-> unanswered_q[1] == '0)
 
   // Check that AW and W hold while stalled
   `ABZ_ASSERT(WrAwHold_A, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable

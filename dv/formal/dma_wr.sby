@@ -17,9 +17,9 @@ strobe: abc bmc3
 cover: smtbmc yices
 
 [script]
-shape: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_SHAPE abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
-strobe: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_STROBE abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
-cover: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_COVER abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
+shape: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_SHAPE abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr_ctx.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
+strobe: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_STROBE abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr_ctx.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
+cover: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_COVER abz_pkg.sv abz_ram_pkg.sv abz_dma_pkg.sv abz_fifo.sv abz_fifo_ram.sv abz_ram_1r1w.sv abz_skid.sv abz_rr_arb.sv abz_dma_wr_chan.sv abz_dma_wr_ctx.sv abz_dma_wr.sv abz_dma_wr_track.sv abz_dma_wr_formal.sv --top abz_dma_wr_formal
 prep -top abz_dma_wr_formal
 
 [files]
@@ -33,6 +33,7 @@ prep -top abz_dma_wr_formal
 ../../rtl/prim/abz_skid.sv
 ../../rtl/prim/abz_rr_arb.sv
 ../../rtl/dma/abz_dma_wr_chan.sv
+../../rtl/dma/abz_dma_wr_ctx.sv
 ../../rtl/dma/abz_dma_wr.sv
 abz_dma_wr_track.sv
 abz_dma_wr_formal.sv

@@ -5,7 +5,7 @@ package abz_dma_pkg;
   import abz_pkg::*;
 
   localparam int unsigned NumRdClients = 8;
-  localparam int unsigned NumWrClients = 3;
+  localparam int unsigned NumWrClients = 5;
   localparam int unsigned BeatOffW = $clog2(BeatBytes);
   localparam int unsigned BurstOffW = $clog2(BurstBytes);
   localparam int unsigned BurstBytesW = $clog2(BurstBytes + 1);

@@ -9,7 +9,8 @@ module abz_dma_wr
     parameter int unsigned TrackDepth  = MaxWrOutstanding,
     // Clients present, for a reduced build
     parameter bit          DecompWrite = 1'b1,
-    parameter bit          RecordWrite = 1'b1
+    parameter bit          RecordWrite = 1'b1,
+    parameter bit          CtxWrite    = 1'b1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -43,6 +44,25 @@ module abz_dma_wr
     output logic                    rec_done_valid_o,
     input  logic                    rec_done_ready_i,
     output wr_done_t                rec_done_o,
+    // context saves, idle by default so that a top level without them can leave them open
+    input  logic                    cctx_req_valid_i = 1'b0,
+    output logic                    cctx_req_ready_o,
+    input  ctx_req_t                cctx_req_i = '0,
+    input  logic                    cctx_valid_i = 1'b0,
+    output logic                    cctx_ready_o,
+    input  beat_t                   cctx_i = '0,
+    output logic                    cctx_done_valid_o,
+    input  logic                    cctx_done_ready_i = 1'b1,
+    output wr_done_t                cctx_done_o,
+    input  logic                    dctx_req_valid_i = 1'b0,
+    output logic                    dctx_req_ready_o,
+    input  ctx_req_t                dctx_req_i = '0,
+    input  logic                    dctx_valid_i = 1'b0,
+    output logic                    dctx_ready_o,
+    input  beat_t                   dctx_i = '0,
+    output logic                    dctx_done_valid_o,
+    input  logic                    dctx_done_ready_i = 1'b1,
+    output wr_done_t                dctx_done_o,
     // destination walks in the read engine
     output logic                    cdst_walk_valid_o,
     input  logic                    cdst_walk_ready_i,
@@ -92,6 +112,8 @@ module abz_dma_wr
   localparam logic [ClientIdxW-1:0] CliCompOut = ClientIdxW'(WrIdCompOut);
   localparam logic [ClientIdxW-1:0] CliDecompOut = ClientIdxW'(WrIdDecompOut);
   localparam logic [ClientIdxW-1:0] CliRecord = ClientIdxW'(WrIdRecord);
+  localparam logic [ClientIdxW-1:0] CliCompCtx = ClientIdxW'(WrIdCompCtx);
+  localparam logic [ClientIdxW-1:0] CliDecompCtx = ClientIdxW'(WrIdDecompCtx);
 
   logic       [NumWrClients-1:0] aw_req;
   logic       [NumWrClients-1:0] aw_drop;
@@ -280,6 +302,97 @@ module abz_dma_wr
     assign w_valid[CliRecord] = 1'b0;
     assign w_beat[CliRecord] = '0;
     assign client_idle[CliRecord] = 1'b1;
+  end
+
+  if (CtxWrite) begin : g_cctx
+    abz_dma_wr_ctx #(
+        .WDepth    (WDepth),
+        .TrackDepth(TrackDepth)
+    ) u_cctx (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_valid_i (cctx_req_valid_i),
+        .req_ready_o (cctx_req_ready_o),
+        .req_i       (cctx_req_i),
+        .in_valid_i  (cctx_valid_i),
+        .in_ready_o  (cctx_ready_o),
+        .in_i        (cctx_i),
+        .aw_req_o    (aw_req[CliCompCtx]),
+        .aw_drop_o   (aw_drop[CliCompCtx]),
+        .aw_gnt_i    (aw_gnt[CliCompCtx]),
+        .aw_o        (aw_burst[CliCompCtx]),
+        .w_valid_o   (w_valid[CliCompCtx]),
+        .w_ready_i   (w_ready[CliCompCtx]),
+        .w_o         (w_beat[CliCompCtx]),
+        .b_valid_i   (b_valid[CliCompCtx]),
+        .b_err_i     (b_err),
+        .done_valid_o(cctx_done_valid_o),
+        .done_ready_i(cctx_done_ready_i),
+        .done_o      (cctx_done_o),
+        .idle_o      (client_idle[CliCompCtx])
+    );
+  end else begin : g_no_cctx
+    // Tie off the absent client
+    logic unused_cctx;
+
+    assign unused_cctx = ^{cctx_req_valid_i, cctx_req_i, cctx_valid_i, cctx_i, cctx_done_ready_i,
+                           aw_gnt[CliCompCtx], w_ready[CliCompCtx], b_valid[CliCompCtx]};
+    assign cctx_req_ready_o = 1'b0;
+    assign cctx_ready_o = 1'b0;
+    assign cctx_done_valid_o = 1'b0;
+    assign cctx_done_o = '0;
+    assign aw_req[CliCompCtx] = 1'b0;
+    assign aw_drop[CliCompCtx] = 1'b0;
+    assign aw_burst[CliCompCtx] = '0;
+    assign w_valid[CliCompCtx] = 1'b0;
+    assign w_beat[CliCompCtx] = '0;
+    assign client_idle[CliCompCtx] = 1'b1;
+  end
+
+  // The decompressor's context client goes with its output client
+  if (CtxWrite && DecompWrite) begin : g_dctx
+    abz_dma_wr_ctx #(
+        .WDepth    (WDepth),
+        .TrackDepth(TrackDepth)
+    ) u_dctx (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_valid_i (dctx_req_valid_i),
+        .req_ready_o (dctx_req_ready_o),
+        .req_i       (dctx_req_i),
+        .in_valid_i  (dctx_valid_i),
+        .in_ready_o  (dctx_ready_o),
+        .in_i        (dctx_i),
+        .aw_req_o    (aw_req[CliDecompCtx]),
+        .aw_drop_o   (aw_drop[CliDecompCtx]),
+        .aw_gnt_i    (aw_gnt[CliDecompCtx]),
+        .aw_o        (aw_burst[CliDecompCtx]),
+        .w_valid_o   (w_valid[CliDecompCtx]),
+        .w_ready_i   (w_ready[CliDecompCtx]),
+        .w_o         (w_beat[CliDecompCtx]),
+        .b_valid_i   (b_valid[CliDecompCtx]),
+        .b_err_i     (b_err),
+        .done_valid_o(dctx_done_valid_o),
+        .done_ready_i(dctx_done_ready_i),
+        .done_o      (dctx_done_o),
+        .idle_o      (client_idle[CliDecompCtx])
+    );
+  end else begin : g_no_dctx
+    // Tie off the absent client
+    logic unused_dctx;
+
+    assign unused_dctx = ^{dctx_req_valid_i, dctx_req_i, dctx_valid_i, dctx_i, dctx_done_ready_i,
+                           aw_gnt[CliDecompCtx], w_ready[CliDecompCtx], b_valid[CliDecompCtx]};
+    assign dctx_req_ready_o = 1'b0;
+    assign dctx_ready_o = 1'b0;
+    assign dctx_done_valid_o = 1'b0;
+    assign dctx_done_o = '0;
+    assign aw_req[CliDecompCtx] = 1'b0;
+    assign aw_drop[CliDecompCtx] = 1'b0;
+    assign aw_burst[CliDecompCtx] = '0;
+    assign w_valid[CliDecompCtx] = 1'b0;
+    assign w_beat[CliDecompCtx] = '0;
+    assign client_idle[CliDecompCtx] = 1'b1;
   end
 
   // Address channel
@@ -475,6 +588,8 @@ module abz_dma_wr
   `ABZ_ASSERT_HANDSHAKE(CdoneHold_A, cwr_done_valid_o, cwr_done_ready_i, cwr_done_o)
   `ABZ_ASSERT_HANDSHAKE(DdoneHold_A, dwr_done_valid_o, dwr_done_ready_i, dwr_done_o)
   `ABZ_ASSERT_HANDSHAKE(RecDoneHold_A, rec_done_valid_o, rec_done_ready_i, rec_done_o)
+  `ABZ_ASSERT_HANDSHAKE(CctxDoneHold_A, cctx_done_valid_o, cctx_done_ready_i, cctx_done_o)
+  `ABZ_ASSERT_HANDSHAKE(DctxDoneHold_A, dctx_done_valid_o, dctx_done_ready_i, dctx_done_o)
   `ABZ_ASSERT(CdstWalkHold_A,
               cdst_walk_valid_o && !cdst_walk_ready_i |=> cdst_walk_valid_o && $stable(cdst_walk_o))
   `ABZ_ASSERT(DdstWalkHold_A,

@@ -8,6 +8,7 @@ rtl/prim/abz_skid.sv
 rtl/prim/abz_rr_arb.sv
 rtl/prim/abz_ram_1r1w.sv
 rtl/dma/abz_dma_wr_chan.sv
+rtl/dma/abz_dma_wr_ctx.sv
 rtl/dma/abz_dma_wr.sv
 rtl/dma/abz_dma_rd_chan.sv
 rtl/dma/abz_dma_rd_pack.sv

@@ -164,11 +164,12 @@ module tb_formal_sva;
     end
   end
 
-  // Write engine with three clients, one job at a time each
+  // Write engine with all five clients, one job at a time each
   import abz_pkg::*;
 
-  localparam int unsigned NumWrClients = 3;
+  localparam int unsigned NumWrClients = 5;
   localparam int unsigned MaxDstLen = 700;
+  localparam int unsigned MaxCtxLen = 2000;
 
   logic     [NumWrClients-1:0] wr_req_valid;
   logic     [NumWrClients-1:0] wr_req_ready;
@@ -202,6 +203,10 @@ module tb_formal_sva;
   logic     [      AxiIdW-1:0] bid;
   logic     [             1:0] bresp;
   logic                        wr_idle;
+  ctx_req_t [             1:0] ctx_req;
+
+  assign ctx_req[0] = '{tag: wr_req[3].tag, addr: wr_req[3].addr, len: DictLenW'(wr_req[3].len)};
+  assign ctx_req[1] = '{tag: wr_req[4].tag, addr: wr_req[4].addr, len: DictLenW'(wr_req[4].len)};
 
   abz_dma_wr u_dma_wr (
       .clk_i            (clk),
@@ -233,6 +238,24 @@ module tb_formal_sva;
       .rec_done_valid_o (wr_done_valid[2]),
       .rec_done_ready_i (wr_done_ready[2]),
       .rec_done_o       (wr_done[2]),
+      .cctx_req_valid_i (wr_req_valid[3]),
+      .cctx_req_ready_o (wr_req_ready[3]),
+      .cctx_req_i       (ctx_req[0]),
+      .cctx_valid_i     (wr_in_valid[3]),
+      .cctx_ready_o     (wr_in_ready[3]),
+      .cctx_i           (wr_in[3]),
+      .cctx_done_valid_o(wr_done_valid[3]),
+      .cctx_done_ready_i(wr_done_ready[3]),
+      .cctx_done_o      (wr_done[3]),
+      .dctx_req_valid_i (wr_req_valid[4]),
+      .dctx_req_ready_o (wr_req_ready[4]),
+      .dctx_req_i       (ctx_req[1]),
+      .dctx_valid_i     (wr_in_valid[4]),
+      .dctx_ready_o     (wr_in_ready[4]),
+      .dctx_i           (wr_in[4]),
+      .dctx_done_valid_o(wr_done_valid[4]),
+      .dctx_done_ready_i(wr_done_ready[4]),
+      .dctx_done_o      (wr_done[4]),
       .cdst_walk_valid_o(walk_valid[0]),
       .cdst_walk_ready_i(walk_ready[0]),
       .cdst_walk_o      (walk[0]),
@@ -266,6 +289,7 @@ module tb_formal_sva;
 
   int unsigned              wr_jobs;
   int unsigned              wr_beats;
+  int unsigned              ctx_saves;
   int                       bytes_left[NumWrClients];
   logic                     job_open  [NumWrClients];
   logic        [AxiIdW-1:0] aw_ids    [           $];
@@ -277,6 +301,7 @@ module tb_formal_sva;
       wr_req_valid  <= '0;
       wr_jobs       <= 0;
       wr_beats      <= 0;
+      ctx_saves     <= 0;
       wr_req        <= '0;
       wr_in_valid   <= '0;
       wr_in         <= '0;
@@ -294,14 +319,30 @@ module tb_formal_sva;
           wr_req_valid[c] <= 1'b0;
         end
         if (!job_open[c] && !wr_req_valid[c] && ($urandom_range(0, 7) == 0)) begin
+          int unsigned len;
+          addr_t       addr;
+          addr = addr_t'($urandom_range(0, 65535));
+          if (c >= 3) begin
+            // Save a history of exactly its length, now and then a whole one
+            addr = addr & ~(addr_t'(CtxStateBytes) - addr_t'(1));
+            len  = ($urandom_range(0, 15) == 0) ? CtxHistBytes : $urandom_range(0, MaxCtxLen);
+            bytes_left[c] = len;
+          end else if (c == 2) begin
+            // Write a record or a state block
+            len  = ($urandom_range(0, 1) == 0) ? CqeBytes : CtxStateBytes;
+            addr = addr & ~(addr_t'(len) - addr_t'(1));
+            bytes_left[c] = len;
+          end else begin
+            len = $urandom_range(0, MaxDstLen);
+            bytes_left[c] = $urandom_range(0, MaxDstLen + 64);
+          end
           job_open[c] = 1'b1;
           wr_req_valid[c]    <= 1'b1;
           wr_req[c].tag      <= tag_t'($urandom);
-          wr_req[c].addr     <= addr_t'($urandom_range(0, 65535));
-          wr_req[c].len      <= (c == 2) ? len_t'(CqeBytes) : len_t'($urandom_range(0, MaxDstLen));
+          wr_req[c].addr     <= addr;
+          wr_req[c].len      <= len_t'(len);
           wr_req[c].sg       <= 1'b0;
           wr_req[c].sg_count <= '0;
-          bytes_left[c] = (c == 2) ? CqeBytes : $urandom_range(0, MaxDstLen + 64);
           wr_in_valid[c] <= 1'b0;
         end
         if (wr_in_valid[c] && wr_in_ready[c]) begin
@@ -322,7 +363,11 @@ module tb_formal_sva;
         wr_done_ready[c] <= ($urandom_range(0, 3) != 0);
         if (wr_done_valid[c] && wr_done_ready[c]) begin
           job_open[c] = 1'b0;
-          wr_jobs <= wr_jobs + 1;
+          if (c >= 3) begin
+            ctx_saves <= ctx_saves + 1;
+          end else begin
+            wr_jobs <= wr_jobs + 1;
+          end
         end
       end
       for (int c = 0; c < 2; c++) begin
@@ -921,13 +966,15 @@ module tb_formal_sva;
     repeat (Cycles / 2) @(posedge clk);
     $display("formal_sva: fifo pops %0d, skid pops %0d, arbiter grants %0d", fifo_pops, skid_pops,
              arb_grants);
-    $display("formal_sva: write jobs %0d, output beats %0d", wr_jobs, wr_beats);
+    $display("formal_sva: write jobs %0d, output beats %0d, context saves %0d", wr_jobs, wr_beats,
+             ctx_saves);
     $display("formal_sva: read streams %0d, read bursts %0d, source dictionaries %0d", rd_streams,
              rd_bursts, rd_dicts);
     $display("formal_sva: SG streams %0d, SG walks %0d, short lists %0d, failed lists %0d",
              sg_streams, sg_walks, sg_short, sg_failed);
     if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
-        || (wr_jobs < Cycles / 200) || (rd_bursts < Cycles / 100) || (rd_dicts < Cycles / 4000)
+        || (wr_jobs < Cycles / 200) || (ctx_saves < Cycles / 1000) || (rd_bursts < Cycles / 100)
+        || (rd_dicts < Cycles / 4000)
         || (sg_streams < Cycles / 400)
         || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)) begin
       $display("TEST FAILED: too little traffic");
