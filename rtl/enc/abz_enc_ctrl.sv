@@ -67,7 +67,9 @@ module abz_enc_ctrl
     StStoredLen,
     StStoredData,
     StBlkEnd,
+    StSyncHdr,
     StTrlAlign,
+    StSyncLen,
     StTrailer,
     StFlush
   } state_e;
@@ -222,17 +224,36 @@ module abz_enc_ctrl
   end
 
   // Header words
-  logic  [HdrAddrW-2:0] hdr_idx_q;
-  logic  [HdrBitsW-1:0] hdr_left_q;
+  logic     [HdrAddrW-2:0] hdr_idx_q;
+  logic     [HdrBitsW-1:0] hdr_left_q;
 
   // Issue
-  item_t                item;
-  logic                 issue;
-  logic                 sum_pop;
-  logic                 release_blk;
-  logic                 final_blk;
+  item_t                   item;
+  logic                    issue;
+  logic                    sum_pop;
+  logic                    release_blk;
+  logic                    final_blk;
+  logic                    bfinal;
+  framing_e                next_framing;
+  logic                    job_failed;
+  logic                    job_hdr;
+  logic     [        31:0] isize;
+  logic     [        63:0] stream_total;
 
   assign final_blk = info.blk.final_block;
+  assign next_framing = bank_info_i[bank_q].blk.framing;
+
+  // A more job leaves its last block open for the sync flush
+  assign bfinal = final_blk && !dict_i.more;
+
+  // A cont job goes on from a stream whose first job wrote the header
+  assign job_failed = (bank_info_i[bank_q].blk.err != ErrNone) || dict_i.ctx_bad;
+  assign job_hdr = !job_open_q && !dict_i.cont &&
+      ((next_framing == FrameZlib) || (next_framing == FrameGzip));
+
+  // Trailer and result over the whole stream
+  assign isize = dict_i.total_len[31:0] + sum_i.bytes_consumed;
+  assign stream_total = dict_i.total_len + 64'(sum_i.bytes_consumed);
 
   always_comb begin
     state_d       = state_q;
@@ -252,11 +273,10 @@ module abz_enc_ctrl
 
     unique case (state_q)
       StIdle: begin
-        if (cb_full_i[bank_q]) begin
-          if (bank_info_i[bank_q].blk.err != ErrNone) begin
+        if (cb_full_i[bank_q] && dict_valid_i) begin
+          if (job_failed) begin
             state_d = StBlkEnd;
-          end else if (!job_open_q && (bank_info_i[bank_q].blk.framing == FrameZlib ||
-                                       bank_info_i[bank_q].blk.framing == FrameGzip)) begin
+          end else if (job_hdr) begin
             state_d = StJobHdr;
           end else begin
             state_d = StChoose;
@@ -298,9 +318,9 @@ module abz_enc_ctrl
         item.bitpos    = bitpos_q;
         item.nbits     = PackBitsW'(3);
         unique case (btype_q)
-          BtFixed: item.data = BitsItemW'({2'b01, final_blk});
-          BtDyn:   item.data = BitsItemW'({2'b10, final_blk});
-          default: item.data = BitsItemW'({2'b00, final_blk && sub_last});
+          BtFixed: item.data = BitsItemW'({2'b01, bfinal});
+          BtDyn:   item.data = BitsItemW'({2'b10, bfinal});
+          default: item.data = BitsItemW'({2'b00, bfinal && sub_last});
         endcase
         if (issue_ok_i) begin
           issue = 1'b1;
@@ -408,7 +428,19 @@ module abz_enc_ctrl
           state_d = StIdle;
         end else if (blk_err_q) begin
           state_d = StFlush;
+        end else if (dict_i.more) begin
+          state_d = StSyncHdr;
         end else begin
+          state_d = StTrlAlign;
+        end
+      end
+
+      // Send an empty stored block, BFINAL clear, to end the job on a byte
+      StSyncHdr: begin
+        item.kind  = ItemBits;
+        item.nbits = PackBitsW'(3);
+        if (issue_ok_i) begin
+          issue   = 1'b1;
           state_d = StTrlAlign;
         end
       end
@@ -417,7 +449,9 @@ module abz_enc_ctrl
         item.kind = ItemAlign;
         if (issue_ok_i) begin
           issue = 1'b1;
-          if (info.blk.framing == FrameZlib || info.blk.framing == FrameGzip) begin
+          if (dict_i.more) begin
+            state_d = StSyncLen;
+          end else if (info.blk.framing == FrameZlib || info.blk.framing == FrameGzip) begin
             state_d = StTrailer;
           end else begin
             state_d = StFlush;
@@ -425,10 +459,20 @@ module abz_enc_ctrl
         end
       end
 
+      StSyncLen: begin
+        item.kind  = ItemBits;
+        item.data  = BitsItemW'(32'hffff_0000);
+        item.nbits = PackBitsW'(32);
+        if (issue_ok_i) begin
+          issue   = 1'b1;
+          state_d = StFlush;
+        end
+      end
+
       StTrailer: begin
         item.kind = ItemBits;
         if (info.blk.framing == FrameGzip) begin
-          item.data  = BitsItemW'({sum_i.bytes_consumed, sum_i.crc32});
+          item.data  = BitsItemW'({isize, sum_i.crc32});
           item.nbits = PackBitsW'(64);
         end else begin
           item.data = BitsItemW'({
@@ -443,10 +487,15 @@ module abz_enc_ctrl
       end
 
       StFlush: begin
-        item.kind      = ItemFlush;
-        flush_o.tag    = info.blk.tag;
-        flush_o.err    = info.blk.err;
-        flush_o.totals = sum_i;
+        item.kind         = ItemFlush;
+        flush_o.tag       = info.blk.tag;
+        flush_o.err       = info.blk.err;
+        flush_o.totals    = sum_i;
+        flush_o.total_len = stream_total;
+        // A history that fails its check outranks every error but the read of that history
+        if (dict_i.ctx_bad && (info.blk.err != ErrDictRead)) begin
+          flush_o.err = ErrCtx;
+        end
         if (issue_ok_i && sum_valid_i && dict_valid_i && flush_room_i) begin
           issue        = 1'b1;
           flush_push_o = 1'b1;
@@ -488,7 +537,7 @@ module abz_enc_ctrl
       unique case (state_q)
         StIdle: begin
           cur_q      <= bank_info_i[bank_q];
-          blk_err_q  <= (bank_info_i[bank_q].blk.err != ErrNone);
+          blk_err_q  <= job_failed;
           grp_q      <= '0;
           cover_q    <= '0;
           pos_q      <= '0;
@@ -533,7 +582,7 @@ module abz_enc_ctrl
           end else begin
             bitpos_q <= bitpos_q + chosen_bits;
           end
-          if (final_blk) begin
+          if (final_blk || blk_err_q) begin
             bitpos_q <= '0;
           end
         end
@@ -618,8 +667,11 @@ module abz_enc_ctrl
               state_q == StBlkEnd && fetch_active && !fetch_err |-> fetch_count == '0)
   `ABZ_ASSERT(
       BlockFromFullBank_A,
-      state_q != StIdle && state_q != StFlush && state_q != StTrailer && state_q != StTrlAlign |-> cb_full_i[bank_q])
+      !(state_q inside {StIdle, StSyncHdr, StTrlAlign, StSyncLen, StTrailer, StFlush}) |-> cb_full_i[bank_q])
   `ABZ_ASSERT(StoredChunk_A, state_q == StStoredData |-> chunk != '0)
+  `ABZ_ASSERT(HeadHeld_A, state_q != StIdle |-> dict_valid_i)
+  `ABZ_ASSERT(NoHeaderOnCont_A, state_q == StJobHdr |-> !dict_i.cont)
+  `ABZ_ASSERT(NoOutputOnCtx_A, issue && state_q != StFlush |-> !dict_i.ctx_bad)
   `ABZ_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

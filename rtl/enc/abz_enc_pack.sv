@@ -135,13 +135,14 @@ module abz_enc_pack
   logic      done_room;
 
   always_comb begin
-    done                = '0;
-    done.tag            = flush_i.tag;
-    done.err            = job_err;
-    done.bytes_consumed = flush_i.totals.bytes_consumed;
-    done.bytes_produced = bytes_q + ((job_err == ErrNone) ? len_t'(last_bytes) : '0);
-    done.crc32          = flush_i.totals.crc32;
-    done.adler32        = flush_i.totals.adler32;
+    done                  = '0;
+    done.tag              = flush_i.tag;
+    done.err              = job_err;
+    done.bytes_consumed   = flush_i.totals.bytes_consumed;
+    done.bytes_produced   = bytes_q + ((job_err == ErrNone) ? len_t'(last_bytes) : '0);
+    done.crc32            = flush_i.totals.crc32;
+    done.adler32          = flush_i.totals.adler32;
+    done.stream.total_len = flush_i.total_len;
   end
 
   assign flush_ready_o = is_flush;

@@ -238,9 +238,10 @@ package abz_enc_pkg;
 
   // Job end handed from the control to the packer
   typedef struct packed {
-    tag_t     tag;
-    err_e     err;
-    job_sum_t totals;
+    tag_t        tag;
+    err_e        err;
+    job_sum_t    totals;
+    logic [63:0] total_len;
   } flush_info_t;
 
   /* verilator lint_on UNUSEDPARAM */
