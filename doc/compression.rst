@@ -982,7 +982,8 @@ clear, including the first sub-block of the final block.
 Final block and end of stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The final block is the block that ends the job, and only it has BFINAL set. After the final block
+The final block is the block that ends the job, and only it has BFINAL set (a job with ``more``
+is the exception, see `Streams`_). After the final block
 the stream is filled with zero bits up to the next byte boundary, and the framing trailer follows.
 A raw stream has no trailer, so it ends with these fill bits.
 
@@ -1036,6 +1037,94 @@ after the fill bits of the final block.
 The gzip header carries no optional fields. A raw stream shows nothing of a dictionary, and gzip
 jobs never have one. An empty zlib job with a dictionary gives ``68 24``, DICTID, then
 ``03 00 00 00 00 01``.
+
+Streams
+~~~~~~~
+
+A stream is a sequence of compress jobs whose outputs, laid end to end, form one DEFLATE stream in
+the framing of its jobs. You can inflate it whole, as if one job had compressed every byte of the
+stream. A job with ``cont`` continues a stream, and a job with ``more`` leaves it open for the next
+job. Every job is encoded by the rules above, with its history primed as a dictionary, so its
+output depends only on the stream's bytes, its first dictionary and the points where the jobs
+begin and end.
+
+The encoder reads the following fields of each job before its first block. They come with the
+dictionary sum, in job order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Use
+   * - ``used``, ``adler32``
+     - Dictionary and its Adler-32, for the zlib header of a job without ``cont``
+   * - ``cont``
+     - The job writes no framing header
+   * - ``more``
+     - The job ends with a sync flush and writes no trailer
+   * - ``ctx_bad``
+     - The history primed for a ``cont`` job does not match its context, and the job fails with
+       ``ErrCtx``
+   * - ``total_len``
+     - Number of bytes the stream had before the job (64 bits), 0 for a job without ``cont``
+
+A job with ``cont`` writes no zlib or gzip header, because the first job of the stream wrote it.
+It sets no FDICT and writes no DICTID, although its history is primed exactly as a dictionary.
+Its first block starts at ``p = 0``, because the job before it ended on a byte boundary.
+
+A job with ``more`` writes its last block with BFINAL clear. If that block is stored, BFINAL is
+clear in each of its sub-blocks. The last block is followed by an empty stored block, which is
+zlib's sync flush:
+
+* BFINAL 0 and BTYPE ``00`` (three zero bits) at the bit position where the last block ended,
+* zero bits up to the next byte boundary,
+* the bytes ``00 00 ff ff`` (LEN 0 and NLEN).
+
+The job then ends on a byte boundary with no trailer. The block type of the last block is chosen
+exactly as for a job without ``more``, including the fill bits of a stored block at ``p``. The bits
+of the sync flush enter no size comparison.
+
+A job without ``more`` ends the stream. Its final block has BFINAL set and is followed by the
+trailer of the framing, which covers the whole stream. The running Adler-32 (zlib) and CRC-32
+(gzip) are those of the job's result. The gzip ISIZE is (``total_len`` + ``bytes_consumed``)
+mod 2\ :sup:`32`.
+
+A job with no source bytes still writes one fixed block of 10 bits that holds only the
+end-of-block code, and only BFINAL differs between the cases. Its streams are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job
+     - Bytes (hexadecimal)
+   * - ``more``, raw
+     - ``02 00 00 00 ff ff``
+   * - ``more``, zlib
+     - ``68 05 02 00 00 00 ff ff``
+   * - ``more``, zlib with a dictionary
+     - ``68 24``, DICTID, then ``02 00 00 00 ff ff``
+   * - ``more``, gzip
+     - ``1f 8b 08 00 00 00 00 00 04 ff 02 00 00 00 ff ff``
+   * - ``cont`` and ``more``, any framing
+     - ``02 00 00 00 ff ff``
+   * - ``cont``, raw
+     - ``03 00``
+   * - ``cont``, zlib
+     - ``03 00`` and the running Adler-32, most significant byte first
+   * - ``cont``, gzip
+     - ``03 00``, the running CRC-32 and ISIZE, each least significant byte first
+
+Note that zlib writes only ``00 00 00 ff ff`` for a sync flush with no new input, because it
+writes no empty block ahead of the flush.
+
+A ``cont`` job with ``ctx_bad`` set fails with ``ErrCtx`` (0x16). The encoder decides before the
+job's first byte, so the stream of the job is only the error beat (``last`` set, 0 bytes, the
+error code), and the result carries ``ErrCtx`` with ``bytes_produced`` 0. The encoder still takes
+in every block of the job and frees its ring space and code banks. If the history read failed as
+well, the job reports ``ErrDictRead`` instead. ``ErrCtx`` is reported over every other error of
+the job.
 
 Output words
 ~~~~~~~~~~~~
@@ -1126,15 +1215,20 @@ the packer.
      - CRC-32 of the source bytes (the gzip checksum), for every framing
    * - ``adler32``
      - Adler-32 of the source bytes (the zlib checksum), for every framing
+   * - ``stream.total_len``
+     - ``total_len`` + ``bytes_consumed``, the length of the stream up to the end of the job
 
-An empty job reports a CRC-32 of ``00000000`` and an Adler-32 of ``00000001``.
+An empty job reports a CRC-32 of ``00000000`` and an Adler-32 of ``00000001``. In a stream the two
+checksums start from the values of the job before, so they cover the stream up to the end of the
+job.
 
 Errors
 ~~~~~~
 
 A job fails on an error in its dictionary or source stream, which the match finder passes on with
-its code, or on an uncorrectable ECC error in the window, the raw ring or the match ring
-(``ErrEccUncorr``). The first error of the job is the one reported, and a dictionary error is
+its code, on an uncorrectable ECC error in the window, the raw ring or the match ring
+(``ErrEccUncorr``), or on a history that does not match its context (``ErrCtx``, see
+`Streams`_). The first error of the job is the one reported, and a dictionary error is
 always the first, because the dictionary comes ahead of the source and primes nothing behind the
 match finder. A corrected single-bit error does not fail the job.
 A ring error counts only when the encoder reads the row. The raw ring rows of groups that lie
