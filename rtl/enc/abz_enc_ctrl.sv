@@ -674,4 +674,12 @@ module abz_enc_ctrl
   `ABZ_ASSERT(NoOutputOnCtx_A, issue && state_q != StFlush |-> !dict_i.ctx_bad)
   `ABZ_ASSERT_KNOWN(StateKnown_A, state_q)
 
+  // Stream corners
+  `ABZ_COVER(SyncAfterStored_C,
+             state_q == StBlkEnd && final_blk && !blk_err_q && dict_i.more && btype_q == BtStored)
+  `ABZ_COVER(
+      SyncCrossesByte_C,
+      state_q == StBlkEnd && final_blk && !blk_err_q && dict_i.more && btype_q != BtStored && (3'(bitpos_q + chosen_bits) >= 3'd6))
+  `ABZ_COVER(CtxSkipsBlock_C, state_q == StBlkEnd && !final_blk && blk_err_q && dict_i.ctx_bad)
+
 endmodule
