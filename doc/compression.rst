@@ -982,10 +982,10 @@ clear, including the first sub-block of the final block.
 Final block and end of stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The final block is the block that ends the job, and only it has BFINAL set (a job with ``more``
-is the exception, see `Streams`_). After the final block
-the stream is filled with zero bits up to the next byte boundary, and the framing trailer follows.
-A raw stream has no trailer, so it ends with these fill bits.
+The final block is the block that ends the job, and only it has BFINAL set, unless the job has
+``more`` (see `Streams`_). After the final block the stream is filled with zero bits up to the next
+byte boundary, and the framing trailer follows. A raw stream has no trailer, so it ends with these
+fill bits.
 
 Empty input
 ~~~~~~~~~~~
@@ -1123,8 +1123,7 @@ A ``cont`` job with ``ctx_bad`` set fails with ``ErrCtx`` (0x16). The encoder de
 job's first byte, so the stream of the job is only the error beat (``last`` set, 0 bytes, the
 error code), and the result carries ``ErrCtx`` with ``bytes_produced`` 0. The encoder still takes
 in every block of the job and frees its ring space and code banks. If the history read failed as
-well, the job reports ``ErrDictRead`` instead. ``ErrCtx`` is reported over every other error of
-the job.
+well, the job reports ``ErrDictRead`` instead.
 
 Output words
 ~~~~~~~~~~~~
@@ -1228,9 +1227,10 @@ Errors
 A job fails on an error in its dictionary or source stream, which the match finder passes on with
 its code, on an uncorrectable ECC error in the window, the raw ring or the match ring
 (``ErrEccUncorr``), or on a history that does not match its context (``ErrCtx``, see
-`Streams`_). The first error of the job is the one reported, and a dictionary error is
-always the first, because the dictionary comes ahead of the source and primes nothing behind the
-match finder. A corrected single-bit error does not fail the job.
+`Streams`_). The first error of the job is the one reported, and a dictionary error is always the
+first, because the dictionary comes ahead of the source and primes nothing behind the match
+finder. The one exception is ``ErrCtx``, which is reported over every error but ``ErrDictRead``.
+A corrected single-bit error does not fail the job.
 A ring error counts only when the encoder reads the row. The raw ring rows of groups that lie
 wholly inside a match are never read, and the match ring rows of a block written as stored are
 never read, so an error there leaves the job good.
