@@ -9,7 +9,8 @@ into the original bytes. It is built from three units:
   (literal runs, matches and one end record per job);
 * the history copier (``abz_inf_copy``) expands the tokens into bytes, eight a
   cycle, from a 32 KiB history, and checks every distance and the destination
-  size;
+  size. Its save unit (``abz_inf_save``) reads the history out at the end of a
+  job that continues in a later job;
 * the checksum unit (``abz_cksum``) computes the CRC-32 and Adler-32 of the
   output for the trailer check and the completion record.
 
@@ -36,7 +37,9 @@ asynchronous and active low.
      - in
      - ``djob_t``
      - One job: tag, framing, source length, destination length, dictionary
-       (``dict.len`` 0 when the job has none)
+       (``dict.len`` 0 when the job has none) and stream fields. The job is
+       taken into a register, so ``job_ready_o`` depends on no field of
+       ``job_i``
    * - ``dict_req_valid_o``, ``dict_req_ready_i``, ``dict_req_o``
      - out
      - ``dict_ref_t``
@@ -68,9 +71,9 @@ asynchronous and active low.
    * - ``hist_ecc_evt_o``
      - out
      - ``ecc_evt_t``
-     - One-cycle pulse, registered, for each match access whose history
-       words were corrected or are uncorrectable (words read but not used
-       are not counted)
+     - One-cycle pulse, registered, for each match access or save read whose
+       history words were corrected or are uncorrectable (words read but not
+       used are not counted)
    * - ``tab_par_inj_i``
      - in
      - ``logic``
@@ -81,6 +84,15 @@ asynchronous and active low.
      - out
      - ``logic``
      - One-cycle pulse when a used table entry fails its parity check
+   * - ``ctx_req_valid_o``, ``ctx_req_ready_i``, ``ctx_req_o``
+     - out
+     - ``ctx_req_t``
+     - One history save for each job with ``stream.save``, in job order
+   * - ``ctx_valid_o``, ``ctx_ready_i``, ``ctx_o``
+     - out
+     - ``beat_t``
+     - Bytes of each save, exactly ``len`` of its request, in 32-byte beats
+       that are full except the last, ending with ``last``
 
 The ``last`` output beat of a job carries the job's error code in ``err``
 (``ErrNone`` on success). It may carry 0 bytes.
@@ -213,6 +225,115 @@ and the next job's load starts only after that beat. A dictionary beat with
 stream or source error of the same job. The job's source is then taken and
 discarded as after any error, and no output byte is sent, because the load
 ends before the first one.
+
+Streams
+-------
+
+One DEFLATE stream can be carried by several jobs in turn. A job with
+``stream.cont`` continues the stream of the job before it, and a job with
+``stream.more`` leaves it open for the next one. The decompressor keeps nothing
+between the two jobs. What the next job needs (the history, the running
+checksums and length, and the bits left in the last byte) comes back to it in
+``job_i`` from the context that the command processor loads. A job with neither
+flag is a whole stream, and all the rules above apply to it unchanged.
+
+A cont job brings the stream's history as its dictionary, ``hist_len`` bytes
+that end with the last byte the stream produced, and the copier loads it as
+described in `Dictionaries`_. For a cont job the history is always in force,
+whatever the framing. The decoder expects no framing header, because the first
+job of the stream has read it, but the framing still decides the trailer. The
+output checksums start from ``stream.crc32`` and ``stream.adler32``, and a gzip
+trailer's ISIZE is compared with ``stream.total_len`` plus the bytes produced,
+modulo 2\ :sup:`32`. A job without cont starts from CRC-32 ``00000000``,
+Adler-32 ``00000001`` and length 0, whatever its seed fields hold.
+
+Leftover bits
+~~~~~~~~~~~~~
+
+The ``stream.bit_count`` bits of ``stream.bits`` (0 to 7, first bit in bit 0)
+are placed in the bit buffer ahead of the first source byte of a cont job. They
+are the unread end of the previous job's last byte, so the next byte boundary,
+which a stored block or the trailer skips to, lies right after them. They are
+not source bytes and are not counted in bytes consumed.
+
+History check
+~~~~~~~~~~~~~
+
+At the end of the preload the copier compares the Adler-32 of the history with
+``stream.hist_adler32``. A cont job with no history expects ``00000001``. A
+mismatch fails the job with ``ErrCtx`` before any output byte, with 0 bytes
+consumed and produced. ``ErrDictRead`` takes precedence over ``ErrCtx``, and
+``ErrCtx`` over every other code of the job.
+
+A distance is too far when it exceeds ``hist_len`` plus the bytes produced so
+far in the job, and in every case when it exceeds 32,768.
+
+End of a job
+~~~~~~~~~~~~
+
+A job with more normally ends at a block boundary. The decoder of a more job
+reads a block header only when it holds at least 8 bits or the source has more
+bytes to come. When the source has ended and fewer than 8 bits are left where a
+block header would start (after a block, after the framing header, or at the
+start of a cont job), the job completes with ``ErrNone`` and bytes consumed
+equal to ``src_len``. No trailer is read. The 0 to 7 bits left are reported in
+``done_o.stream`` for the next job. A more job whose input ends anywhere else
+fails with ``ErrTruncated``, as any job does.
+
+A more job that reaches the final block reads and checks the trailer, completes
+as a whole stream does (bytes consumed is the length of the stream) and reports
+``ended``. A job without more must reach the final block and its trailer.
+
+History save
+~~~~~~~~~~~~
+
+A job with ``stream.save`` sends its history once the job's last history write
+is done and the jobs before it have their results, and before the next job's
+preload starts. The save unit reads the last ``hist_len'`` bytes of the
+history, oldest first, 16 bytes a cycle, and computes their Adler-32 at the same
+rate. It sends one request ``{tag, addr = stream.ctx_addr, len = hist_len'}``
+on ``ctx_req_o`` and then the bytes on ``ctx_o``. The job's result and its last
+output beat follow the save, and the next job waits for it, so the write engine
+must take the save beats without waiting for the job's output to end.
+
+``hist_len'`` is the history in force plus the bytes produced, at most 32,768.
+The history in force is ``hist_len`` for a cont job, ``dict.len`` for a first
+job whose dictionary is in force, and 0 otherwise. A zlib stream without FDICT
+therefore leaves its dictionary out, and a later job cannot reach into it. A
+job that has already failed when the save starts sends ``len`` 0 and one empty
+beat with ``last``, so every save job gives exactly one request. A failure found
+after the save (``ErrChecksum``, ``ErrIsize``) does not change what was sent.
+An uncorrectable history word read by the save fails the job with
+``ErrEccUncorr``.
+
+The history is a 32 KiB ring, and the save reads it in order across the wrap.
+The last word of the job is usually still partial and is taken from the
+copier's assembly register. A full history takes 2,049 read cycles and about 6
+more for the request and the pipeline.
+
+Completion values of a stream job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``done_o.stream`` (``stream_end_t``) holds what the next job of the stream needs.
+The CRC-32 and Adler-32 of ``done_o`` are the running values of the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``total_len``
+     - The length seed of a cont job (else 0) plus the bytes produced
+   * - ``hist_len``
+     - ``hist_len'`` of the save, 0 for a job without save or one that failed
+       before it
+   * - ``hist_adler32``
+     - Adler-32 of the saved bytes, ``00000001`` when none were saved
+   * - ``ended``
+     - Set when the job reached the final block
+   * - ``bit_count``, ``bits``
+     - The bits left at the end of a more job, first bit in bit 0, zero above
+       ``bit_count``. Both 0 unless the job ended at a block boundary
 
 Blocks
 ------
@@ -602,6 +723,27 @@ often runs out of bits in the middle of the lengths. Because a source beat
 other than the last always holds 32 bytes, the bits arrive 64 at a time, not
 a few at a time. The testbench fails if no waiting code-length symbol was
 dropped and decoded again, or if none was decoded again after a refill.
+
+Stream jobs are checked against the testbench's own model of the context. zlib
+makes streams of text and binary data with a sync flush every 4 KiB and every
+64 KiB in all three framings, and streams flushed with ``Z_BLOCK`` at levels 0
+to 9, whose blocks end inside a byte. zlib's inflate, stopping after every
+block, gives the cuts, and the streams are split there into cont and more jobs.
+The first job of a zlib or gzip stream then ends right after its header. For
+each job the model takes the history from the end of zlib's output (with the
+first job's dictionary where it is in force), the seeds from zlib's checksums
+of the output so far, and the leftover bits from the byte before the cut. It
+checks the output, bytes consumed, the running checksums, every field of
+``done_o.stream``, and every saved byte on ``ctx_o`` against the same model.
+The other stream cases are a more job that meets the final block (with and
+without bytes after the stream), cuts moved a byte off a block end and a cut in
+the middle of a block (``ErrTruncated``, confirmed by zlib on the prefix), a
+wrong history Adler-32 (``ErrCtx``, and ``ErrDictRead`` when the history read
+fails too), wrong seeds (``ErrChecksum``, ``ErrIsize``), a length seed beyond
+2\ :sup:`32`, and a zlib stream without FDICT whose dictionary is not saved, so
+that a later distance into it fails with ``ErrDistTooFar`` as zlib fails it.
+The save rate is measured on the 64 KiB streams and must be at least 15.9
+bytes a cycle, which is 16 bytes a cycle with the pipeline fill of each save.
 
 With ``+corpus=<dir>`` it also measures output bytes per cycle on the corpus
 (made by the corpus script in ``dv/tests/cases``), compressed by zlib at

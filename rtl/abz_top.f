@@ -48,6 +48,7 @@ rtl/enc/abz_enc_pipe.sv
 rtl/deflate/abz_deflate.sv
 rtl/inflate/abz_inf_canon.sv
 rtl/inflate/abz_inf_cl.sv
+rtl/inflate/abz_inf_save.sv
 rtl/inflate/abz_inf_copy.sv
 rtl/inflate/abz_inf_hdr.sv
 rtl/inflate/abz_inf_dec.sv

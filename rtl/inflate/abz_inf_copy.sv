@@ -20,7 +20,15 @@ module abz_inf_copy
     input  logic     chunk_ready_i,
     output chunk_t   chunk_o,
     input  ecc_inj_t hist_ecc_inj_i,
-    output ecc_evt_t hist_ecc_evt_o
+    output ecc_evt_t hist_ecc_evt_o,
+    input  logic     drained_i,
+    input  addr_t    ctx_addr_i,
+    output logic     ctx_req_valid_o,
+    input  logic     ctx_req_ready_i,
+    output ctx_req_t ctx_req_o,
+    output logic     ctx_valid_o,
+    input  logic     ctx_ready_i,
+    output beat_t    ctx_o
 );
 
   `ABZ_ASSERT_RESET_SEEN
@@ -39,6 +47,8 @@ module abz_inf_copy
   // Work item between the generator and the writer
   typedef struct packed {
     logic                 job_end;
+    logic                 open;
+    logic                 ended;
     logic                 dict;
     logic                 copy;
     logic                 from_hist;
@@ -74,6 +84,22 @@ module abz_inf_copy
   logic     [            1:0]           settle_q;
   logic     [           31:0]           dict_sum;
   logic     [           31:0]           dict_sum_q;
+
+  // History save
+  logic                                 save_q;
+  logic                                 saved_q;
+  logic                                 save_start;
+  logic                                 save_busy;
+  logic                                 save_done;
+  logic                                 save_hold;
+  logic     [   DictLenW-1:0]           save_len;
+  logic     [   DictLenW-1:0]           saved_len_q;
+  logic     [           31:0]           save_sum;
+  logic     [           31:0]           saved_sum_q;
+  logic                                 save_uncorr;
+  logic                                 save_rd;
+  logic     [       RowW-1:0]           save_row;
+  ecc_evt_t                             save_evt;
   item_t                                item;
   logic                                 item_valid;
   logic                                 pop;
@@ -203,15 +229,16 @@ module abz_inf_copy
             end
           end
         end
-        // A dictionary in force must be the one the stream names
+        // A dictionary in force must be the one the stream names, and the history of a cont
+        // job the one its context describes
         TokDict: begin
-          if (drop_a_q || !tok_i.data[32]) begin
+          if (drop_a_q || !tok_i.data[DictFdictBit]) begin
             pop = 1'b1;
           end else if (settle_q == '0) begin
             pop = 1'b1;
             if (tok_i.data[31:0] != dict_sum_q) begin
               item_valid = 1'b1;
-              item.err   = ErrZlibDict;
+              item.err   = tok_i.data[DictCtxBit] ? ErrCtx : ErrZlibDict;
             end
           end
         end
@@ -222,6 +249,8 @@ module abz_inf_copy
           item.err     = (dict_err_q != ErrNone) ? dict_err_q : tok_i.err;
           item.check   = tok_i.data[31:0];
           item.isize   = tok_i.data[63:32];
+          item.open    = tok_i.nlit[EndOpenBit];
+          item.ended   = tok_i.nlit[EndFinalBit];
         end
       endcase
     end
@@ -248,6 +277,7 @@ module abz_inf_copy
       pre_q      <= 1'b0;
       lane_q     <= '0;
       dict_err_q <= ErrNone;
+      save_q     <= 1'b0;
     end else if (pre_q) begin
       if (advance && item_valid) begin
         hist_q  <= hist_q + HistAddrW'(item.nbytes);
@@ -272,6 +302,7 @@ module abz_inf_copy
           framing_q  <= framing_e'(tok_i.data[37:36]);
           dict_len_q <= tok_i.data[38+:DictLenW];
           pre_q      <= tok_i.data[38+:DictLenW] != '0;
+          save_q     <= tok_i.data[StartSaveBit];
           lane_q     <= '0;
           dict_err_q <= ErrNone;
           pos_q      <= '0;
@@ -311,7 +342,8 @@ module abz_inf_copy
       dict_sum_q <= '0;
     end else begin
       dict_sum_q <= dict_sum;
-      if (pre_q && dict_valid_i && dict_ready_o && dict_i.last) begin
+      if ((pre_q && dict_valid_i && dict_ready_o && dict_i.last) ||
+          (tok_valid_i && tok_ready_o && tok_i.kind == TokStart)) begin
         settle_q <= 2'(SumSettle);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 2'd1;
@@ -331,18 +363,18 @@ module abz_inf_copy
   );
 
   // Writer stage
-  logic [ 3:0]      emit_n;
-  logic [63:0]      emit_data;
-  logic             ecc_fail;
-  logic             needs_out;
-  logic [15:0][7:0] hist_bytes;
+  logic     [ 3:0]      emit_n;
+  logic     [63:0]      emit_data;
+  logic                 ecc_fail;
+  logic                 needs_out;
+  logic     [15:0][7:0] hist_bytes;
 
   // Output stage
-  chunk_t           chunk;
-  logic             out_push;
-  logic             out_room;
-  ecc_evt_t         hist_ecc_evt_d;
-  ecc_evt_t         hist_ecc_evt_q;
+  chunk_t               chunk;
+  logic                 out_push;
+  logic                 out_room;
+  ecc_evt_t             hist_ecc_evt_d;
+  ecc_evt_t             hist_ecc_evt_q;
 
   always_comb begin
     logic odd;
@@ -373,20 +405,83 @@ module abz_inf_copy
   // The writer waits only on the full flag of the output stage, never on chunk_ready_i. An item
   // that fails ECC waits as well, so that neither the downstream ready nor the SECDED result
   // reaches tok_ready_o or the history read address. Dictionary bytes go to the history alone.
-  assign b_quiet  = !b_q.job_end && (b_drop_q || b_q.nbytes == '0 || b_q.dict);
-  assign b_fire   = b_valid_q && (out_room || b_quiet);
-  assign out_push = b_fire && needs_out;
+  // The end of a job that saves its history waits for the save.
+  assign b_quiet      = !b_q.job_end && (b_drop_q || b_q.nbytes == '0 || b_q.dict);
+  assign b_fire       = b_valid_q && (out_room || b_quiet) && !save_hold;
+  assign out_push     = b_fire && needs_out;
 
-  assign chunk.data = emit_data;
+  assign chunk.data   = emit_data;
   assign chunk.nbytes = b_q.job_end ? 4'd0 : emit_n;
-  assign chunk.last = b_q.job_end;
-  assign chunk.err = (b_err_q != ErrNone) ? b_err_q : b_q.err;
+  assign chunk.last   = b_q.job_end;
+  always_comb begin
+    chunk.err = b_q.err;
+    if (b_err_q != ErrNone) chunk.err = b_err_q;
+    else if (b_q.err == ErrNone && save_q && save_uncorr) chunk.err = ErrEccUncorr;
+  end
   assign chunk.consumed = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
                                  PosW'(7) >> 3);
   assign chunk.check = b_q.check;
   assign chunk.isize = b_q.isize;
   assign chunk.framing = framing_q;
   assign chunk.tag = tag_q;
+  assign chunk.open = b_q.open;
+  assign chunk.ended = b_q.ended;
+  assign chunk.bit_count = b_q.open ? b_q.check[2:0] : 3'd0;
+  assign chunk.bits = b_q.open ? b_q.check[9:3] : 7'd0;
+  assign chunk.hist_len = save_q ? saved_len_q : '0;
+  assign chunk.hist_adler32 = save_q ? saved_sum_q : 32'd1;
+
+  // Save the history once its last write has landed and the jobs before have completed, so
+  // that the context address in front is this job's. A failed job saves nothing.
+  assign save_hold = b_q.job_end && save_q && !saved_q;
+  assign save_start = b_valid_q && save_hold && !save_busy && drained_i && !chunk_valid_o &&
+                      hist_wr_q == '0;
+  assign save_len = (b_err_q != ErrNone || b_q.err != ErrNone) ? '0 :
+                    avail_q >= AvailW'(HistBytes) ? DictLenW'(HistBytes) : DictLenW'(avail_q);
+
+  abz_inf_save #(
+      .HistBytes(HistBytes)
+  ) u_save (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (save_start),
+      .end_i             (b_q.dst_addr),
+      .len_i             (save_len),
+      .tail_i            (asm_q),
+      .tag_i             (tag_q),
+      .addr_i            (ctx_addr_i),
+      .busy_o            (save_busy),
+      .done_o            (save_done),
+      .adler32_o         (save_sum),
+      .uncorrectable_o   (save_uncorr),
+      .rd_active_o       (save_rd),
+      .rd_row_o          (save_row),
+      .rd_data_i         (rd_data),
+      .rd_corrected_i    (rd_corrected),
+      .rd_uncorrectable_i(rd_uncorrectable),
+      .ecc_evt_o         (save_evt),
+      .ctx_req_valid_o   (ctx_req_valid_o),
+      .ctx_req_ready_i   (ctx_req_ready_i),
+      .ctx_req_o         (ctx_req_o),
+      .ctx_valid_o       (ctx_valid_o),
+      .ctx_ready_i       (ctx_ready_i),
+      .ctx_o             (ctx_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_q     <= 1'b0;
+      saved_len_q <= '0;
+      saved_sum_q <= 32'd1;
+    end else begin
+      if (save_start) saved_len_q <= save_len;
+      if (save_done) begin
+        saved_q     <= 1'b1;
+        saved_sum_q <= save_sum;
+      end
+      if (b_fire && b_q.job_end) saved_q <= 1'b0;
+    end
+  end
 
   // Register the chunk after the SECDED correction
   abz_skid #(
@@ -486,6 +581,10 @@ module abz_inf_copy
     // The word after an odd word sits one row further down the even bank
     rd_row[0] = rd_word[WordAddrW-1:1] + RowW'(rd_word[0]);
     rd_row[1] = rd_word[WordAddrW-1:1];
+    if (save_rd) begin
+      rd_row[0] = save_row;
+      rd_row[1] = save_row;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,7 +634,7 @@ module abz_inf_copy
     if (!rst_ni) begin
       hist_ecc_evt_q <= '0;
     end else begin
-      hist_ecc_evt_q <= hist_ecc_evt_d;
+      hist_ecc_evt_q <= hist_ecc_evt_d | save_evt;
     end
   end
 
@@ -573,6 +672,9 @@ module abz_inf_copy
           b_q.dst_addr == b_q.src_addr)
   `ABZ_ASSERT(CopyOutAccepted_A, out_push |-> out_room)
   `ABZ_ASSERT(CopyQuietSilent_A, b_valid_q && b_quiet |-> !needs_out)
+  `ABZ_ASSERT(CopySaveOwnsRead_A, save_rd |-> !rd_hist && hist_wr == '0 && hist_wr_q == '0)
+  `ABZ_ASSERT(CopySaveAtEnd_A, save_busy |-> b_valid_q && save_hold)
+  `ABZ_ASSERT(CopyNoSaveWithout_A, save_start |-> save_q)
 
 `ifndef SYNTHESIS
   // Keep the chunks the output stage holds, oldest first

@@ -45,6 +45,20 @@ module abz_inf_dec
   logic       [                  31:0]               isize_q;
   logic       [                  31:0]               isize_d;
 
+  // Stream
+  logic                                              cont_q;
+  logic                                              more_q;
+  logic       [                  31:0]               hist_sum_q;
+  logic                                              open_q;
+  logic                                              open_d;
+  logic                                              ended_q;
+  logic       [                   2:0]               rest_count_q;
+  logic       [                   2:0]               rest_count_d;
+  logic       [                   6:0]               rest_bits_q;
+  logic       [                   6:0]               rest_bits_d;
+  logic       [                   2:0]               lead_count;
+  logic       [                   6:0]               lead_bits;
+
   // Bit window
   logic       [           WinBits-1:0]               win_q;
   logic       [           WinBits-1:0]               win_plus;
@@ -154,7 +168,7 @@ module abz_inf_dec
       .rst_ni   (rst_ni),
       .start_i  (src_start),
       .abort_i  (frame_abort),
-      .framing_i(job_i.framing),
+      .framing_i(job_i.stream.cont ? FrameRaw : job_i.framing),
       .dict_i   (dict_q),
       .bits_i   (win_q[63:0]),
       .nbits_i  (nbits_q),
@@ -281,6 +295,9 @@ module abz_inf_dec
     bfinal_d      = bfinal_q;
     check_d       = check_q;
     isize_d       = isize_q;
+    open_d        = open_q;
+    rest_count_d  = rest_count_q;
+    rest_bits_d   = rest_bits_q;
     consume       = '0;
     emit          = 1'b0;
     emit_tok      = '0;
@@ -312,15 +329,20 @@ module abz_inf_dec
       DecIdle: begin
         job_ready_o = take_ok;
         if (job_valid_i && take_ok) begin
-          src_start     = 1'b1;
-          emit          = 1'b1;
+          src_start = 1'b1;
+          emit = 1'b1;
           emit_tok.kind = TokStart;
-          emit_tok.data = 64'({job_i.dict.len, job_i.framing, job_i.tag, job_i.dst_len});
-          err_d         = ErrNone;
-          trunc_d       = 1'b0;
-          bfinal_d      = 1'b0;
-          check_d       = '0;
-          isize_d       = '0;
+          emit_tok.data = 64'({
+            job_i.stream.save, job_i.dict.len, job_i.framing, job_i.tag, job_i.dst_len
+          });
+          err_d = ErrNone;
+          trunc_d = 1'b0;
+          bfinal_d = 1'b0;
+          check_d = '0;
+          isize_d = '0;
+          open_d = 1'b0;
+          rest_count_d = '0;
+          rest_bits_d = '0;
           unique case (job_i.framing)
             FrameRaw: state_d = DecBlkHdr;
             FrameZlib, FrameGzip: state_d = DecFrame;
@@ -329,6 +351,8 @@ module abz_inf_dec
               state_d = DecDrain;
             end
           endcase
+          // A cont job has no framing header and sends its history check first
+          if (job_i.stream.cont && job_i.framing != FrameRsvd) state_d = DecDictId;
         end
       end
 
@@ -346,18 +370,27 @@ module abz_inf_dec
         end
       end
 
-      // Tell the copier whether the dictionary is in force, and its identifier
+      // Tell the copier whether the dictionary is in force, and the checksum it must have
       DecDictId: begin
         if (can_emit) begin
           emit          = 1'b1;
           emit_tok.kind = TokDict;
-          emit_tok.data = 64'({frame_fdict, frame_dictid});
+          emit_tok.data = cont_q ? 64'({2'b11, hist_sum_q}) : 64'({frame_fdict, frame_dictid});
           state_d       = DecBlkHdr;
         end
       end
 
+      // A more job reads a block header only with a whole byte in hand, because fewer bits at
+      // the end of its input are the start of the next job's block
       DecBlkHdr: begin
-        if (nbits_q >= WinCntW'(3)) begin
+        if (more_q && nbits_q < WinCntW'(8)) begin
+          if (src_exhausted) begin
+            open_d       = 1'b1;
+            rest_count_d = nbits_q[2:0];
+            rest_bits_d  = win_q[6:0];
+            state_d      = DecDrain;
+          end
+        end else if (nbits_q >= WinCntW'(3)) begin
           consume  = 7'd3;
           bfinal_d = peek[0];
           unique case (peek[2:1])
@@ -549,7 +582,9 @@ module abz_inf_dec
         if (src_exhausted && can_emit) begin
           emit = 1'b1;
           emit_tok.kind = TokEnd;
-          emit_tok.data = {isize_q, check_q};
+          emit_tok.data = open_q ? 64'({rest_bits_q, rest_count_q}) : {isize_q, check_q};
+          emit_tok.nlit[EndOpenBit] = open_q;
+          emit_tok.nlit[EndFinalBit] = ended_q;
           emit_tok.err  = (err_q == ErrNone || err_q == ErrTruncated) && src_err != ErrNone ?
                           src_err : err_q;
           state_d = DecIdle;
@@ -611,6 +646,13 @@ module abz_inf_dec
       bfinal_q          <= 1'b0;
       check_q           <= '0;
       isize_q           <= '0;
+      cont_q            <= 1'b0;
+      more_q            <= 1'b0;
+      hist_sum_q        <= '0;
+      open_q            <= 1'b0;
+      ended_q           <= 1'b0;
+      rest_count_q      <= '0;
+      rest_bits_q       <= '0;
       win_q             <= '0;
       nbits_q           <= '0;
       phase_q           <= '0;
@@ -628,12 +670,16 @@ module abz_inf_dec
       fixed_tab_q       <= 1'b0;
       fixed_start_q     <= 1'b0;
     end else begin
-      state_q           <= state_d;
-      err_q             <= err_d;
-      trunc_q           <= trunc_d;
-      bfinal_q          <= bfinal_d;
-      check_q           <= check_d;
-      isize_q           <= isize_d;
+      state_q      <= state_d;
+      err_q        <= err_d;
+      trunc_q      <= trunc_d;
+      bfinal_q     <= bfinal_d;
+      check_q      <= check_d;
+      isize_q      <= isize_d;
+      open_q       <= open_d;
+      rest_count_q <= rest_count_d;
+      rest_bits_q  <= rest_bits_d;
+      if (state_d == DecTrailer) ended_q <= 1'b1;
       win_q             <= win_d;
       nbits_q           <= nbits_d;
       phase_q           <= phase_q + consume[2:0];
@@ -655,18 +701,28 @@ module abz_inf_dec
         match_bits_q <= win_q[MaxTokenBits-1:0];
       end
 
+      // Start a cont job with the bits the job before left, which end on a byte boundary.
+      // The bit position starts below zero by their count, so that it counts source bits.
       if (state_q == DecIdle && state_d != DecIdle) begin
-        framing_q <= job_i.framing;
-        dict_q    <= job_i.dict.len != '0;
-        win_q     <= '0;
-        nbits_q   <= '0;
-        phase_q   <= '0;
-        bitpos_q  <= '0;
-        consume_q <= '0;
+        framing_q  <= job_i.framing;
+        dict_q     <= job_i.dict.len != '0;
+        cont_q     <= job_i.stream.cont;
+        more_q     <= job_i.stream.more;
+        hist_sum_q <= job_i.stream.hist_adler32;
+        ended_q    <= 1'b0;
+        win_q      <= WinBits'(lead_bits);
+        nbits_q    <= WinCntW'(lead_count);
+        phase_q    <= 3'd0 - lead_count;
+        bitpos_q   <= PosW'(0) - PosW'(lead_count);
+        consume_q  <= '0;
       end
       if (hdr_clear) ll_started_q <= 1'b0;
     end
   end
+
+  // Leftover bits of a cont job, clean above their count
+  assign lead_count = job_i.stream.cont ? job_i.stream.bit_count : 3'd0;
+  assign lead_bits  = job_i.stream.bits & ~(7'h7f << lead_count);
 
   // Token FIFO
   token_t push_tok;
@@ -675,7 +731,7 @@ module abz_inf_dec
     push_tok          = tok_stage_q;
     push_tok.pos_bits = bitpos_q + PosW'(consume_q);
     if (tok_stage_q.kind == TokMatch) push_tok.data[31:16] = match_dist;
-    if (tok_stage_q.kind == TokEnd && trunc_q) push_tok.pos_bits = {src_total, 3'd0};
+    if (tok_stage_q.kind == TokEnd && (trunc_q || open_q)) push_tok.pos_bits = {src_total, 3'd0};
   end
 
   // Flops, as abz_fifo_ram would keep three head tokens in flops and six in RAM, more than eight
@@ -703,7 +759,10 @@ module abz_inf_dec
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold_A, job_valid_i, job_ready_o, job_i)
-  `ABZ_ASSERT(DecDictIdZlib_A, state_q == DecDictId |-> framing_q == FrameZlib && dict_q)
+  `ABZ_ASSERT(DecDictIdZlib_A,
+              state_q == DecDictId |-> cont_q || (framing_q == FrameZlib && dict_q))
+  `ABZ_ASSERT(DecOpenOnlyMore_A, open_q |-> more_q && err_q == ErrNone)
+  `ABZ_ASSERT(DecOpenRest_A, open_q |-> (rest_bits_q >> rest_count_q) == '0)
   `ABZ_ASSERT_HANDSHAKE(DecTokHold_A, tok_valid_o, tok_ready_i, tok_o)
   `ABZ_ASSERT(DecTokFifoRoom_A, tok_stage_valid_q |-> fifo_ready)
   `ABZ_ASSERT(DecWindowBound_A, nbits_q <= WinCntW'(WinBits))

@@ -34,12 +34,86 @@ module abz_inflate
     input  ecc_inj_t  hist_ecc_inj_i,
     output ecc_evt_t  hist_ecc_evt_o,
     input  logic      tab_par_inj_i,
-    output logic      tab_par_evt_o
+    output logic      tab_par_evt_o,
+    output logic      ctx_req_valid_o,
+    input  logic      ctx_req_ready_i,
+    output ctx_req_t  ctx_req_o,
+    output logic      ctx_valid_o,
+    input  logic      ctx_ready_i,
+    output beat_t     ctx_o
 );
 
   `ABZ_ASSERT_RESET_SEEN
   localparam int unsigned FillW = $clog2(BeatBytes);
   localparam int unsigned CksumWait = 3;
+  localparam int unsigned SeedDepth = 4;
+
+  // Seeds and context of a job, from its take until its result
+  typedef struct packed {
+    logic [31:0] crc32;
+    logic [31:0] adler32;
+    logic [63:0] total_len;
+    addr_t       ctx_addr;
+  } seed_t;
+
+  // Hold the offered job in a register, so that job_ready_o depends on no field of job_i
+  logic                            held_q;
+  djob_t                           held_job_q;
+  logic                            dec_valid;
+  logic                            dec_ready;
+  logic                            dec_take;
+  seed_t                           seed_in;
+  seed_t                           seed;
+  logic                            seed_room;
+  logic                            seed_valid;
+  logic                            seed_pop;
+  logic  [$clog2(SeedDepth+1)-1:0] seed_count;
+
+  assign job_ready_o = !held_q;
+  assign dec_valid   = held_q && seed_room;
+  assign dec_take    = dec_valid && dec_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= 1'b0;
+      held_job_q <= '0;
+    end else if (job_valid_i && job_ready_o) begin
+      held_q     <= 1'b1;
+      held_job_q <= job_i;
+    end else if (dec_take) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  // Only a cont job carries seeds. Every other job starts a stream, whatever its fields hold.
+  always_comb begin
+    seed_in = '{
+        crc32: 32'd0,
+        adler32: 32'd1,
+        total_len: 64'd0,
+        ctx_addr: held_job_q.stream.ctx_addr
+    };
+    if (held_job_q.stream.cont) begin
+      seed_in.crc32     = held_job_q.stream.crc32;
+      seed_in.adler32   = held_job_q.stream.adler32;
+      seed_in.total_len = held_job_q.stream.total_len;
+    end
+  end
+
+  abz_fifo #(
+      .T    (seed_t),
+      .Depth(SeedDepth)
+  ) u_seed_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dec_take),
+      .in_ready_o (seed_room),
+      .in_data_i  (seed_in),
+      .out_valid_o(seed_valid),
+      .out_ready_i(seed_pop),
+      .out_data_o (seed),
+      .count_o    (seed_count)
+  );
 
   logic      tok_valid;
   logic      tok_ready;
@@ -54,7 +128,7 @@ module abz_inflate
   logic      dict_busy_q;
   logic      dict_take;
 
-  assign dict_take = job_valid_i && job_ready_o && job_i.dict.len != '0;
+  assign dict_take = dec_take && held_job_q.dict.len != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,7 +138,7 @@ module abz_inflate
     end else begin
       if (dict_take) begin
         dict_req_valid_q <= 1'b1;
-        dict_req_q       <= job_i.dict;
+        dict_req_q       <= held_job_q.dict;
         dict_busy_q      <= 1'b1;
       end else if (dict_req_ready_i) begin
         dict_req_valid_q <= 1'b0;
@@ -83,9 +157,9 @@ module abz_inflate
   ) u_dec (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .job_valid_i  (job_valid_i),
-      .job_ready_o  (job_ready_o),
-      .job_i        (job_i),
+      .job_valid_i  (dec_valid),
+      .job_ready_o  (dec_ready),
+      .job_i        (held_job_q),
       .dict_busy_i  (dict_busy_q),
       .src_valid_i  (src_valid_i),
       .src_ready_o  (src_ready_o),
@@ -100,19 +174,27 @@ module abz_inflate
   abz_inf_copy #(
       .HistBytes(HistBytes)
   ) u_copy (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tok_valid_i   (tok_valid),
-      .tok_ready_o   (tok_ready),
-      .tok_i         (tok),
-      .dict_valid_i  (dict_valid_i),
-      .dict_ready_o  (dict_ready_o),
-      .dict_i        (dict_i),
-      .chunk_valid_o (chunk_valid),
-      .chunk_ready_i (chunk_ready),
-      .chunk_o       (chunk),
-      .hist_ecc_inj_i(hist_ecc_inj_i),
-      .hist_ecc_evt_o(hist_ecc_evt_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tok_valid_i    (tok_valid),
+      .tok_ready_o    (tok_ready),
+      .tok_i          (tok),
+      .dict_valid_i   (dict_valid_i),
+      .dict_ready_o   (dict_ready_o),
+      .dict_i         (dict_i),
+      .chunk_valid_o  (chunk_valid),
+      .chunk_ready_i  (chunk_ready),
+      .chunk_o        (chunk),
+      .hist_ecc_inj_i (hist_ecc_inj_i),
+      .hist_ecc_evt_o (hist_ecc_evt_o),
+      .drained_i      (!ending_q),
+      .ctx_addr_i     (seed.ctx_addr),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_o      (ctx_req_o),
+      .ctx_valid_o    (ctx_valid_o),
+      .ctx_ready_i    (ctx_ready_i),
+      .ctx_o          (ctx_o)
   );
 
   // Packer and completion
@@ -127,6 +209,14 @@ module abz_inflate
   logic      [         31:0] end_isize_q;
   framing_e                  end_framing_q;
   tag_t                      end_tag_q;
+  logic                      end_open_q;
+  logic                      end_ended_q;
+  logic      [          2:0] end_bit_count_q;
+  logic      [          6:0] end_bits_q;
+  logic      [ DictLenW-1:0] end_hist_len_q;
+  logic      [         31:0] end_hist_adler32_q;
+  logic                      open_q;
+  logic      [         31:0] isize;
   logic      [          1:0] out_count;
   logic      [          1:0] done_count;
   logic                      beat_push;
@@ -152,18 +242,18 @@ module abz_inflate
     chunk_ready = !ending_q && !chunk.last ? (!full_beat || beat_ready) : !ending_q;
     ck_valid    = chunk_valid && chunk_ready && !chunk.last && chunk.nbytes != '0;
 
-    // Trailer check once the checksums have settled
+    // Trailer check once the checksums have settled. ISIZE counts the whole stream.
+    isize       = seed.total_len[31:0] + produced_q;
     final_err   = end_err_q;
-    if (end_err_q == ErrNone) begin
+    if (end_err_q == ErrNone && !end_open_q) begin
       if (end_framing_q == FrameZlib && adler32 != end_check_q) final_err = ErrChecksum;
       if (end_framing_q == FrameGzip && crc32 != end_check_q) final_err = ErrChecksum;
-      else if (end_framing_q == FrameGzip && produced_q != end_isize_q) final_err = ErrIsize;
+      else if (end_framing_q == FrameGzip && isize != end_isize_q) final_err = ErrIsize;
     end
 
     beat_push = 1'b0;
     beat      = '0;
     done_push = 1'b0;
-    ck_clear  = 1'b0;
     if (chunk_valid && chunk_ready && !chunk.last && full_beat) begin
       beat_push   = 1'b1;
       beat.data   = merged[AxiDataW-1:0];
@@ -177,42 +267,60 @@ module abz_inflate
       beat.last   = 1'b1;
       beat.err    = final_err;
       done_push   = 1'b1;
-      ck_clear    = 1'b1;
     end
 
-    done.tag            = end_tag_q;
-    done.err            = final_err;
+    done.tag = end_tag_q;
+    done.err = final_err;
     done.bytes_consumed = end_consumed_q;
     done.bytes_produced = produced_q;
-    done.crc32          = crc32;
-    done.adler32        = adler32;
-    done.stream         = '0;
+    done.crc32 = crc32;
+    done.adler32 = adler32;
+    done.stream = '{
+        total_len: seed.total_len + 64'(produced_q),
+        hist_len: end_hist_len_q,
+        hist_adler32: end_hist_adler32_q,
+        ended: end_ended_q,
+        bit_count: end_bit_count_q,
+        bits: end_bits_q
+    };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q          <= '0;
-      fill_q         <= '0;
-      produced_q     <= '0;
-      ending_q       <= 1'b0;
-      wait_q         <= '0;
-      end_err_q      <= ErrNone;
-      end_consumed_q <= '0;
-      end_check_q    <= '0;
-      end_isize_q    <= '0;
-      end_framing_q  <= FrameRaw;
-      end_tag_q      <= '0;
+      acc_q              <= '0;
+      fill_q             <= '0;
+      produced_q         <= '0;
+      ending_q           <= 1'b0;
+      wait_q             <= '0;
+      end_err_q          <= ErrNone;
+      end_consumed_q     <= '0;
+      end_check_q        <= '0;
+      end_isize_q        <= '0;
+      end_framing_q      <= FrameRaw;
+      end_tag_q          <= '0;
+      end_open_q         <= 1'b0;
+      end_ended_q        <= 1'b0;
+      end_bit_count_q    <= '0;
+      end_bits_q         <= '0;
+      end_hist_len_q     <= '0;
+      end_hist_adler32_q <= '0;
     end else begin
       if (chunk_valid && chunk_ready) begin
         if (chunk.last) begin
-          ending_q       <= 1'b1;
-          wait_q         <= '0;
-          end_err_q      <= chunk.err;
-          end_consumed_q <= chunk.consumed;
-          end_check_q    <= chunk.check;
-          end_isize_q    <= chunk.isize;
-          end_framing_q  <= chunk.framing;
-          end_tag_q      <= chunk.tag;
+          ending_q           <= 1'b1;
+          wait_q             <= '0;
+          end_err_q          <= chunk.err;
+          end_consumed_q     <= chunk.consumed;
+          end_check_q        <= chunk.check;
+          end_isize_q        <= chunk.isize;
+          end_framing_q      <= chunk.framing;
+          end_tag_q          <= chunk.tag;
+          end_open_q         <= chunk.open;
+          end_ended_q        <= chunk.ended;
+          end_bit_count_q    <= chunk.bit_count;
+          end_bits_q         <= chunk.bits;
+          end_hist_len_q     <= chunk.hist_len;
+          end_hist_adler32_q <= chunk.hist_adler32;
         end else begin
           acc_q      <= full_beat ? AxiDataW'(merged[AxiDataW+:64]) : merged[AxiDataW-1:0];
           fill_q     <= FillW'(fill_q + FillW'(chunk.nbytes));
@@ -246,17 +354,31 @@ module abz_inflate
     end
   end
 
+  // Start each job's checksums from its seeds once the job before has its result
+  assign ck_clear = seed_valid && !open_q;
+  assign seed_pop = done_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (done_push) begin
+      open_q <= 1'b0;
+    end else if (ck_clear) begin
+      open_q <= 1'b1;
+    end
+  end
+
   abz_cksum u_cksum (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (ck_clear),
-      .crc32_seed_i  (32'd0),
-      .adler32_seed_i(32'd1),
-      .valid_i  (ck_valid_q),
-      .data_i   (ck_data_q),
-      .nbytes_i (ck_nbytes_q),
-      .crc32_o  (crc32),
-      .adler32_o(adler32)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (ck_clear),
+      .crc32_seed_i  (seed.crc32),
+      .adler32_seed_i(seed.adler32),
+      .valid_i       (ck_valid_q),
+      .data_i        (ck_data_q),
+      .nbytes_i      (ck_nbytes_q),
+      .crc32_o       (crc32),
+      .adler32_o     (adler32)
   );
 
   // Two-entry FIFOs stay in flops, because abz_fifo_ram holds its first three entries there too
@@ -308,5 +430,11 @@ module abz_inflate
   `ABZ_ASSERT(InfFillBound_A, ending_q |-> wait_q < 2'(CksumWait))
   `ABZ_ASSERT(InfCksumDrained_A, ending_q |-> !ck_valid_q)
   `ABZ_STATIC_ASSERT(InfCksumWait_A, CksumWait >= 2 && CksumWait <= 4)
+  `ABZ_ASSERT_HANDSHAKE(InfJobHold_A, job_valid_i, job_ready_o, job_i)
+  `ABZ_ASSERT_HANDSHAKE(InfCtxReqHold_A, ctx_req_valid_o, ctx_req_ready_i, ctx_req_o)
+  `ABZ_ASSERT_HANDSHAKE(InfCtxHold_A, ctx_valid_o, ctx_ready_i, ctx_o)
+  `ABZ_ASSERT(InfSeedBound_A, seed_count <= ($clog2(SeedDepth + 1))'(SeedDepth))
+  `ABZ_ASSERT(InfCksumSeeded_A, ck_valid |-> open_q || ck_clear)
+  `ABZ_ASSERT(InfDoneSeeded_A, done_push |-> open_q && seed_valid)
 
 endmodule

@@ -89,11 +89,14 @@ package abz_inflate_pkg;
   } tok_kind_e;
 
   // Data by kind:
-  //   TokStart  [31:0] dst_len, [35:32] tag, [37:36] framing, [38+:DictLenW] dictionary length
+  //   TokStart  [31:0] dst_len, [35:32] tag, [37:36] framing, [38+:DictLenW] dictionary length,
+  //             [54] history save
   //   TokLits   nlit literals from [7:0]
   //   TokMatch  [8:0] length, [31:16] distance
-  //   TokEnd    [31:0] expected check value, [63:32] expected ISIZE
-  //   TokDict   [31:0] DICTID, [32] FDICT, of a zlib job with a dictionary
+  //   TokEnd    [31:0] expected check value, [63:32] expected ISIZE; nlit[0] open end, whose
+  //             data holds [2:0] bit count and [9:3] bits instead, nlit[1] final block seen
+  //   TokDict   [31:0] DICTID, [32] FDICT, of a zlib job with a dictionary; or [31:0] expected
+  //             history Adler-32, [32] set and [33] set, of a cont job
   typedef struct packed {
     tok_kind_e       kind;
     logic [3:0]      nlit;
@@ -104,16 +107,29 @@ package abz_inflate_pkg;
 
   // Copier output, up to 8 bytes, or the end of a job
   typedef struct packed {
-    logic [63:0] data;
-    logic [3:0]  nbytes;
-    logic        last;
-    err_e        err;
-    len_t        consumed;
-    logic [31:0] check;
-    logic [31:0] isize;
-    framing_e    framing;
-    tag_t        tag;
+    logic [63:0]         data;
+    logic [3:0]          nbytes;
+    logic                last;
+    err_e                err;
+    len_t                consumed;
+    logic [31:0]         check;
+    logic [31:0]         isize;
+    framing_e            framing;
+    tag_t                tag;
+    logic                open;
+    logic                ended;
+    logic [2:0]          bit_count;
+    logic [6:0]          bits;
+    logic [DictLenW-1:0] hist_len;
+    logic [31:0]         hist_adler32;
   } chunk_t;
+
+  // Token payload positions
+  localparam int unsigned StartSaveBit = 38 + DictLenW;
+  localparam int unsigned EndOpenBit = 0;
+  localparam int unsigned EndFinalBit = 1;
+  localparam int unsigned DictFdictBit = 32;
+  localparam int unsigned DictCtxBit = 33;
 
   // Canonical decoder limits for one length
   typedef struct packed {

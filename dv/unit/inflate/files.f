@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/inflate
 rtl/pkg/abz_pkg.sv
 rtl/prim/abz_ram_pkg.sv
 rtl/prim/abz_secded_pkg.sv
@@ -22,6 +23,7 @@ rtl/inflate/abz_inf_tab.sv
 rtl/inflate/abz_inf_dtab.sv
 rtl/inflate/abz_inf_hdr.sv
 rtl/inflate/abz_inf_dec.sv
+rtl/inflate/abz_inf_save.sv
 rtl/inflate/abz_inf_copy.sv
 rtl/inflate/abz_inflate.sv
 dv/dpi/abz_zlib_dpi_pkg.sv

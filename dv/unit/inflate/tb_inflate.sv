@@ -326,6 +326,16 @@ module tb_inflate #(
     err_e         src_err;
     byte unsigned dict       [];
     bit           dict_fail;
+    stream_t      stream;
+    // model of a stream job
+    bit           is_stream;
+    int           exp_err;
+    byte unsigned exp_out    [];
+    int           exp_consumed;
+    int unsigned  exp_crc;
+    int unsigned  exp_adler;
+    stream_end_t  exp_end;
+    byte unsigned exp_hist   [];
     // zlib's verdict
     int           z_rc;
     byte unsigned z_out      [];
@@ -345,6 +355,10 @@ module tb_inflate #(
       this.inject     = 0;
       this.src_err    = ErrNone;
       this.dict_fail  = 1'b0;
+      this.stream     = '0;
+      this.stream.adler32 = 32'd1;
+      this.is_stream  = 1'b0;
+      this.exp_err    = ErrNone;
     endfunction
   endclass
 
@@ -1323,6 +1337,14 @@ module tb_inflate #(
   int        ecc_uncorrectable;
   int        par_events;
   logic      tab_par_evt;
+  logic      ctx_req_valid;
+  logic      ctx_req_ready;
+  ctx_req_t  ctx_req;
+  logic      ctx_valid;
+  logic      ctx_ready;
+  beat_t     ctx_beat;
+  int        ctx_expect   [$];
+  int        ctx_open     [$];
   int        stall_pct;
   longint    cycle;
 
@@ -1354,7 +1376,13 @@ module tb_inflate #(
       .hist_ecc_inj_i(hist_ecc_inj),
       .hist_ecc_evt_o(hist_ecc_evt),
       .tab_par_inj_i (tab_par_inj),
-      .tab_par_evt_o (tab_par_evt)
+      .tab_par_evt_o (tab_par_evt),
+      .ctx_req_valid_o(ctx_req_valid),
+      .ctx_req_ready_i(ctx_req_ready),
+      .ctx_req_o     (ctx_req),
+      .ctx_valid_o   (ctx_valid),
+      .ctx_ready_i   (ctx_ready),
+      .ctx_o         (ctx_beat)
   );
 
   initial begin
@@ -1398,6 +1426,8 @@ module tb_inflate #(
         job.src_len <= cases[job_idx].src.size();
         job.dst_len <= cases[job_idx].dst_len;
         job.dict    <= '{addr: addr_t'(job_idx), len: DictLenW'(cases[job_idx].dict.size())};
+        job.stream  <= cases[job_idx].stream;
+        if (cases[job_idx].stream.save) ctx_expect.push_back(job_idx);
         job_idx     <= job_idx + 1;
       end else begin
         job_valid <= 1'b0;
@@ -1769,6 +1799,10 @@ module tb_inflate #(
     ok       = 1'b1;
     why      = "";
     c.cycles = int'(cycle - job_start[k%16]);
+    if (c.is_stream) begin
+      check_stream(k, d);
+      return;
+    end
 
     if (c.framing == 3) begin
       rc = ZlibDataError;
@@ -2479,6 +2513,8 @@ module tb_inflate #(
     end
   endtask
 
+`include "tb_inflate_stream.svh"
+
   // zlib stream with FDICT for data and dictionary
   function automatic void zdeflate_dict_pair(byte unsigned data[], byte unsigned dict[],
                                              output byte unsigned s[]);
@@ -2573,9 +2609,17 @@ module tb_inflate #(
     preload_stalls    = 0;
     preload_bytes     = 0;
     preload_cycles    = 0;
+    stream_total      = 0;
+    stream_match      = 0;
+    stream_serial     = 0;
+    ctx_pos           = 0;
+    ctx_requests      = 0;
+    ctx_bytes         = 0;
     dict_valid        = 1'b0;
     dict_beat         = '0;
     dict_req_ready    = 1'b0;
+    ctx_req_ready     = 1'b1;
+    ctx_ready         = 1'b1;
     rst_ni            = 1'b0;
     job_valid         = 1'b0;
     job               = '0;
@@ -2603,6 +2647,10 @@ module tb_inflate #(
         end
         $display("preset dictionaries");
         run_dict();
+        $display("streams across jobs");
+        run_stream_flush();
+        run_stream_blocks();
+        run_stream_errors();
         $display("single-bit error in an unused history word");
         run_unused_word();
         $display("unused distance code with a full token FIFO");
@@ -2650,6 +2698,8 @@ module tb_inflate #(
     disable fork;
 
     $display("verdicts matching zlib: %0d of %0d", verdict_match, verdict_total);
+    $display("stream jobs matching the model: %0d of %0d, %0d saves, %0d history bytes",
+             stream_match, stream_total, ctx_requests, ctx_bytes);
     $display(
         "two-literal entries %0d, secondary reads %0d, copies from history %0d, from bypass %0d",
         pair_tokens, sub_reads, history_copies, bypass_copies);

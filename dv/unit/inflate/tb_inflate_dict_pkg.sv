@@ -22,6 +22,51 @@ package tb_inflate_dict_pkg;
     output int consumed
   );
   import "DPI-C" function int tb_dict_adler32(input int which);
+  import "DPI-C" function int tb_dict_deflate_flush(
+    input int framing,
+    input int level,
+    input int every,
+    input int flush
+  );
+  import "DPI-C" function int tb_dict_scan(
+    input  int framing,
+    input  int len,
+    output int produced,
+    output int consumed
+  );
+  import "DPI-C" function int tb_dict_cuts();
+  import "DPI-C" function int tb_dict_cut_in(input int i);
+  import "DPI-C" function int tb_dict_cut_bits(input int i);
+  import "DPI-C" function int tb_dict_cut_out(input int i);
+
+  // zlib flush modes
+  localparam int ZSyncFlush = 2;
+  localparam int ZBlock = 5;
+
+  // Compress data with a flush after every `every` bytes; the cuts are kept in the C side
+  function automatic int deflate_flush(input int framing, input int level, input int every,
+                                       input int flush, input byte unsigned data[],
+                                       input byte unsigned dict[], output byte unsigned dst[]);
+    int produced;
+    dict_stage(0, data);
+    dict_stage(1, dict);
+    produced = tb_dict_deflate_flush(framing, level, every, flush);
+    dict_result((produced > 0) ? produced : 0, dst);
+    return produced;
+  endfunction
+
+  // Inflate the first len bytes of a stream block by block and keep the cuts
+  function automatic int scan_stream(input int framing, input byte unsigned src[], input int len,
+                                     input byte unsigned dict[], output byte unsigned dst[],
+                                     output int consumed);
+    int state;
+    int produced;
+    dict_stage(0, src);
+    dict_stage(1, dict);
+    state = tb_dict_scan(framing, len, produced, consumed);
+    dict_result(produced, dst);
+    return state;
+  endfunction
 
   // Move bytes into buffer 0 (data or stream) or 1 (dictionary), 8 at a time
   function automatic void dict_stage(input int which, input byte unsigned src[]);
