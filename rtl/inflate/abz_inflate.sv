@@ -115,6 +115,7 @@ module abz_inflate
       .count_o    (seed_count)
   );
 
+  logic      ending_q;
   logic      tok_valid;
   logic      tok_ready;
   token_t    tok;
@@ -201,7 +202,6 @@ module abz_inflate
   logic      [ AxiDataW-1:0] acc_q;
   logic      [    FillW-1:0] fill_q;
   len_t                      produced_q;
-  logic                      ending_q;
   logic      [          1:0] wait_q;
   err_e                      end_err_q;
   len_t                      end_consumed_q;
