@@ -507,6 +507,327 @@ int abz_zlib_stage_adler32(void) {
   return (int)(uint32_t)adler32(adler32(0L, Z_NULL, 0), stage_in, (uInt)stage_in_len);
 }
 
+/* Input offsets of the sync flushes, replaced by the output offsets after each flush */
+static int *stage_points;
+static size_t stage_points_len;
+static size_t stage_points_cap;
+
+void abz_zlib_points_clear(void) {
+  stage_points_len = 0;
+}
+
+int abz_zlib_points_put(int point) {
+  if (point < 0) {
+    return Z_STREAM_ERROR;
+  }
+  if (stage_points_len == stage_points_cap) {
+    size_t cap = stage_points_cap ? 2 * stage_points_cap : 256;
+    int *grown = (int *)realloc(stage_points, cap * sizeof(int));
+    if (grown == NULL) {
+      return Z_MEM_ERROR;
+    }
+    stage_points = grown;
+    stage_points_cap = cap;
+  }
+  stage_points[stage_points_len++] = point;
+  return Z_OK;
+}
+
+int abz_zlib_points_get(int index) {
+  if (index < 0 || (size_t)index >= stage_points_len) {
+    return -1;
+  }
+  return stage_points[index];
+}
+
+/* Deflate the staged input behind the staged dictionary, with Z_SYNC_FLUSH at every staged
+   point and Z_FINISH at the end */
+int abz_zlib_stage_deflate_sync(int framing, int level) {
+  z_stream strm;
+  uLong bound;
+  size_t fed = 0;
+  size_t k;
+  int bits;
+  int rc;
+
+  bits = abz_window_bits(framing);
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (bits == 0) {
+    return Z_STREAM_ERROR;
+  }
+  for (k = 0; k < stage_points_len; k++) {
+    if ((size_t)stage_points[k] > stage_in_len || (k > 0 && stage_points[k] < stage_points[k - 1])) {
+      return Z_STREAM_ERROR;
+    }
+  }
+  memset(&strm, 0, sizeof(strm));
+  rc = deflateInit2(&strm, level, Z_DEFLATED, bits, 8, Z_DEFAULT_STRATEGY);
+  if (rc != Z_OK) {
+    return rc;
+  }
+  if (stage_dict_len != 0) {
+    rc = deflateSetDictionary(&strm, stage_dict, (uInt)stage_dict_len);
+    if (rc != Z_OK) {
+      deflateEnd(&strm);
+      return rc;
+    }
+  }
+
+  /* Every flush adds at most an empty stored block and a few bits */
+  bound = deflateBound(&strm, (uLong)stage_in_len) + 64 + 16 * (uLong)stage_points_len;
+  stage_out = (unsigned char *)malloc(bound);
+  if (stage_out == NULL) {
+    deflateEnd(&strm);
+    return Z_MEM_ERROR;
+  }
+  strm.next_out = stage_out;
+  strm.avail_out = (uInt)bound;
+
+  /* Feed each piece and flush after it */
+  for (k = 0; k <= stage_points_len; k++) {
+    size_t until = k < stage_points_len ? (size_t)stage_points[k] : stage_in_len;
+    int flush = k < stage_points_len ? Z_SYNC_FLUSH : Z_FINISH;
+    strm.next_in = stage_in + fed;
+    strm.avail_in = (uInt)(until - fed);
+    rc = deflate(&strm, flush);
+    if (strm.avail_in != 0 || (flush == Z_FINISH ? rc != Z_STREAM_END : rc != Z_OK)) {
+      deflateEnd(&strm);
+      return rc < 0 ? rc : Z_BUF_ERROR;
+    }
+    fed = until;
+    if (k < stage_points_len) {
+      stage_points[k] = (int)strm.total_out;
+    }
+  }
+  stage_out_len = strm.total_out;
+  deflateEnd(&strm);
+  return (int)stage_out_len;
+}
+
+/* Status word of a piece: where the input ended and the bits left over there */
+#define ABZ_PIECE_ENDED 0x1
+#define ABZ_PIECE_BOUNDARY 0x2
+#define ABZ_PIECE_OVERFLOW 0x4
+#define ABZ_PIECE_NEED_DICT 0x8
+#define ABZ_PIECE_COUNT_SHIFT 4
+#define ABZ_PIECE_BITS_SHIFT 8
+
+typedef struct {
+  z_stream strm;
+  int open;
+  int ended;
+  int boundary;
+  int bit_count;
+  int bits;
+} abz_piece_stream_t;
+
+#define ABZ_PIECE_STREAMS 16
+static abz_piece_stream_t piece_streams[ABZ_PIECE_STREAMS];
+
+static int abz_piece_status(const abz_piece_stream_t *ps) {
+  return (ps->ended ? ABZ_PIECE_ENDED : 0) | (ps->boundary ? ABZ_PIECE_BOUNDARY : 0) |
+         (ps->bit_count << ABZ_PIECE_COUNT_SHIFT) | (ps->bits << ABZ_PIECE_BITS_SHIFT);
+}
+
+/* Inflate the staged input as the next piece of an open stream. Z_BLOCK stops inflate after
+   every block and after the framing header, and data_type then says whether it stopped there
+   and how many bits of the last byte are left. Only a call that moved data updates that view,
+   because a call that starts a new block without input leaves data_type without the flag. */
+static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, int *status) {
+  z_stream *strm = &ps->strm;
+  int rc = Z_OK;
+  int moved;
+  int idle = 0;
+
+  *consumed = 0;
+  *status = 0;
+  free(stage_out);
+  stage_out = NULL;
+  stage_out_len = 0;
+  if (dst_cap < 0) {
+    return Z_STREAM_ERROR;
+  }
+
+  /* Allow one byte more than the caller's room to tell a full destination from an overflow */
+  stage_out = (unsigned char *)malloc((size_t)dst_cap + 1);
+  if (stage_out == NULL) {
+    return Z_MEM_ERROR;
+  }
+  if (ps->ended || stage_in_len == 0) {
+    *status = abz_piece_status(ps);
+    return 0;
+  }
+  strm->next_in = stage_in;
+  strm->avail_in = (uInt)stage_in_len;
+  strm->next_out = stage_out;
+  strm->avail_out = (uInt)dst_cap + 1;
+
+  /* Run block by block until the input is used up, the stream ends or it fails */
+  for (;;) {
+    uInt avail_in = strm->avail_in;
+    uInt avail_out = strm->avail_out;
+    rc = inflate(strm, Z_BLOCK);
+    if (rc == Z_NEED_DICT) {
+      if (stage_dict_len == 0) {
+        *status = ABZ_PIECE_NEED_DICT;
+        break;
+      }
+      rc = inflateSetDictionary(strm, stage_dict, (uInt)stage_dict_len);
+      if (rc != Z_OK) {
+        break;
+      }
+      continue;
+    }
+    if (rc == Z_STREAM_END) {
+      ps->ended = 1;
+      ps->boundary = 0;
+      ps->bit_count = 0;
+      ps->bits = 0;
+      break;
+    }
+    if (rc != Z_OK && rc != Z_BUF_ERROR) {
+      break;
+    }
+    moved = strm->avail_in != avail_in || strm->avail_out != avail_out;
+    if (moved || (strm->data_type & 128) != 0) {
+      ps->boundary = (strm->data_type & 128) != 0;
+      ps->bit_count = strm->data_type & 7;
+      ps->bits = 0;
+      if (ps->bit_count != 0 && strm->next_in != stage_in) {
+        ps->bits = strm->next_in[-1] >> (8 - ps->bit_count);
+      }
+    }
+    if (strm->avail_out == 0) {
+      break;
+    }
+
+    /* A stop at a block boundary moves nothing when it follows the dictionary, and the next
+       call goes on from there; two calls in a row without movement end the piece */
+    if (!moved) {
+      if (strm->avail_in == 0 || idle) {
+        rc = Z_OK;
+        break;
+      }
+      idle = 1;
+    } else {
+      idle = 0;
+    }
+  }
+
+  /* zlib leaves total_in behind on a Z_NEED_DICT return, so the input pointer gives the count */
+  *consumed = (int)(strm->next_in - stage_in);
+  stage_out_len = (size_t)(strm->next_out - stage_out);
+  if (rc == Z_NEED_DICT || (rc != Z_OK && rc != Z_STREAM_END)) {
+    stage_out_len = 0;
+    ps->ended = 1;
+    return rc == Z_NEED_DICT ? Z_DATA_ERROR : rc;
+  }
+  *status |= abz_piece_status(ps);
+  if (stage_out_len > (size_t)dst_cap) {
+    stage_out_len = (size_t)dst_cap;
+    *status |= ABZ_PIECE_OVERFLOW;
+  }
+  return (int)stage_out_len;
+}
+
+/* Open a stream for piece by piece inflation, with the staged dictionary as its preset
+   dictionary. A raw stream takes it at once and a zlib stream when it sets FDICT. */
+int abz_zlib_pieces_open(int framing) {
+  abz_piece_stream_t *ps = NULL;
+  int handle;
+  int bits;
+  int rc;
+
+  bits = abz_window_bits(framing);
+  if (bits == 0) {
+    return Z_STREAM_ERROR;
+  }
+  for (handle = 0; handle < ABZ_PIECE_STREAMS; handle++) {
+    if (!piece_streams[handle].open) {
+      ps = &piece_streams[handle];
+      break;
+    }
+  }
+  if (ps == NULL) {
+    return Z_MEM_ERROR;
+  }
+  memset(ps, 0, sizeof(*ps));
+  rc = inflateInit2(&ps->strm, bits);
+  if (rc != Z_OK) {
+    return rc;
+  }
+  if (bits < 0 && stage_dict_len != 0) {
+    rc = inflateSetDictionary(&ps->strm, stage_dict, (uInt)stage_dict_len);
+    if (rc != Z_OK) {
+      inflateEnd(&ps->strm);
+      return rc;
+    }
+  }
+
+  /* A raw stream has no header, so its start counts as the end of one */
+  ps->boundary = bits < 0;
+  ps->open = 1;
+  return handle;
+}
+
+int abz_zlib_pieces_feed(int handle, int dst_cap, int *consumed, int *status) {
+  *consumed = 0;
+  *status = 0;
+  if (handle < 0 || handle >= ABZ_PIECE_STREAMS || !piece_streams[handle].open) {
+    return Z_STREAM_ERROR;
+  }
+  return abz_piece_feed(&piece_streams[handle], dst_cap, consumed, status);
+}
+
+void abz_zlib_pieces_close(int handle) {
+  if (handle < 0 || handle >= ABZ_PIECE_STREAMS || !piece_streams[handle].open) {
+    return;
+  }
+  inflateEnd(&piece_streams[handle].strm);
+  piece_streams[handle].open = 0;
+}
+
+/* Inflate the staged input as raw deflate data that continues after a block end, with the
+   staged dictionary as the history and bit_count leftover bits ahead of the first byte. The
+   stream end is the end of the final block; a trailer after it is left to the caller. */
+int abz_zlib_context_inflate(int bit_count, int bits, int dst_cap, int *consumed, int *status) {
+  abz_piece_stream_t ps;
+  int rc;
+
+  *consumed = 0;
+  *status = 0;
+  if (bit_count < 0 || bit_count > 7 || bits < 0 || bits >= (1 << bit_count)) {
+    return Z_STREAM_ERROR;
+  }
+  memset(&ps, 0, sizeof(ps));
+  rc = inflateInit2(&ps.strm, -15);
+  if (rc != Z_OK) {
+    return rc;
+  }
+  if (stage_dict_len != 0) {
+    rc = inflateSetDictionary(&ps.strm, stage_dict, (uInt)stage_dict_len);
+    if (rc != Z_OK) {
+      inflateEnd(&ps.strm);
+      return rc;
+    }
+  }
+  if (bit_count != 0) {
+    rc = inflatePrime(&ps.strm, bit_count, bits);
+    if (rc != Z_OK) {
+      inflateEnd(&ps.strm);
+      return rc;
+    }
+  }
+  ps.boundary = 1;
+  ps.bit_count = bit_count;
+  ps.bits = bits;
+  rc = abz_piece_feed(&ps, dst_cap, consumed, status);
+  inflateEnd(&ps.strm);
+  return rc;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -83,6 +83,54 @@ package abz_zlib_dpi_pkg;
   import "DPI-C" function int abz_zlib_stage_crc32();
   import "DPI-C" function int abz_zlib_stage_adler32();
 
+  // Sync flushes at staged input offsets; after the deflate each point reads back as the output
+  // offset just after its flush
+  import "DPI-C" function void abz_zlib_points_clear();
+  import "DPI-C" function int abz_zlib_points_put(input int point);
+  import "DPI-C" function int abz_zlib_points_get(input int index);
+  import "DPI-C" function int abz_zlib_stage_deflate_sync(
+    input int framing,
+    input int level
+  );
+
+  // Piece by piece inflation. The feeds return the bytes produced or a negative zlib code, and
+  // a status word laid out as ZlibPiece* below.
+  import "DPI-C" function int abz_zlib_pieces_open(input int framing);
+  import "DPI-C" function int abz_zlib_pieces_feed(
+    input  int handle,
+    input  int dst_cap,
+    output int consumed,
+    output int status
+  );
+  import "DPI-C" function void abz_zlib_pieces_close(input int handle);
+  import "DPI-C" function int abz_zlib_context_inflate(
+    input  int bit_count,
+    input  int bits,
+    input  int dst_cap,
+    output int consumed,
+    output int status
+  );
+
+  localparam int ZlibPieceEnded = 32'h1;
+  localparam int ZlibPieceBoundary = 32'h2;
+  localparam int ZlibPieceOverflow = 32'h4;
+  localparam int ZlibPieceNeedDict = 32'h8;
+  localparam int ZlibPieceCountShift = 4;
+  localparam int ZlibPieceBitsShift = 8;
+
+  // Outcome of one piece
+  typedef struct {
+    int rc;
+    int produced;
+    int consumed;
+    bit ended;
+    bit boundary;
+    bit overflow;
+    bit need_dict;
+    int bit_count;
+    int bits;
+  } zlib_piece_t;
+
   // This version of the simulator cannot pass a dynamic array or queue to an open array
   // argument. The wrappers below move the bytes through the C side 8 at a time instead, with
   // no size limit, and class code should call them.
@@ -173,5 +221,92 @@ package abz_zlib_dpi_pkg;
     zlib_stage_in(src);
     return int'(abz_zlib_stage_adler32());
   endfunction
+
+  // Compress src behind dict with a sync flush after each input offset in points; ends gets the
+  // output offset just after each flush
+  function automatic int deflate_sync(input int framing, input int level, input byte unsigned src[],
+                                      input int unsigned points[], output byte unsigned dst[],
+                                      output int unsigned ends[], input byte unsigned dict[] = {});
+    int produced;
+    zlib_stage_in(src);
+    zlib_stage_dict(dict);
+    abz_zlib_points_clear();
+    foreach (points[i]) void'(abz_zlib_points_put(int'(points[i])));
+    produced = abz_zlib_stage_deflate_sync(framing, level);
+    abz_zlib_dict_clear();
+    zlib_stage_out((produced > 0) ? produced : 0, dst);
+    ends = new[points.size()];
+    foreach (ends[i]) ends[i] = abz_zlib_points_get(i);
+    return produced;
+  endfunction
+
+  // Unpack the status word of a piece
+  function automatic zlib_piece_t piece_result(int rc, int consumed, int status);
+    zlib_piece_t result;
+    result.rc        = rc;
+    result.produced  = (rc > 0) ? rc : 0;
+    result.consumed  = consumed;
+    result.ended     = (status & ZlibPieceEnded) != 0;
+    result.boundary  = (status & ZlibPieceBoundary) != 0;
+    result.overflow  = (status & ZlibPieceOverflow) != 0;
+    result.need_dict = (status & ZlibPieceNeedDict) != 0;
+    result.bit_count = (status >> ZlibPieceCountShift) & 7;
+    result.bits      = (status >> ZlibPieceBitsShift) & 8'h7f;
+    return result;
+  endfunction
+
+  // Inflate src as raw data that follows a block end, with history as the window and bit_count
+  // leftover bits ahead of it; the result ends at the end of the final block
+  function automatic zlib_piece_t inflate_from_context(input byte unsigned history[],
+                                                       input int bit_count, input int bits,
+                                                       input byte unsigned src[], input int dst_cap,
+                                                       output byte unsigned dst[]);
+    int rc;
+    int consumed;
+    int status;
+    zlib_stage_in(src);
+    zlib_stage_dict(history);
+    rc = abz_zlib_context_inflate(bit_count, bits, dst_cap, consumed, status);
+    abz_zlib_dict_clear();
+    zlib_stage_out((rc > 0) ? rc : 0, dst);
+    return piece_result(rc, consumed, status);
+  endfunction
+
+  // One zlib stream inflated piece by piece
+  class abz_zlib_pieces;
+    int handle;
+    int framing;
+    byte unsigned dict[];
+    longint unsigned produced_total = 0;
+
+    function new(input int framing, input byte unsigned dict[]);
+      this.framing = framing;
+      this.dict    = dict;
+      zlib_stage_dict(dict);
+      handle = abz_zlib_pieces_open(framing);
+      abz_zlib_dict_clear();
+      if (handle < 0) $error("abz_zlib_pieces: open returned %0d", handle);
+    endfunction
+
+    // Feed the next piece; dst gets the bytes it produced
+    function zlib_piece_t feed(input byte unsigned piece[], input int dst_cap,
+                               output byte unsigned dst[]);
+      int rc;
+      int consumed;
+      int status;
+      zlib_stage_in(piece);
+      zlib_stage_dict(dict);
+      rc = abz_zlib_pieces_feed(handle, dst_cap, consumed, status);
+      abz_zlib_dict_clear();
+      zlib_stage_out((rc > 0) ? rc : 0, dst);
+      produced_total += longint'(dst.size());
+      return piece_result(rc, consumed, status);
+    endfunction
+
+    function void close();
+      if (handle >= 0) abz_zlib_pieces_close(handle);
+      handle = -1;
+    endfunction
+  endclass
 
 endpackage

@@ -15,16 +15,25 @@ class abz_checksum;
   endfunction
 
   static function int unsigned crc32(input byte unsigned data[]);
-    int unsigned c = 32'hffffffff;
+    return crc32_update(0, data);
+  endfunction
+
+  // Continue a CRC-32 from an earlier value, as zlib's crc32(crc, buf, len)
+  static function int unsigned crc32_update(input int unsigned seed, input byte unsigned data[]);
+    int unsigned c = ~seed;
     if (!table_ready) build_table();
     foreach (data[i]) c = crc_table[8'(c)^data[i]] ^ (c >> 8);
     return ~c;
   endfunction
 
-  // Reduce every 4,096 bytes, well inside the 5,552-byte bound that keeps the sums in 32 bits
   static function int unsigned adler32(input byte unsigned data[]);
-    int unsigned a = 1;
-    int unsigned b = 0;
+    return adler32_update(1, data);
+  endfunction
+
+  // Reduce every 4,096 bytes, well inside the 5,552-byte bound that keeps the sums in 32 bits
+  static function int unsigned adler32_update(input int unsigned seed, input byte unsigned data[]);
+    int unsigned a = seed & 32'hffff;
+    int unsigned b = seed >> 16;
     foreach (data[i]) begin
       a += 32'(data[i]);
       b += a;

@@ -37,6 +37,13 @@ class abz_deflate_model;
   // Block events over every job since construction, for coverage
   int unsigned events[string];
 
+  // Stream settings of the job being encoded; compress() and encode() alone leave them clear
+  protected bit stream_cont = 0;
+  protected bit stream_more = 0;
+  protected int unsigned seed_crc32 = 0;
+  protected int unsigned seed_adler32 = 1;
+  protected longint unsigned seed_total = 0;
+
   function new();
     lz     = new();
     tree   = new();
@@ -48,12 +55,32 @@ class abz_deflate_model;
                          input byte unsigned dict[] = {});
     if (dict.size() > CompDictMax)
       $error("abz_deflate_model: dictionary of %0d bytes is over %0d", dict.size(), CompDictMax);
-    if (dict.size() != 0 && framing == int'(FrameGzip))
+    if (dict.size() != 0 && framing == int'(FrameGzip) && !stream_cont)
       $error("abz_deflate_model: gzip framing with a dictionary");
     toks.delete();
     block_ends.delete();
     lz.run(data, toks, block_ends, dict);
     encode(data, toks, block_ends, framing, out, dict);
+  endfunction
+
+  // Compress one job of a stream. A cont job is primed with history and writes no header, a more
+  // job ends with a sync flush instead of BFINAL and the trailer, and the trailer of the last job
+  // covers the whole stream through the seeds.
+  function void compress_stream(input byte unsigned data[], input int framing,
+                                ref byte unsigned out[$], input byte unsigned history[],
+                                input bit cont, input bit more, input int unsigned crc32_seed,
+                                input int unsigned adler32_seed, input longint unsigned total_seed);
+    stream_cont  = cont;
+    stream_more  = more;
+    seed_crc32   = crc32_seed;
+    seed_adler32 = adler32_seed;
+    seed_total   = total_seed;
+    compress(data, framing, out, history);
+    stream_cont  = 0;
+    stream_more  = 0;
+    seed_crc32   = 0;
+    seed_adler32 = 1;
+    seed_total   = 0;
   endfunction
 
   protected function void note(string name);
@@ -84,22 +111,9 @@ class abz_deflate_model;
     return 8 * len + 40 * pieces - 5 + ((13 - pos) % 8);
   endfunction
 
-  // Encode given tokens and block ends into a framed stream
-  function void encode(input byte unsigned data[], input abz_lz_tok_t tokens[$],
-                       input int unsigned ends[$], input int framing, ref byte unsigned out[$],
-                       input byte unsigned dict[] = {});
-    int unsigned tok_index = 0;
-    int unsigned start = 0;
-    int unsigned cuts          [$];
-
-    writer.clear();
-    blocks.delete();
-    crc32   = abz_checksum::crc32(data);
-    adler32 = abz_checksum::adler32(data);
-    dict_adler32 = abz_checksum::adler32(dict);
-
-    // Write the framing header, with FDICT and DICTID for a dictionary
-    if (framing == int'(FrameZlib) && dict.size() != 0) begin
+  // Framing header of a job
+  protected function void write_header(input int framing, input bit has_dict);
+    if (framing == int'(FrameZlib) && has_dict) begin
       writer.put_byte(8'h68);
       writer.put_byte(8'h24);
       for (int k = 3; k >= 0; k--) writer.put_byte(8'(dict_adler32 >> (8 * k)));
@@ -110,6 +124,25 @@ class abz_deflate_model;
       byte unsigned gzip_header[10] = '{8'h1f, 8'h8b, 8'h08, 0, 0, 0, 0, 0, 8'h04, 8'hff};
       foreach (gzip_header[i]) writer.put_byte(gzip_header[i]);
     end
+  endfunction
+
+  // Encode given tokens and block ends into a framed stream
+  function void encode(input byte unsigned data[], input abz_lz_tok_t tokens[$],
+                       input int unsigned ends[$], input int framing, ref byte unsigned out[$],
+                       input byte unsigned dict[] = {});
+    int unsigned tok_index = 0;
+    int unsigned start = 0;
+    int unsigned cuts          [$];
+
+    writer.clear();
+    blocks.delete();
+    crc32   = abz_checksum::crc32_update(seed_crc32, data);
+    adler32 = abz_checksum::adler32_update(seed_adler32, data);
+    dict_adler32 = abz_checksum::adler32(dict);
+
+    // Write the framing header, with FDICT and DICTID for a dictionary. A cont job has none,
+    // because the first job of its stream wrote it.
+    if (!stream_cont) write_header(framing, dict.size() != 0);
 
     // An empty job or a missing last cut still makes one final block
     cuts = ends;
@@ -121,8 +154,18 @@ class abz_deflate_model;
         block_toks.push_back(tokens[tok_index]);
         tok_index++;
       end
-      encode_block(data, start, cuts[b] - start, block_toks, b == cuts.size() - 1);
+      encode_block(data, start, cuts[b] - start, block_toks, b == cuts.size() - 1 && !stream_more);
       start = cuts[b];
+    end
+
+    // End a more job with an empty stored block and no trailer
+    if (stream_more) begin
+      writer.put(0, 3);
+      writer.align();
+      writer.put(64'hffff_0000, 32);
+      note("sync flush");
+      out = writer.bytes;
+      return;
     end
     writer.align();
 
@@ -131,7 +174,7 @@ class abz_deflate_model;
       for (int k = 3; k >= 0; k--) writer.put_byte(8'(adler32 >> (8 * k)));
     end else if (framing == int'(FrameGzip)) begin
       for (int k = 0; k < 4; k++) writer.put_byte(8'(crc32 >> (8 * k)));
-      for (int k = 0; k < 4; k++) writer.put_byte(8'(data.size() >> (8 * k)));
+      for (int k = 0; k < 4; k++) writer.put_byte(8'((seed_total + data.size()) >> (8 * k)));
     end
     out = writer.bytes;
   endfunction

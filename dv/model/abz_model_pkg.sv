@@ -2,6 +2,7 @@
 
 package abz_model_pkg;
   import abz_pkg::*;
+  import abz_zlib_dpi_pkg::*;
 
   // One token: a literal when len is 0, otherwise a match of len bytes back by distance
   typedef struct {
@@ -17,5 +18,6 @@ package abz_model_pkg;
   `include "abz_tree_model.svh"
   `include "abz_deflate_model.svh"
   `include "abz_stream_checker.svh"
+  `include "abz_stream_model.svh"
 
 endpackage

@@ -1,5 +1,6 @@
 -LDFLAGS -lz
 +incdir+dv/model
++incdir+dv/unit/model
 rtl/pkg/abz_pkg.sv
 dv/dpi/abz_zlib_dpi_pkg.sv
 dv/dpi/abz_zlib_dpi.c

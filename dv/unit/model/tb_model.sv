@@ -891,6 +891,8 @@ module tb_model;
     if (ratio > DictRatioTarget) fail("compression ratio target with dictionaries missed");
   endtask
 
+  `include "tb_model_stream.svh"
+
   initial begin
     abz_deflate_model  model;
     abz_stream_checker inspector;
@@ -926,6 +928,22 @@ module tb_model;
     run_random_dict(model, inspector, 40);
     check_dict_verdicts(inspector, 300);
     if (corpus != "") run_dict_corpus(model, inspector, corpus);
+
+    // Check streams across jobs
+    for (int framing = 0; framing < 3; framing++) begin
+      check_zlib_sync(framing, 1, 20000, 4096);
+      check_zlib_sync(framing, 6, 150000, 65536);
+    end
+    check_zlib_sync(ZlibFrameRaw, 6, 0, 4096);
+    check_leftover_bits(model, inspector);
+    check_ctx_checks();
+    check_stream_edges(model);
+    run_random_streams(model, 30);
+    if (corpus != "") begin
+      run_stream_corpus(model, corpus);
+      run_decompress_corpus(corpus, 4096);
+      run_decompress_corpus(corpus, 65536);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
