@@ -105,6 +105,63 @@ dictionary's Adler-32. A zlib stream with FDICT and no dictionary fails on its h
 dictionary is in force, a distance may reach back over the bytes produced plus the dictionary,
 and ``max_distance`` still applies. The dictionary is not part of the returned bytes.
 
+Streams across jobs
+~~~~~~~~~~~~~~~~~~~
+
+The model predicts every job of a stream from the job's own inputs and the context it loads,
+so a test can predict a job from a context that it planted as easily as from the previous job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Function
+   * - ``abz_ctx``
+     - A context: the state block as ``ctx_state_t`` and the history bytes. ``seal()`` fills
+       ``hist_len``, ``hist_adler32`` and the block CRC. ``to_area()`` and ``from_area()``
+       convert to and from the 32,832 bytes of a buffer. ``load_check()`` applies the state
+       block checks of a cont job, and ``diff()`` names the first field or history byte that
+       differs from another context
+   * - ``abz_stream_job``
+     - One job: its descriptor fields (cont, more, ``stream_seq``, source, the first job's
+       dictionary, ``dst_len``, the context it loads) and what the engine must give (error code,
+       output, record counts and running checksums, the history in force, the context it saves)
+   * - ``abz_stream_model``
+     - The running state of one stream. ``next()`` predicts the next job and advances when the
+       job succeeds, so a failed job can be given again. ``predict()`` predicts a job from any
+       context without advancing
+
+A cont job whose state block fails a check is predicted as CTX without entering a datapath, and
+one whose history does not give ``hist_adler32`` as CTX in the datapath.
+
+A compress job comes from ``abz_deflate_model.compress_stream()``. A cont job is primed with the
+history exactly as a dictionary and writes no header. A more job clears BFINAL on its last block
+and follows it with an empty stored block (three zero bits, the fill bits and ``00 00 FF FF``),
+with no trailer. The job without more sets BFINAL and writes the trailer over the whole stream
+from the seeds: the running Adler-32 for zlib, and the running CRC-32 and the total length
+modulo 2\ :sup:`32` for gzip. An empty more job gives an empty fixed block with BFINAL clear and
+then the empty stored block (``02 00 00 00 FF FF`` in raw framing). The saved history is the last
+``hist_len'`` bytes of the history and the source, where ``hist_len'`` is the lesser of
+``hist_len + src_len`` and ``min(16384, 16376 + k)``, and ``k`` is the byte count of the job's
+last group (0 for an empty job, 8 for a full group).
+
+zlib is the reference for a decompress job. The first job of a stream is inflated by
+``abz_zlib_pieces`` in its framing and with its dictionary, and a cont job by
+``inflate_from_context`` with its history and leftover bits. The model then checks the trailer of
+a cont job that meets BFINAL against the running checksums (CHECKSUM, and ISIZE against the total
+length for gzip). Both calls stop after every block with ``Z_BLOCK``. A more job succeeds when
+its input is used up just after a block end or the framing header (bit 7 of ``data_type``). The
+leftover bits are then the low three bits of ``data_type``, taken from the top of the job's last
+byte. A more job that meets BFINAL saves a context marked ended, with no leftover bits. Any other
+end of the input is TRUNCATED, and data that zlib rejects is predicted as an error without a
+named code. The saved history is the last ``min(32768, in_force + bytes_produced)`` bytes of the
+history in force and the output. The history in force is the loaded history of a cont job, and
+the dictionary of a first job only in raw framing or when a zlib header sets FDICT.
+
+A more job with empty input completes at once. A cont job then keeps the leftover bits it loaded,
+and a raw first job saves none. A zlib or gzip first job with empty input is TRUNCATED.
+
 zlib bridge
 ~~~~~~~~~~~
 
@@ -137,6 +194,16 @@ and inflate. Link with ``-LDFLAGS -lz`` and put the C file on the simulator's co
    * - ``deflate_bytes_dict``, ``inflate_bytes_dict``
      - The same on dynamic arrays, with the dictionary as an argument. An empty
        dictionary calls ``deflate_bytes`` or ``inflate_bytes``
+   * - ``deflate_sync``
+     - Deflates behind an optional dictionary with ``Z_SYNC_FLUSH`` after each given input
+       offset and ``Z_FINISH`` at the end, and returns the output offset just after each flush
+   * - ``abz_zlib_pieces``
+     - One ``z_stream`` in a framing, with an optional preset dictionary, fed piece by piece
+       with ``feed()``. Up to 16 can be open at once, and ``close()`` frees one
+   * - ``inflate_from_context``
+     - Raw inflate that starts just after a block end, with the given history as its window and
+       0 to 7 leftover bits ahead of the first byte (``inflatePrime``). It stops at the end of the
+       final block and leaves the trailer to the caller
 
 Framing 0 is raw deflate, 1 zlib and 2 gzip. The simulator cannot pass a dynamic array or queue
 to a DPI open array, so call the imported functions only with fixed-size arrays. Class code
@@ -326,6 +393,57 @@ The weakest files are ``syn_runs_64k`` (1.426) and ``syn_short_match_64k`` (1.20
 of the jobs and corpus without dictionaries is the same line for line as at 935b742, apart
 from the lines that the dictionary cases add. The whole run takes about 28 s.
 
+Streams run last, so every line before them stays as it was. The testbench first checks the
+zlib bridge on streams with sync flushes. Each of them must inflate whole, and piece by piece
+at its flushes, where every piece but the last must end on a block boundary with no leftover
+bits. It then compresses 30,000 bytes with the block cut lowered to 40 matches and cuts the
+stream after every block end that falls inside a byte. Each piece must report the leftover bits
+of its last byte, and a restart from the history and those bits with ``inflate_from_context``
+must give the rest of the file. The state block checks must reject a context with any one of
+11 fields spoilt, and a compress context with leftover bits. Empty more jobs must give exactly
+the bytes given above in each framing.
+
+30 random compress streams of 1 to 7 jobs follow, in the three framings and half of them with a
+dictionary. Nine of them fill the window in their first job, and their second job leaves each
+value of ``k`` from 0 to 8. For every job the testbench checks the token limits with the history
+as the dictionary, a saved history equal to the tail of the stream so far, the ``seq``, total
+length and CRC of the state block, and the empty stored block at the end of a more job. Each
+job's output also goes through the decompress model as a stream job of its own, which must give
+back the source and the same running checksums. zlib must then inflate the whole stream.
+
+The acceptance figure is taken on the whole corpus files. Each file is compressed as one stream
+of 4 KiB jobs, in raw, zlib and gzip framing in turn, and zlib level 1 compresses the same file
+with ``Z_SYNC_FLUSH`` at the same points. zlib must inflate every model stream whole, and the test
+fails if the model's total over zlib's exceeds 1.10. Each file is then compressed by zlib level 6
+with sync flushes every 4 KiB and every 64 KiB, split at the flushes, and run through the
+decompress model, which must give back the file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Check
+     - Result
+     - Target
+   * - Model against zlib level 1 with sync flushes, 27 files as streams of 4 KiB jobs
+     - 1.0298 (883,726 against 858,172 bytes)
+     - At most 1.10
+   * - Worst file
+     - ``syn_runs_64k`` at 1.496
+     - Reported
+   * - Model streams inflated whole by zlib
+     - 27 corpus files, 30 random streams
+     - Every stream
+   * - zlib level 6 streams through the decompress model
+     - 27 files in 407 jobs (4 KiB), 37 jobs (64 KiB)
+     - Every file
+   * - Block ends inside a byte, followed through the leftover bits
+     - 25 of 32 cuts
+     - At least one
+
+The next weakest file is ``syn_short_match_64k`` at 1.221. Both are also the weakest with
+dictionaries.
+
 Limits
 ~~~~~~
 
@@ -460,12 +578,25 @@ specification that it can see:
    * - Writes
      - A strobed byte outside every buffer the test allows, or inside a buffer
        of another write client (compressor output in a decompress destination
-       or in a CQ, for example). This ends the test at once
+       or in a CQ, for example), or inside a guard region. This ends the test at once
+   * - Context saves
+     - A history burst whose AW comes after the state block's, a state block AW while
+       a history burst of the same context waits for its B response, or a record AW
+       to the job's CQ while the state block waits for its B response
 
 A test allows the destination bytes of each job it submits, up to the
 descriptor's ``dst_len`` (for an SG destination, the entries up to that
 length), and the CQ ring of each queue. A job's destination is allowed from
 submission until its record has been read.
+
+The context buffer of a more job is a second destination for the same time
+(``allow_ctx()``). Its state block accepts only the record client (ID 2), and
+its history area only the context client of the job's direction (ID 3 for the
+compressor, 4 for the decompressor). The model counts the state block and
+history bytes of each save and keeps the lowest history address written. A
+cont job may read the state block and, through its direction's dictionary
+client, the history area of the buffer it loads. ``guard()`` names memory that
+no client may write, such as the bytes on both sides of a context buffer.
 
 A test can inject SLVERR or DECERR on the first read beat, or on the response
 of the first write burst, that touches a chosen address range. A write beat
@@ -540,6 +671,20 @@ checksums.
 
 At the end of every test that injects no ECC or parity error, the test reads
 the six ``ECC_COUNT`` registers, and each must read exactly 0.
+
+A job of a stream is checked against the prediction of the stream model,
+which the test gives with ``expect_stream()`` before it submits the job. The
+expected error code comes from the prediction unless the test sets it later.
+On success the record must carry the model's counts and running checksums, the
+output must equal the model's byte for byte, and for a more job the context
+buffer must hold exactly the predicted state block and history. The save must
+have written 64 state block bytes and exactly ``hist_len'`` history bytes, from
+``ctx_out_addr + 32832 - hist_len'`` on. After the last job of a compress
+stream whose first job it saw, the scoreboard joins the outputs, and zlib and
+the stream checker must take the whole stream. A failed stream job must have
+written no state block, a job failing CTX no output, and a job whose state
+block failed its checks nothing at all and a record with zero counts and
+checksums. A stream job without a prediction fails.
 
 A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs

@@ -251,7 +251,7 @@ package abz_zlib_dpi_pkg;
     result.overflow  = (status & ZlibPieceOverflow) != 0;
     result.need_dict = (status & ZlibPieceNeedDict) != 0;
     result.bit_count = (status >> ZlibPieceCountShift) & 7;
-    result.bits      = (status >> ZlibPieceBitsShift) & 8'h7f;
+    result.bits      = (status >> ZlibPieceBitsShift) & 32'h7f;
     return result;
   endfunction
 
@@ -277,7 +277,6 @@ package abz_zlib_dpi_pkg;
     int handle;
     int framing;
     byte unsigned dict[];
-    longint unsigned produced_total = 0;
 
     function new(input int framing, input byte unsigned dict[]);
       this.framing = framing;
@@ -299,7 +298,6 @@ package abz_zlib_dpi_pkg;
       rc = abz_zlib_pieces_feed(handle, dst_cap, consumed, status);
       abz_zlib_dict_clear();
       zlib_stage_out((rc > 0) ? rc : 0, dst);
-      produced_total += longint'(dst.size());
       return piece_result(rc, consumed, status);
     endfunction
 

@@ -174,7 +174,7 @@ class abz_deflate_model;
       for (int k = 3; k >= 0; k--) writer.put_byte(8'(adler32 >> (8 * k)));
     end else if (framing == int'(FrameGzip)) begin
       for (int k = 0; k < 4; k++) writer.put_byte(8'(crc32 >> (8 * k)));
-      for (int k = 0; k < 4; k++) writer.put_byte(8'((seed_total + data.size()) >> (8 * k)));
+      for (int k = 0; k < 4; k++) writer.put_byte(8'((seed_total + longint'(data.size())) >> (8 * k)));
     end
     out = writer.bytes;
   endfunction

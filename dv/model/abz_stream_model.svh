@@ -154,6 +154,9 @@ endclass
 // One job of a stream, as the descriptor gives it and as the engine must complete it
 class abz_stream_job;
 
+  // Stream the job belongs to, numbered from 1 over the run
+  int unsigned stream_id;
+
   // Descriptor side
   opcode_e opcode;
   framing_e framing;
@@ -202,6 +205,10 @@ class abz_stream_model;
   framing_e framing;
   abz_deflate_model deflate;
 
+  // Number of the current stream, and the last number given out
+  int unsigned stream_id;
+  static int unsigned streams_started = 0;
+
   // Context after the last successful job, null before the first
   abz_ctx ctx;
   int unsigned next_seq;
@@ -225,6 +232,8 @@ class abz_stream_model;
 
   // Begin a new stream; dict is the preset dictionary of its first job
   function void start(input byte unsigned dict[] = {});
+    streams_started++;
+    stream_id = streams_started;
     this.dict = dict;
     ctx       = null;
     next_seq  = 0;
@@ -256,6 +265,7 @@ class abz_stream_model;
                                   input int unsigned dst_cap = DefaultCap);
     abz_stream_job job = new();
     string         reason;
+    job.stream_id       = stream_id;
     job.opcode          = opcode;
     job.framing         = framing;
     job.cont            = ctx_in != null;

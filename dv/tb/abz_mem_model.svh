@@ -15,6 +15,8 @@ class abz_mem_model;
     int unsigned     len;
     int unsigned     beat;
     bit [1:0]        resp;
+    int              ctx_owner;
+    int              ctx_part;
   } wr_burst_t;
 
   typedef struct {
@@ -27,6 +29,8 @@ class abz_mem_model;
     bit [AxiIdW-1:0] id;
     bit [1:0]        resp;
     longint unsigned due;
+    int              ctx_owner;
+    int              ctx_part;
   } wr_resp_t;
 
   typedef struct {
@@ -35,7 +39,28 @@ class abz_mem_model;
     int              owner;
     int              client;
     string           what;
+    int              part;
   } region_t;
+
+  // Parts of a context buffer, and the client of a guard region
+  localparam int PartBuffer = 0;
+  localparam int PartState = 1;
+  localparam int PartHistory = 2;
+  localparam int GuardClient = -1;
+  localparam int GuardOwner = -1000;
+
+  // Save of one more job into its context buffer
+  typedef struct {
+    int              qid;
+    longint unsigned addr;
+    string           what;
+    int unsigned     history_open;
+    longint unsigned history_bytes;
+    longint unsigned history_low;
+    bit              state_open;
+    bit              state_done;
+    longint unsigned state_bytes;
+  } ctx_save_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -83,6 +108,9 @@ class abz_mem_model;
   int last_readable;
   region_t watched[$];
   longint unsigned write_cycle[longint unsigned];
+
+  // Context saves by job
+  ctx_save_t saves[int];
 
   // Error injection
   inject_t injects[$];
@@ -185,7 +213,64 @@ class abz_mem_model;
     region.owner = owner;
     region.client = client;
     region.what = what;
+    region.part = PartBuffer;
     regions.push_back(region);
+  endfunction
+
+  // The context buffer of a more job, a second destination: the state block for the record
+  // client and the history area for the context client of the job's direction
+  function void allow_ctx(int owner, int qid, longint unsigned addr, opcode_e opcode, string what);
+    region_t   region;
+    ctx_save_t save;
+    region.owner = owner;
+    region.what = {what, " state block"};
+    region.lo = addr;
+    region.hi = addr + CtxStateBytes;
+    region.client = WrIdRecord;
+    region.part = PartState;
+    regions.push_back(region);
+    region.what = {what, " history area"};
+    region.lo = addr + CtxStateBytes;
+    region.hi = addr + CtxBytes;
+    region.client = (opcode == OpDecompress) ? WrIdDecompCtx : WrIdCompCtx;
+    region.part = PartHistory;
+    regions.push_back(region);
+    save.qid = qid;
+    save.addr = addr;
+    save.what = what;
+    save.history_open = 0;
+    save.history_bytes = 0;
+    save.history_low = addr + CtxBytes;
+    save.state_open = 0;
+    save.state_done = 0;
+    save.state_bytes = 0;
+    saves[owner] = save;
+  endfunction
+
+  // Memory that no client may write, named in the failure
+  function void guard(longint unsigned lo, longint unsigned len, string what);
+    region_t region;
+    if (len == 0) return;
+    region.lo = lo;
+    region.hi = lo + len;
+    region.owner = GuardOwner;
+    region.client = GuardClient;
+    region.what = what;
+    region.part = PartBuffer;
+    regions.push_back(region);
+  endfunction
+
+  function longint unsigned ctx_history_bytes(int owner);
+    return saves.exists(owner) ? saves[owner].history_bytes : 0;
+  endfunction
+
+  function longint unsigned ctx_state_bytes(int owner);
+    return saves.exists(owner) ? saves[owner].state_bytes : 0;
+  endfunction
+
+  // Lowest history address written, the end of the buffer when none was
+  function longint unsigned ctx_history_low(int owner);
+    return saves.exists(owner) ? saves[owner].history_low : 0;
   endfunction
 
   // Buffers the engine may read; kept to the end because walks may read ahead
@@ -287,6 +372,13 @@ class abz_mem_model;
     end
   endfunction
 
+  function string guard_name(longint unsigned addr);
+    foreach (regions[i]) begin
+      if (regions[i].client == GuardClient && addr >= regions[i].lo && addr < regions[i].hi) return regions[i].what;
+    end
+    return "";
+  endfunction
+
   // Name the buffer that used to hold an address, for a failure report
   function string former_owner(longint unsigned addr);
     foreach (retired[i]) begin
@@ -302,22 +394,92 @@ class abz_mem_model;
     watched.push_back(region);
   endfunction
 
-  // 0 outside every region, 1 inside one of this client, 2 inside another client's only.
-  // Bytes that land in a region are counted for its owner.
+  // 0 outside every region, 1 inside one of this client, 2 inside another client's only, 3 in
+  // a guard region. Bytes that land in a buffer are counted for its owner, and bytes in a
+  // context buffer for the owner's save.
   function int allowed_for(longint unsigned addr, int client);
     int verdict;
     verdict = 0;
     foreach (regions[i]) begin
       if (addr >= regions[i].lo && addr < regions[i].hi) begin
+        if (regions[i].client == GuardClient) return 3;
         if (regions[i].client == client) begin
-          if (owner_bytes.exists(regions[i].owner)) owner_bytes[regions[i].owner]++;
-          else owner_bytes[regions[i].owner] = 1;
+          count_byte(regions[i], addr);
           return 1;
         end
         verdict = 2;
       end
     end
     return verdict;
+  endfunction
+
+  function void count_byte(region_t region, longint unsigned addr);
+    if (region.part == PartState) begin
+      saves[region.owner].state_bytes++;
+    end else if (region.part == PartHistory) begin
+      saves[region.owner].history_bytes++;
+      if (addr < saves[region.owner].history_low) saves[region.owner].history_low = addr;
+    end else if (owner_bytes.exists(region.owner)) begin
+      owner_bytes[region.owner]++;
+    end else begin
+      owner_bytes[region.owner] = 1;
+    end
+  endfunction
+
+  // Context part and owner of a write burst, PartBuffer when it is not a save
+  function void ctx_target(bit [AxiIdW-1:0] id, longint unsigned addr, output int owner,
+                           output int part);
+    owner = 0;
+    part  = PartBuffer;
+    foreach (regions[i]) begin
+      if (regions[i].part != PartBuffer && regions[i].client == id && addr >= regions[i].lo &&
+          addr < regions[i].hi) begin
+        owner = regions[i].owner;
+        part  = regions[i].part;
+        return;
+      end
+    end
+  endfunction
+
+  // Order of a save: every history burst answered before the state block, and the state block
+  // answered before the next record of the queue
+  function void check_save_order(bit [AxiIdW-1:0] id, longint unsigned addr, int owner, int part);
+    if (part == PartHistory) begin
+      if (saves[owner].state_open || saves[owner].state_done) begin
+        rule_error($sformatf("history write at 0x%0h after the state block of %s", addr,
+                             saves[owner].what));
+      end
+      saves[owner].history_open++;
+    end else if (part == PartState) begin
+      if (saves[owner].history_open != 0) begin
+        rule_error($sformatf("state block of %s written while %0d history bursts await their response",
+                             saves[owner].what, saves[owner].history_open));
+      end
+      saves[owner].state_open = 1;
+    end else if (id == WrIdRecord) begin
+      foreach (saves[o]) begin
+        if (saves[o].state_open && addr_in_cq(addr, saves[o].qid)) begin
+          rule_error($sformatf("record written at 0x%0h before the response to the state block of %s",
+                               addr, saves[o].what));
+        end
+      end
+    end
+  endfunction
+
+  function bit addr_in_cq(longint unsigned addr, int qid);
+    foreach (regions[i]) begin
+      if (regions[i].owner == -1 - qid && addr >= regions[i].lo && addr < regions[i].hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Close the save bookkeeping of a burst once its response is taken
+  function void save_response(int owner, int part);
+    if (part == PartHistory && saves[owner].history_open != 0) saves[owner].history_open--;
+    if (part == PartState) begin
+      saves[owner].state_open = 0;
+      saves[owner].state_done = 1;
+    end
   endfunction
 
   function longint unsigned bytes_of(int owner);
@@ -399,6 +561,10 @@ class abz_mem_model;
     b_busy = 0;
     reads_in_flight = 0;
     dict_open = -1;
+    foreach (saves[o]) begin
+      saves[o].history_open = 0;
+      saves[o].state_open = 0;
+    end
     vif.rvalid = 0;
     vif.bvalid = 0;
     vif.arready = 0;
@@ -481,6 +647,8 @@ class abz_mem_model;
     id = wr_id_e'(vif.awid);
     if (id.name() == "") rule_error($sformatf("AW ID %0d is not a write client ID", vif.awid));
     check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+    ctx_target(burst.id, burst.addr & ~64'h1f, burst.ctx_owner, burst.ctx_part);
+    check_save_order(burst.id, burst.addr & ~64'h1f, burst.ctx_owner, burst.ctx_part);
     aw_q.push_back(burst);
     while (w_early.size() != 0 && aw_q.size() != 0) begin
       apply_w(w_early.pop_front());
@@ -513,6 +681,8 @@ class abz_mem_model;
                                  base + i, aw_q[0].id, now(), former_owner(base + i)));
           2: abz_fatal($sformatf("write ID %0d at 0x%0h lands in a buffer of another client (cycle %0d)",
                                  aw_q[0].id, base + i, now()));
+          3: abz_fatal($sformatf("write ID %0d at 0x%0h lands in guard memory %s (cycle %0d)",
+                                 aw_q[0].id, base + i, guard_name(base + i), now()));
           default: ;
         endcase
         if (!any) lo = base + i;
@@ -541,6 +711,8 @@ class abz_mem_model;
       response.id = aw_q[0].id;
       response.resp = aw_q[0].resp;
       response.due = now() + latency;
+      response.ctx_owner = aw_q[0].ctx_owner;
+      response.ctx_part = aw_q[0].ctx_part;
       b_q[response.id].push_back(response);
       void'(aw_q.pop_front());
     end else begin
@@ -599,6 +771,7 @@ class abz_mem_model;
       return;
     end
     if (vif.bresp != RespOkay) failed_resp_cycle.push_back(now());
+    if (b_q[b_id][0].ctx_part != PartBuffer) save_response(b_q[b_id][0].ctx_owner, b_q[b_id][0].ctx_part);
     void'(b_q[b_id].pop_front());
     b_busy = 0;
   endfunction

@@ -22,9 +22,25 @@ class abz_scoreboard;
   int unsigned dict_inflated = 0;
   int unsigned dict_model_compared = 0;
 
+  // Stream jobs
+  int unsigned stream_jobs = 0;
+  int unsigned ctx_checked = 0;
+  int unsigned streams_inflated = 0;
+
 `ifndef ABZ_TB_NO_MODEL
   abz_model_pkg::abz_deflate_model model;
   abz_model_pkg::abz_stream_checker stream_check;
+
+  // Predictions of stream jobs not yet completed, and the compress streams seen from their
+  // first job, by stream number
+  typedef struct {
+    abz_job job;
+    abz_model_pkg::abz_stream_job step;
+  } stream_entry_t;
+  stream_entry_t stream_pending[$];
+  byte_q_t stream_out[int unsigned];
+  byte_q_t stream_src[int unsigned];
+  bytes_t stream_dict[int unsigned];
 `endif
 
   function new(abz_mem_model mem);
@@ -37,6 +53,164 @@ class abz_scoreboard;
 
   function void expect_job(abz_job job);
     expected[job.uid] = job;
+    allow_stream(job);
+  endfunction
+
+  // The context buffers of a job that runs: a more job writes its save, and a cont job reads its
+  // state block and history through the dictionary client of its direction
+  function void allow_stream(abz_job job);
+    longint unsigned ctx_in;
+    int id_mask;
+    if (job.expect_kind == abz_job::ExpectErr &&
+        (job.expect_err == ErrDescField || job.expect_err == ErrDescOpcode)) return;
+    if (job.desc.flags.more && job.desc.ctx_out_addr != 0) begin
+      mem.allow_ctx(job.uid, job.qid, job.desc.ctx_out_addr, job.opcode,
+                    $sformatf("the context of job %0d", job.uid));
+    end
+    if (job.desc.flags.cont && job.desc.load_addr != 0) begin
+      ctx_in = job.desc.load_addr;
+      if (job.opcode == OpDecompress) id_mask = 1 << RdIdDecDict;
+      else if (job.verify) id_mask = (1 << RdIdCompSrc) | (1 << RdIdDecDict);
+      else id_mask = 1 << RdIdCompSrc;
+      mem.allow_read(ctx_in, CtxStateBytes);
+      mem.allow_dict_read(ctx_in + CtxStateBytes, CtxHistBytes, id_mask,
+                          $sformatf("the history loaded by job %0d", job.uid));
+    end
+  endfunction
+
+`ifndef ABZ_TB_NO_MODEL
+  // Check a job of a stream against the model's prediction. Call it before the job is
+  // submitted. With set_expect the job's expected outcome is taken from the prediction, and
+  // a test that injects an error sets it afterwards.
+  function void expect_stream(abz_job job, abz_model_pkg::abz_stream_job step,
+                              bit set_expect = 1);
+    stream_entry_t entry;
+    entry.job  = job;
+    entry.step = step;
+    stream_pending.push_back(entry);
+    if (!set_expect) return;
+    if (step.err_any) begin
+      job.expect_kind = abz_job::ExpectAnyErr;
+    end else if (step.err != ErrNone) begin
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err  = step.err;
+    end else begin
+      job.expect_kind = abz_job::ExpectOk;
+    end
+  endfunction
+
+  // Take the prediction of a job, null for a job outside every stream
+  function abz_model_pkg::abz_stream_job take_step(abz_job job);
+    foreach (stream_pending[i]) begin
+      if (stream_pending[i].job == job) begin
+        abz_model_pkg::abz_stream_job step = stream_pending[i].step;
+        stream_pending.delete(i);
+        return step;
+      end
+    end
+    return null;
+  endfunction
+
+  // Record, output and saved context of a stream job that succeeded
+  function void check_stream_job(abz_job job, cqe_t cqe, abz_model_pkg::abz_stream_job step);
+    longint diff;
+    bytes_t expected_out;
+    if (step.err != ErrNone || step.err_any) return;
+    if (cqe.bytes_consumed != step.bytes_consumed) fail(job, $sformatf("bytes_consumed %0d, expected %0d", cqe.bytes_consumed, step.bytes_consumed));
+    if (cqe.bytes_produced != step.bytes_produced) fail(job, $sformatf("bytes_produced %0d, expected %0d", cqe.bytes_produced, step.bytes_produced));
+    if (cqe.crc32 != step.crc32) fail(job, $sformatf("running crc32 0x%08h, expected 0x%08h", cqe.crc32, step.crc32));
+    if (cqe.adler32 != step.adler32) fail(job, $sformatf("running adler32 0x%08h, expected 0x%08h", cqe.adler32, step.adler32));
+
+    // Output bytes
+    expected_out = step.out;
+    diff = abz_first_diff(job.out, expected_out);
+    if (diff >= 0) begin
+      string dir;
+      if ($value$plusargs("DUMP_DIR=%s", dir)) begin
+        write_file($sformatf("%s/job%0d_out.bin", dir, job.uid), job.out);
+        write_file($sformatf("%s/job%0d_model.bin", dir, job.uid), expected_out);
+      end
+      fail(job, $sformatf("%s differs from the model at byte %0d (engine %0d, model %0d bytes)",
+                          job.opcode == OpCompress ? "stream" : "output", diff, job.out.size(), expected_out.size()));
+    end
+    if (job.opcode == OpCompress) model_compared++;
+    else inflate_checked++;
+
+    if (step.saves()) check_saved_ctx(job, step);
+    if (job.opcode == OpCompress) add_to_stream(job, step);
+  endfunction
+
+  // Saved context in memory against the model
+  function void check_saved_ctx(abz_job job, abz_model_pkg::abz_stream_job step);
+    abz_model_pkg::abz_ctx seen;
+    bytes_t area;
+    string difference;
+    longint unsigned length;
+    longint unsigned start;
+    seen = new();
+    mem.read_bytes(job.desc.ctx_out_addr, CtxBytes, area);
+    seen.from_area(area);
+    difference = seen.diff(step.ctx_out);
+    if (difference != "") fail(job, {"saved context: ", difference});
+    length = step.ctx_out.history.size();
+    start = job.desc.ctx_out_addr + CtxBytes - length;
+    if (mem.ctx_state_bytes(job.uid) != CtxStateBytes) fail(job, $sformatf("%0d state block bytes written", mem.ctx_state_bytes(job.uid)));
+    if (mem.ctx_history_bytes(job.uid) != length) fail(job, $sformatf("%0d history bytes written, expected %0d", mem.ctx_history_bytes(job.uid), length));
+    if (length != 0 && mem.ctx_history_low(job.uid) != start) fail(job, $sformatf("history written from 0x%0h, expected 0x%0h", mem.ctx_history_low(job.uid), start));
+    ctx_checked++;
+  endfunction
+
+  // Join the jobs of a compress stream and inflate it whole after its last job
+  function void add_to_stream(abz_job job, abz_model_pkg::abz_stream_job step);
+    int unsigned id = step.stream_id;
+    bytes_t whole;
+    bytes_t source;
+    bytes_t inflated;
+    byte_q_t checked;
+    int rc;
+    int consumed;
+    longint diff;
+    if (!stream_out.exists(id)) begin
+      if (step.cont) return;
+      stream_out[id] = {};
+      stream_src[id] = {};
+      stream_dict[id] = step.dict;
+    end
+    foreach (job.out[i]) stream_out[id].push_back(job.out[i]);
+    foreach (job.src[i]) stream_src[id].push_back(job.src[i]);
+    if (step.more) return;
+
+    whole = stream_out[id];
+    source = stream_src[id];
+    rc = abz_zlib_dpi_pkg::inflate_bytes_dict(int'(step.framing), stream_dict[id], whole, source.size() + 64, inflated, consumed);
+    diff = abz_first_diff(inflated, source);
+    if (rc < 0 || diff >= 0 || consumed != whole.size()) begin
+      fail(job, $sformatf("zlib inflates the whole stream %0d to %0d of %0d bytes (rc %0d, first difference %0d, consumed %0d of %0d)",
+                          id, inflated.size(), source.size(), rc, diff, consumed, whole.size()));
+    end
+    if (!stream_check.check(whole, int'(step.framing), checked, stream_dict[id])) begin
+      foreach (stream_check.errors[i]) fail(job, {"whole stream check: ", stream_check.errors[i]});
+    end
+    streams_checked++;
+    streams_inflated++;
+    stream_out.delete(id);
+    stream_src.delete(id);
+    stream_dict.delete(id);
+  endfunction
+`endif
+
+  // Context traffic of a stream job that failed or did not run
+  function void check_stream_failure(abz_job job, cqe_t cqe, bit no_datapath);
+    if (mem.ctx_state_bytes(job.uid) != 0) fail(job, $sformatf("%0d state block bytes written by a job that failed with %s", mem.ctx_state_bytes(job.uid), abz_err_name(cqe.err)));
+    if (cqe.err == ErrCtx && mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job that failed with CTX", mem.bytes_of(job.uid)));
+    if (no_datapath || cqe.err == ErrDescField || cqe.err == ErrDescOpcode) begin
+      if (mem.ctx_history_bytes(job.uid) != 0) fail(job, $sformatf("%0d history bytes written by a job that did not enter its datapath", mem.ctx_history_bytes(job.uid)));
+      if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job that did not enter its datapath", mem.bytes_of(job.uid)));
+    end
+    if (no_datapath && cqe.err == ErrCtx &&
+        (cqe.bytes_consumed != 0 || cqe.bytes_produced != 0 || cqe.crc32 != 0 || cqe.adler32 != 0)) begin
+      fail(job, "state block CTX record with non-zero counts or checksums");
+    end
   endfunction
 
   function void forget(abz_job job);
@@ -159,6 +333,18 @@ class abz_scoreboard;
     bytes_t zlib_out;
     int zlib_rc;
     int zlib_consumed;
+    bit stream_job;
+    bit no_datapath;
+`ifndef ABZ_TB_NO_MODEL
+    abz_model_pkg::abz_stream_job step;
+    step = take_step(job);
+    stream_job = step != null;
+    no_datapath = stream_job && !step.enters_datapath;
+`else
+    stream_job = 0;
+    no_datapath = 0;
+`endif
+    if (job.desc.flags.cont || job.desc.flags.more) stream_jobs++;
 
     // Identity fields
     if (cqe.job_id != job.job_id) fail(job, $sformatf("job_id 0x%08h, expected 0x%08h", cqe.job_id, job.job_id));
@@ -214,7 +400,7 @@ class abz_scoreboard;
     if (cqe.err == ErrDictRead && job.opcode == OpDecompress) begin
       if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d bytes written by a decompress job with DICT_READ", mem.bytes_of(job.uid)));
     end
-    if (cqe.err == ErrDictRead && job.dict_buf == null) fail(job, "DICT_READ for a job without a dictionary");
+    if (cqe.err == ErrDictRead && job.dict_buf == null && !job.desc.flags.cont) fail(job, "DICT_READ for a job without a dictionary");
 
     // Where the output of an unexpected failure first went wrong
     if (cqe.err != ErrNone && job.expect_kind == abz_job::ExpectOk && job.opcode == OpDecompress) begin
@@ -228,6 +414,7 @@ class abz_scoreboard;
 
     // Fields of a failed job
     if (cqe.err != ErrNone) begin
+      if (job.desc.flags.cont || job.desc.flags.more) check_stream_failure(job, cqe, no_datapath);
       if (cqe.bytes_produced > job.desc.dst_len) fail(job, $sformatf("bytes_produced %0d past dst_len %0d", cqe.bytes_produced, job.desc.dst_len));
       if (cqe.err == ErrDstOverflow && cqe.bytes_produced != job.desc.dst_len) begin
         fail(job, $sformatf("overflow with bytes_produced %0d, expected dst_len %0d", cqe.bytes_produced, job.desc.dst_len));
@@ -251,6 +438,16 @@ class abz_scoreboard;
       return;
     end
     job.dst_buf.get(mem, cqe.bytes_produced, job.out);
+`ifndef ABZ_TB_NO_MODEL
+    if (stream_job) begin
+      check_stream_job(job, cqe, step);
+      return;
+    end
+`endif
+    if (job.desc.flags.cont || job.desc.flags.more) begin
+      fail(job, "stream job without a prediction from the model");
+      return;
+    end
     if (job.opcode == OpCompress) check_compress(job, cqe);
     else check_decompress(job, cqe, zlib_out, zlib_consumed);
   endfunction
@@ -341,6 +538,10 @@ class abz_scoreboard;
     if (dict_jobs != 0) begin
       abz_info($sformatf("scoreboard: %0d dictionary jobs checked, %0d zlib inflations with a dictionary, %0d streams against the model with a dictionary",
                          dict_jobs, dict_inflated, dict_model_compared));
+    end
+    if (stream_jobs != 0) begin
+      abz_info($sformatf("scoreboard: %0d stream jobs checked, %0d saved contexts against the model, %0d compress streams inflated whole",
+                         stream_jobs, ctx_checked, streams_inflated));
     end
     if (verdict_total != 0) begin
       abz_info($sformatf("scoreboard: zlib verdict matched on %0d of %0d streams", verdict_total - verdict_miss, verdict_total));
