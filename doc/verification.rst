@@ -150,10 +150,12 @@ zlib is the reference for a decompress job. The first job of a stream is inflate
 ``abz_zlib_pieces`` in its framing and with its dictionary, and a cont job by
 ``inflate_from_context`` with its history and leftover bits. The model then checks the trailer of
 a cont job that meets BFINAL against the running checksums (CHECKSUM, and ISIZE against the total
-length for gzip). Both calls stop after every block with ``Z_BLOCK``. A more job succeeds when
-its input is used up just after a block end or the framing header (bit 7 of ``data_type``). The
-leftover bits are then the low three bits of ``data_type``, taken from the top of the job's last
-byte. A more job that meets BFINAL saves a context marked ended, with no leftover bits. Any other
+length for gzip). Both calls stop after every block and after the framing header with
+``Z_BLOCK``, and each stop gives the bit position of a block end (bit 7 and the low three bits of
+``data_type``). A more job succeeds when its input ends at most 7 bits after the last block end,
+even if those bits already hold the header of the next block. Those bits are the leftover bits,
+taken from the top of the job's last byte. A more job that meets BFINAL saves a context marked
+ended, with no leftover bits. Any other
 end of the input is TRUNCATED, and data that zlib rejects is predicted as an error without a
 named code. The saved history is the last ``min(32768, in_force + bytes_produced)`` bytes of the
 history in force and the output. The history in force is the loaded history of a cont job, and
@@ -402,6 +404,16 @@ of its last byte, and a restart from the history and those bits with ``inflate_f
 must give the rest of the file. The state block checks must reject a context with any one of
 11 fields spoilt, and a compress context with leftover bits. Empty more jobs must give exactly
 the bytes given above in each framing.
+
+The decompress model is then checked on the same cuts, job by job, and on streams made by zlib
+in each framing. A more job that ends inside the empty stored block of a flush, and a job without
+more that ends at a flush, must be TRUNCATED. A destination one byte short must give
+DST_OVERFLOW. A spoilt trailer must give CHECKSUM or, for a gzip length, ISIZE. A wrong
+``stream_seq`` must give CTX without entering the datapath, and a spoilt history CTX in the
+datapath. A more job that meets BFINAL must save an ended context that the next job rejects, and
+an empty cont more job must keep its leftover bits. A zlib first job with a dictionary and FDICT
+clear must save only its own output, so that a later distance into the dictionary is rejected as
+zlib rejects it.
 
 30 random compress streams of 1 to 7 jobs follow, in the three framings and half of them with a
 dictionary. Nine of them fill the window in their first job, and their second job leaves each

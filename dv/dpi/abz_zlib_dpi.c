@@ -632,13 +632,15 @@ static int abz_piece_status(const abz_piece_stream_t *ps) {
 }
 
 /* Inflate the staged input as the next piece of an open stream. Z_BLOCK stops inflate after
-   every block and after the framing header, and data_type then says whether it stopped there
-   and how many bits of the last byte are left. Only a call that moved data updates that view,
-   because a call that starts a new block without input leaves data_type without the flag. */
+   every block and after the framing header, and data_type then gives the bits of the last byte
+   that follow the stop, so each stop is a block end at a known bit. The piece ends at a block
+   boundary when its input ends at most 7 bits after the last such end, even if inflate has
+   already taken the header of the next block from those bits. */
 static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, int *status) {
   z_stream *strm = &ps->strm;
+  long long last_end;
+  long long total_bits;
   int rc = Z_OK;
-  int moved;
   int idle = 0;
 
   *consumed = 0;
@@ -659,6 +661,9 @@ static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, in
     *status = abz_piece_status(ps);
     return 0;
   }
+
+  /* Bit position of the last block end, counted from the start of this piece */
+  last_end = ps->boundary ? -(long long)ps->bit_count : LLONG_MIN / 2;
   strm->next_in = stage_in;
   strm->avail_in = (uInt)stage_in_len;
   strm->next_out = stage_out;
@@ -668,6 +673,7 @@ static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, in
   for (;;) {
     uInt avail_in = strm->avail_in;
     uInt avail_out = strm->avail_out;
+    int moved;
     rc = inflate(strm, Z_BLOCK);
     if (rc == Z_NEED_DICT) {
       if (stage_dict_len == 0) {
@@ -682,38 +688,26 @@ static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, in
     }
     if (rc == Z_STREAM_END) {
       ps->ended = 1;
-      ps->boundary = 0;
-      ps->bit_count = 0;
-      ps->bits = 0;
       break;
     }
     if (rc != Z_OK && rc != Z_BUF_ERROR) {
       break;
     }
-    moved = strm->avail_in != avail_in || strm->avail_out != avail_out;
-    if (moved || (strm->data_type & 128) != 0) {
-      ps->boundary = (strm->data_type & 128) != 0;
-      ps->bit_count = strm->data_type & 7;
-      ps->bits = 0;
-      if (ps->bit_count != 0 && strm->next_in != stage_in) {
-        ps->bits = strm->next_in[-1] >> (8 - ps->bit_count);
-      }
+    if (strm->data_type & 128) {
+      last_end = 8 * (long long)(strm->next_in - stage_in) - (strm->data_type & 7);
     }
     if (strm->avail_out == 0) {
       break;
     }
 
-    /* A stop at a block boundary moves nothing when it follows the dictionary, and the next
-       call goes on from there; two calls in a row without movement end the piece */
-    if (!moved) {
-      if (strm->avail_in == 0 || idle) {
-        rc = Z_OK;
-        break;
-      }
-      idle = 1;
-    } else {
-      idle = 0;
+    /* A stop after the dictionary moves nothing and the next call goes on from there, so only
+       two calls in a row without movement end the piece */
+    moved = strm->avail_in != avail_in || strm->avail_out != avail_out;
+    if (!moved && (idle || (strm->data_type & 128) == 0)) {
+      rc = Z_OK;
+      break;
     }
+    idle = !moved;
   }
 
   /* zlib leaves total_in behind on a Z_NEED_DICT return, so the input pointer gives the count */
@@ -723,6 +717,25 @@ static int abz_piece_feed(abz_piece_stream_t *ps, int dst_cap, int *consumed, in
     stage_out_len = 0;
     ps->ended = 1;
     return rc == Z_NEED_DICT ? Z_DATA_ERROR : rc;
+  }
+
+  /* Leftover bits: the top bits of the last byte, or the bits carried in when no byte was used */
+  total_bits = 8 * (long long)*consumed;
+  if (ps->ended) {
+    ps->boundary = 0;
+    ps->bit_count = 0;
+    ps->bits = 0;
+  } else if (total_bits - last_end >= 0 && total_bits - last_end <= 7) {
+    int count = (int)(total_bits - last_end);
+    if (*consumed != 0) {
+      ps->bits = count == 0 ? 0 : stage_in[*consumed - 1] >> (8 - count);
+    }
+    ps->boundary = 1;
+    ps->bit_count = count;
+  } else {
+    ps->boundary = 0;
+    ps->bit_count = 0;
+    ps->bits = 0;
   }
   *status |= abz_piece_status(ps);
   if (stage_out_len > (size_t)dst_cap) {

@@ -938,6 +938,7 @@ module tb_model;
     check_leftover_bits(model, inspector);
     check_ctx_checks();
     check_stream_edges(model);
+    check_decompress_edges();
     run_random_streams(model, 30);
     if (corpus != "") begin
       run_stream_corpus(model, corpus);

@@ -102,6 +102,8 @@
     int unsigned     start = 0;
     int unsigned     odd = 0;
     abz_zlib_pieces  pieces;
+    abz_stream_model streams;
+    abz_stream_job   job;
 
     // Blocks are cut by the match count, so a low count gives many blocks
     model.lz.cut_matches = 40;
@@ -119,6 +121,7 @@
     got.delete();
 
     pieces = new(ZlibFrameRaw, none);
+    streams = new(OpDecompress, FrameRaw);
     foreach (cuts[i]) begin
       byte unsigned piece  [];
       byte unsigned inflated[];
@@ -140,6 +143,13 @@
                        i, cuts[i], result.rc, result.boundary, result.bit_count, result.bits));
       if (left != 0) odd++;
 
+      // The decompress model must stop there too and save the same bits
+      job = streams.next(piece, 1);
+      if (job.err != ErrNone || job.err_any || job.ctx_out == null
+          || job.ctx_out.state.bit_count != left || job.out != inflated)
+        fail($sformatf("leftover bits: stream job at cut %0d gives %s %s", i, job.err.name(),
+                       job.reason));
+
       // Restart from the context at this cut and inflate the rest
       history_len = (got.size() < 32768) ? got.size() : 32768;
       history     = new[history_len];
@@ -156,6 +166,16 @@
       start = stop;
     end
     pieces.close();
+
+    // Finish the stream with the rest
+    begin
+      byte unsigned rest[];
+      slice(stream, start, stream.size() - start, rest);
+      job = streams.next(rest, 0);
+      if (job.err != ErrNone || job.err_any || !job.ended
+          || got.size() + job.out.size() != data.size())
+        fail($sformatf("leftover bits: last stream job gives %s %s", job.err.name(), job.reason));
+    end
     if (odd == 0) fail("leftover bits: no block ended inside a byte");
     $display("leftover bits: %0d cuts after a block end, %0d inside a byte", cuts.size(), odd);
   endtask
@@ -521,4 +541,138 @@
              ratio, StreamRatioTarget, (ratio <= StreamRatioTarget) ? "PASS" : "FAIL");
     if (ratio > StreamRatioTarget) fail("stream compression ratio target missed");
     if (inflated != files) fail("zlib could not inflate every stream whole");
+  endtask
+
+  // Expect one outcome of a decompress stream job
+  function automatic void expect_outcome(string name, abz_stream_job job, err_e err, bit any = 0);
+    if (job.err != err || job.err_any != any)
+      fail($sformatf("%s: predicted %s%s (%s), expected %s%s", name, job.err.name(),
+                     job.err_any ? " or any error" : "", job.reason, err.name(),
+                     any ? " or any error" : ""));
+  endfunction
+
+  // Decompress stream jobs that end badly, overflow, meet BFINAL early or reach into a
+  // dictionary that is not in force
+  task automatic check_decompress_edges();
+    byte unsigned    data  [];
+    byte unsigned    none  [];
+    int unsigned     points[];
+    int unsigned     ends  [];
+    abz_stream_model streams;
+    abz_stream_job   job;
+
+    stream_data(20000, data);
+    points = '{4096, 8192, 12288, 16384};
+    for (int framing = 0; framing < 3; framing++) begin
+      byte unsigned stream[];
+      byte unsigned piece [];
+      byte unsigned last  [];
+      byte unsigned spoilt[];
+      string        name = $sformatf("decompress framing %0d", framing);
+      void'(deflate_sync(framing, 6, data, points, stream, ends));
+      streams = new(OpDecompress, framing_e'(framing));
+
+      // End inside the empty stored block, then without more at a flush
+      slice(stream, 0, ends[0] - 1, piece);
+      expect_outcome({name, " cut in the flush"}, streams.next(piece, 1), ErrTruncated);
+      slice(stream, 0, ends[0] - 2, piece);
+      expect_outcome({name, " cut in LEN"}, streams.next(piece, 1), ErrTruncated);
+      slice(stream, 0, ends[0], piece);
+      expect_outcome({name, " flush without more"}, streams.next(piece, 0), ErrTruncated);
+      expect_outcome({name, " short destination"}, streams.next(piece, 1, 4095), ErrDstOverflow);
+
+      // Run the stream, the last job with more so that it saves an ended context
+      for (int j = 0; j < 4; j++) begin
+        slice(stream, (j == 0) ? 0 : ends[j-1], ends[j] - ((j == 0) ? 0 : ends[j-1]), piece);
+        job = streams.next(piece, 1, 4096);
+        expect_outcome($sformatf("%s job %0d", name, j), job, ErrNone);
+        if (job.ctx_out == null || job.ctx_out.state.seq != j + 1 || job.ctx_out.ended()
+            || job.ctx_out.history.size() != ((4096 * (j + 1) < 32768) ? 4096 * (j + 1) : 32768))
+          fail($sformatf("%s job %0d: context %s", name, j,
+                         (job.ctx_out == null) ? "missing" : job.ctx_out.describe()));
+      end
+      slice(stream, ends[3], stream.size() - ends[3], last);
+
+      // Spoil the trailer of the last job
+      if (framing != 0) begin
+        spoilt = last;
+        spoilt[spoilt.size()-1] ^= 8'h01;
+        expect_outcome({name, " spoilt trailer end"}, streams.predict(streams.ctx, 4, spoilt, 0),
+                       (framing == 2) ? ErrIsize : ErrChecksum);
+        spoilt = last;
+        spoilt[spoilt.size()-((framing == 2) ? 8 : 4)] ^= 8'h01;
+        expect_outcome({name, " spoilt trailer start"}, streams.predict(streams.ctx, 4, spoilt, 0),
+                       ErrChecksum);
+        slice(last, 0, last.size() - 1, spoilt);
+        expect_outcome({name, " cut trailer"}, streams.predict(streams.ctx, 4, spoilt, 0),
+                       ErrTruncated);
+      end
+      job = streams.predict(streams.ctx, 3, last, 0);
+      expect_outcome({name, " wrong stream_seq"}, job, ErrCtx);
+      if (job.enters_datapath) fail({name, ": a state block CTX enters the datapath"});
+
+      // Meet BFINAL in a more job, then try to go on
+      job = streams.next(last, 1);
+      expect_outcome({name, " BFINAL in a more job"}, job, ErrNone);
+      if (!job.ended || job.ctx_out == null || !job.ctx_out.ended() || job.bytes_consumed
+          != last.size() || job.ctx_out.state.total_len != data.size())
+        fail($sformatf("%s: BFINAL in a more job gives %s", name,
+                       (job.ctx_out == null) ? "no context" : job.ctx_out.describe()));
+      expect_outcome({name, " job after the end"}, streams.next(none, 0), ErrCtx);
+    end
+
+    // An empty cont more job keeps the leftover bits
+    begin
+      abz_ctx planted = new(OpDecompress, FrameRaw);
+      planted.history = '{8'h61, 8'h62, 8'h63};
+      planted.state.seq = 2;
+      planted.state.bit_count = 3;
+      planted.state.bits = 8'h05;
+      planted.seal();
+      streams = new(OpDecompress, FrameRaw);
+      job = streams.predict(planted, 2, none, 1);
+      expect_outcome("empty cont more job", job, ErrNone);
+      if (job.ctx_out == null || job.ctx_out.state.bit_count != 3 || job.ctx_out.state.bits != 5
+          || job.ctx_out.state.seq != 3 || job.ctx_out.history.size() != 3)
+        fail("empty cont more job loses its context");
+
+      // A history that does not give hist_adler32
+      planted.history[1] ^= 8'h01;
+      job = streams.predict(planted, 2, none, 1);
+      expect_outcome("spoilt history", job, ErrCtx);
+      if (!job.enters_datapath) fail("a history CTX does not enter the datapath");
+    end
+
+    // A zlib first job without FDICT leaves its dictionary out of the history, so a later
+    // distance into it is rejected as zlib rejects it
+    begin
+      byte unsigned dict  [];
+      byte unsigned first [];
+      byte unsigned second[];
+      byte unsigned known [];
+      byte unsigned stream[];
+      byte unsigned piece [];
+      int unsigned  no_points[];
+      dict   = new[1024];
+      first  = new[600];
+      second = new[300];
+      foreach (dict[i]) dict[i] = 8'($urandom);
+      foreach (first[i]) first[i] = 8'($urandom);
+      foreach (second[i]) second[i] = dict[100+i];
+      known = new[dict.size() + first.size()];
+      foreach (dict[i]) known[i] = dict[i];
+      foreach (first[i]) known[dict.size()+i] = first[i];
+
+      streams = new(OpDecompress, FrameZlib);
+      streams.start(dict);
+      void'(deflate_sync(ZlibFrameZlib, 6, first, '{600}, stream, ends));
+      slice(stream, 0, ends[0], piece);
+      job = streams.next(piece, 1);
+      expect_outcome("unused dictionary first job", job, ErrNone);
+      if (job.ctx_out == null || job.ctx_out.history.size() != 600)
+        fail("unused dictionary: saved history includes the dictionary");
+      void'(deflate_sync(ZlibFrameRaw, 6, second, no_points, stream, ends, known));
+      expect_outcome("distance into the unused dictionary", streams.next(stream, 0), ErrNone, 1);
+    end
+    $display("decompress stream edges checked");
   endtask
