@@ -604,8 +604,13 @@ submission until its record has been read.
 The context buffer of a more job is a second destination for the same time
 (``allow_ctx()``). Its state block accepts only the record client (ID 2), and
 its history area only the context client of the job's direction (ID 3 for the
-compressor, 4 for the decompressor). The model counts the state block and
-history bytes of each save and keeps the lowest history address written. A
+compressor, 4 for the decompressor). Two jobs can name one buffer while both
+are allowed, because software uses two buffers in turn. A context burst
+therefore belongs to the oldest job naming the buffer whose record has not yet
+been written to its queue's CQ, which is the job in flight, since a stream job
+runs alone in its queue. A context write after that record ends the test. The
+model counts the state block and history bytes of each save and keeps the
+lowest history address written. A
 cont job may read the state block and, through its direction's dictionary
 client, the history area of the buffer it loads. ``guard()`` names memory that
 no client may write, such as the bytes on both sides of a context buffer.

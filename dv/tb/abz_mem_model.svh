@@ -60,6 +60,8 @@ class abz_mem_model;
     bit              state_open;
     bit              state_done;
     longint unsigned state_bytes;
+    bit              active;
+    bit              finished;
   } ctx_save_t;
 
   typedef struct {
@@ -244,6 +246,8 @@ class abz_mem_model;
     save.state_open = 0;
     save.state_done = 0;
     save.state_bytes = 0;
+    save.active = 0;
+    save.finished = 0;
     saves[owner] = save;
   endfunction
 
@@ -403,7 +407,7 @@ class abz_mem_model;
     foreach (regions[i]) begin
       if (addr >= regions[i].lo && addr < regions[i].hi) begin
         if (regions[i].client == GuardClient) return 3;
-        if (regions[i].client == client) begin
+        if (regions[i].client == client && regions[i].part == PartBuffer) begin
           count_byte(regions[i], addr);
           return 1;
         end
@@ -413,32 +417,52 @@ class abz_mem_model;
     return verdict;
   endfunction
 
+  // Check and count a byte of a context burst against the save it was given at its AW
+  function int allowed_ctx(longint unsigned addr, int owner, int part);
+    longint unsigned lo;
+    lo = saves[owner].addr + ((part == PartHistory) ? CtxStateBytes : 0);
+    if (addr < lo || addr >= saves[owner].addr + ((part == PartHistory) ? CtxBytes : CtxStateBytes)) return 0;
+    if (part == PartState) begin
+      saves[owner].state_bytes++;
+    end else begin
+      saves[owner].history_bytes++;
+      if (addr < saves[owner].history_low) saves[owner].history_low = addr;
+    end
+    return 1;
+  endfunction
+
   function void count_byte(region_t region, longint unsigned addr);
-    if (region.part == PartState) begin
-      saves[region.owner].state_bytes++;
-    end else if (region.part == PartHistory) begin
-      saves[region.owner].history_bytes++;
-      if (addr < saves[region.owner].history_low) saves[region.owner].history_low = addr;
-    end else if (owner_bytes.exists(region.owner)) begin
+    if (owner_bytes.exists(region.owner)) begin
       owner_bytes[region.owner]++;
     end else begin
       owner_bytes[region.owner] = 1;
     end
   endfunction
 
-  // Context part and owner of a write burst, PartBuffer when it is not a save
+  // Context part and owner of a write burst, PartBuffer when it is not a save. Two jobs can
+  // name one buffer while both are allowed, because software uses two buffers in turn, so the
+  // burst belongs to the oldest save that has not yet seen its job's record. The engine runs a
+  // stream job alone in its queue, so that is the job in flight.
   function void ctx_target(bit [AxiIdW-1:0] id, longint unsigned addr, output int owner,
                            output int part);
+    bit late;
     owner = 0;
     part  = PartBuffer;
+    late  = 0;
     foreach (regions[i]) begin
       if (regions[i].part != PartBuffer && regions[i].client == id && addr >= regions[i].lo &&
           addr < regions[i].hi) begin
+        if (saves[regions[i].owner].finished) begin
+          late = 1;
+          continue;
+        end
         owner = regions[i].owner;
         part  = regions[i].part;
+        saves[owner].active = 1;
         return;
       end
     end
+    if (late) abz_fatal($sformatf("context write ID %0d at 0x%0h after the record of its job (cycle %0d)", id, addr, now()));
   endfunction
 
   // Order of a save: every history burst answered before the state block, and the state block
@@ -458,10 +482,12 @@ class abz_mem_model;
       saves[owner].state_open = 1;
     end else if (id == WrIdRecord) begin
       foreach (saves[o]) begin
-        if (saves[o].state_open && addr_in_cq(addr, saves[o].qid)) begin
+        if (!saves[o].active || saves[o].finished || !addr_in_cq(addr, saves[o].qid)) continue;
+        if (saves[o].state_open) begin
           rule_error($sformatf("record written at 0x%0h before the response to the state block of %s",
                                addr, saves[o].what));
         end
+        saves[o].finished = 1;
       end
     end
   endfunction
@@ -676,7 +702,8 @@ class abz_mem_model;
     hi = 0;
     for (int i = 0; i < 32; i++) begin
       if (beat.strb[i]) begin
-        case (allowed_for(base + i, aw_q[0].id))
+        case ((aw_q[0].ctx_part != PartBuffer) ? allowed_ctx(base + i, aw_q[0].ctx_owner, aw_q[0].ctx_part)
+                                               : allowed_for(base + i, aw_q[0].id))
           0: abz_fatal($sformatf("write outside every allowed buffer at 0x%0h (ID %0d, cycle %0d)%s",
                                  base + i, aw_q[0].id, now(), former_owner(base + i)));
           2: abz_fatal($sformatf("write ID %0d at 0x%0h lands in a buffer of another client (cycle %0d)",

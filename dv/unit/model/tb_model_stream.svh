@@ -215,8 +215,8 @@
         9: bad.state.direction = 8'(OpCompress);
         default: bad.state.crc ^= 32'h8000_0000;
       endcase
-      if (field != 2 && field != 10 && field != 3 && field != 4 && field != 5) bad.state.crc =
-          abz_ctx::block_crc(bad.state);
+      // Keep the CRC good unless the CRC or a covered reserved byte is the spoilt field
+      if (field inside {0, 1, 6, 7, 8, 9}) bad.state.crc = abz_ctx::block_crc(bad.state);
       if (bad.load_check(opcode, framing, seq, reason) == ErrCtx) rejected++;
       else fail($sformatf("spoilt context field %0d accepted", field));
     end
