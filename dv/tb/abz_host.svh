@@ -116,6 +116,45 @@ class abz_host;
     return buffer;
   endfunction
 
+  // Context buffer with 256 bytes of unallowed memory on each side, filled with noise so that
+  // an unsaved buffer never passes the state block check
+  function abz_ctx_buf ctx_buf(opcode_e direction, string name);
+    return ctx_buf_at(alloc(CtxBytes + 512, 64) + 256, direction, name);
+  endfunction
+
+  // Context buffer at a given address, which the test keeps clear of other buffers
+  function abz_ctx_buf ctx_buf_at(longint unsigned addr, opcode_e direction, string name);
+    abz_ctx_buf buffer;
+    bytes_t noise;
+    buffer = new();
+    buffer.direction = direction;
+    buffer.name = name;
+    buffer.addr = addr;
+    noise = new[CtxBytes];
+    foreach (noise[i]) noise[i] = rng.byte_val();
+    mem.write_bytes(buffer.addr, noise);
+    register_ctx(buffer);
+    return buffer;
+  endfunction
+
+  // The state block is read by the descriptor client and the history by the dictionary path of
+  // the buffer's direction (the inflate pass of a verify job reads a compress history too)
+  function void register_ctx(abz_ctx_buf buffer);
+    mem.allow_read(buffer.addr, CtxStateBytes);
+    mem.allow_dict_read(buffer.addr + CtxStateBytes, CtxHistBytes,
+                        buffer.direction == OpDecompress ? 1 << RdIdDecDict : (1 << RdIdCompSrc) | (1 << RdIdDecDict),
+                        {"the history of ", buffer.describe()});
+  endfunction
+
+  // Memory model owners of a job's context writes
+  function int history_owner(abz_job job);
+    return -100000 - int'(job.uid);
+  endfunction
+
+  function int state_owner(abz_job job);
+    return -200000 - int'(job.uid);
+  endfunction
+
   // Queue bring-up
   task setup_queue(int unsigned q, int unsigned sq_log2 = 6, int unsigned cq_log2 = 6,
                    int unsigned weight = 1, bit use_irq = 0, int unsigned coal_count = 1,
@@ -192,6 +231,13 @@ class abz_host;
       job.desc.load_addr = job.dict_buf.addr;
       job.desc.dict_len = job.dict_buf.len;
     end
+    job.desc.flags.cont = job.cont;
+    job.desc.flags.more = job.more;
+    if (job.cont) begin
+      job.desc.load_addr = job.ctx_in.addr;
+      job.desc.stream_seq = job.stream_seq;
+    end
+    if (job.more) job.desc.ctx_out_addr = job.ctx_out.addr;
   endfunction
 
   // Dictionary read IDs: the compressor source client, and the decompressor's dictionary
@@ -226,6 +272,15 @@ class abz_host;
       job.dst_buf.allow(mem, job.uid, $sformatf("job %0d", job.uid),
                         job.opcode == OpDecompress ? WrIdDecompOut : WrIdCompOut);
     end
+
+    // A more job may write its context while it is in flight
+    if (job.more && job.ctx_out != null) begin
+      mem.allow(job.ctx_out.addr + CtxStateBytes, CtxHistBytes, history_owner(job),
+                $sformatf("the history area of job %0d", job.uid),
+                job.opcode == OpDecompress ? WrIdDecompCtx : WrIdCompCtx);
+      mem.allow(job.ctx_out.addr, CtxStateBytes, state_owner(job), $sformatf("the state block of job %0d", job.uid),
+                WrIdRecord);
+    end
     build_desc(job);
     if (job.raw_desc) job.desc.job_id = job.job_id;
     bytes = new[SqeBytes];
@@ -235,7 +290,7 @@ class abz_host;
     mem.write_bytes(ring.sq_base + 64 * ring.sq_tail, bytes);
     ring.sq_tail = (ring.sq_tail + 1) % ring.sq_size;
     ring.pending.push_back(job);
-    sb.expect_job(job);
+    if (job.stream == null) sb.expect_job(job);
     if (doorbell) ring_doorbell(job.qid);
   endtask
 
@@ -295,7 +350,10 @@ class abz_host;
     job = ring.pending.pop_front();
     job.done_cycle = cycle;
     mem.revoke(job.uid);
-    sb.complete(job, cqe);
+    mem.revoke(history_owner(job));
+    mem.revoke(state_owner(job));
+    if (job.stream != null) job.stream.complete(job, cqe);
+    else sb.complete(job, cqe);
   endfunction
 
   // Collector of one ring, by polling or on its interrupt
@@ -359,7 +417,10 @@ class abz_host;
     foreach (queues[q]) begin
       foreach (queues[q].pending[i]) begin
         mem.revoke(queues[q].pending[i].uid);
-        sb.forget(queues[q].pending[i]);
+        mem.revoke(history_owner(queues[q].pending[i]));
+        mem.revoke(state_owner(queues[q].pending[i]));
+        if (queues[q].pending[i].stream != null) queues[q].pending[i].stream.forget(queues[q].pending[i]);
+        else sb.forget(queues[q].pending[i]);
       end
       queues[q].pending.delete();
       queues[q].enabled = 0;

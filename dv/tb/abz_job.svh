@@ -68,6 +68,17 @@ class abz_buf;
   endfunction
 endclass
 
+// Stream context buffer: a state block and the history area, with unallowed memory around it
+class abz_ctx_buf;
+  longint unsigned addr;
+  opcode_e         direction;
+  string           name;
+
+  function string describe();
+    return $sformatf("context %s at 0x%0h", name, addr);
+  endfunction
+endclass
+
 class abz_job;
   typedef enum {
     ExpectOk,
@@ -91,6 +102,14 @@ class abz_job;
   abz_buf          dict_buf;
   desc_t           desc;
   bit              raw_desc;
+
+  // Stream fields
+  bit              cont;
+  bit              more;
+  abz_ctx_buf      ctx_in;
+  abz_ctx_buf      ctx_out;
+  int unsigned     stream_seq;
+  abz_stream       stream;
 
   // Expectation
   expect_e         expect_kind = ExpectOk;
@@ -126,10 +145,13 @@ class abz_job;
       default: framing_name = "framing 3";
     endcase
     if (verify) kind = {kind, " verify"};
+    if (cont) kind = {kind, " cont"};
+    if (more) kind = {kind, " more"};
     return $sformatf("job %0d (%s q%0d %s, src %s, dst %s%s%s)", uid, kind, qid, framing_name,
                      src_buf == null ? "-" : src_buf.describe(),
                      dst_buf == null ? "-" : dst_buf.describe(),
-                     dict_buf == null ? "" : {", dict ", dict_buf.describe()}, label == "" ? "" : {", ", label});
+                     dict_buf == null ? "" : {", dict ", dict_buf.describe()},
+                     stream == null ? "" : $sformatf(", seq %0d", stream_seq), label == "" ? "" : {", ", label});
   endfunction
 endclass
 

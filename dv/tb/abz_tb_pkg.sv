@@ -6,6 +6,7 @@ package abz_tb_pkg;
   localparam int unsigned ClockPeriodPs = 3000;
 
   typedef class abz_scoreboard;
+  typedef class abz_stream;
 
   // Widths in class code are not hardware, and int, longint and packed fields mix freely
   /* verilator lint_off WIDTHEXPAND */
@@ -18,6 +19,7 @@ package abz_tb_pkg;
   `include "abz_job.svh"
   `include "abz_scoreboard.svh"
   `include "abz_host.svh"
+  `include "abz_stream.svh"
   `include "abz_env.svh"
   `include "abz_test_base.svh"
   `include "abz_tests.svh"
@@ -27,6 +29,7 @@ package abz_tb_pkg;
   `include "abz_tests_fuzz.svh"
   `include "abz_tests_review.svh"
   `include "abz_tests_dict.svh"
+  `include "abz_tests_stream.svh"
   `include "abz_tests_perf.svh"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

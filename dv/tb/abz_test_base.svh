@@ -203,6 +203,81 @@ class abz_test;
     job.label = $sformatf("%s%s%0d-byte dictionary", job.label, abz_pick(job.label == "", "", ", "), len);
   endfunction
 
+  // zlib stream of the data with a sync flush after every given input offset. ends gets the
+  // stream offset just after each flush.
+  function void sync_stream(const ref bytes_t plain, input framing_e framing, input int level,
+                            const ref int unsigned points[$], const ref bytes_t dict, ref bytes_t stream,
+                            ref int unsigned ends[$]);
+    int unsigned point_array[];
+    int unsigned end_array[];
+    int rc;
+    point_array = new[points.size()];
+    foreach (points[i]) point_array[i] = points[i];
+    rc = abz_zlib_dpi_pkg::deflate_sync(int'(framing), level, plain, point_array, stream, end_array, dict);
+    if (rc < 0) abz_fatal($sformatf("zlib deflate with sync flushes failed with %0d", rc));
+    ends.delete();
+    foreach (end_array[i]) ends.push_back(end_array[i]);
+  endfunction
+
+  // Offsets every step bytes, short of the end
+  function void every(int unsigned len, int unsigned step, ref int unsigned points[$]);
+    points.delete();
+    for (int unsigned at = step; at < len; at += step) points.push_back(at);
+  endfunction
+
+  // Streams of a few jobs of random direction, framing and queue, their jobs spread among the
+  // given ones in order. The choices come from a generator of their own, so the other jobs stay
+  // those of the seed.
+  abz_rng stream_rng;
+
+  function void mix_streams(ref abz_job jobs[$], input int unsigned count);
+    if (stream_rng == null) stream_rng = new(env.seed ^ 64'h7374_726d);
+    for (int s = 0; s < count; s++) begin
+      abz_stream stream;
+      opcode_e opcode;
+      framing_e framing;
+      bytes_t plain;
+      bytes_t source;
+      bytes_t empty;
+      int unsigned points[$];
+      int unsigned ends[$];
+      int unsigned at;
+      int unsigned pieces;
+      int last;
+      opcode = stream_rng.chance(50) ? OpCompress : OpDecompress;
+      framing = framing_e'(stream_rng.range(0, 2));
+      pieces = stream_rng.range(2, 5);
+      at = 0;
+      for (int i = 0; i < pieces - 1; i++) begin
+        at += stream_rng.range(0, 1 << stream_rng.range(4, 14));
+        points.push_back(at);
+      end
+      abz_data::make(abz_data::kind_e'(stream_rng.range(0, 4)), stream_rng, at + stream_rng.range(1, 9000), plain);
+      if (opcode == OpCompress) begin
+        source = plain;
+        ends = points;
+      end else begin
+        empty = new[0];
+        sync_stream(plain, framing, int'(stream_rng.range(1, 9)), points, empty, source, ends);
+      end
+      stream = new(env.host, opcode, framing, stream_rng.range(0, NumQueues - 1), "mixed");
+      last = -1;
+      for (int i = 0; i < pieces; i++) begin
+        bytes_t piece;
+        int unsigned from;
+        int unsigned to;
+        int position;
+        from = i == 0 ? 0 : ends[i-1];
+        to = i < pieces - 1 ? ends[i] : source.size();
+        piece = new[to - from];
+        foreach (piece[k]) piece[k] = source[from+k];
+        position = stream_rng.range(last + 1, jobs.size());
+        jobs.insert(position, stream.add(piece, i < pieces - 1));
+        last = position;
+      end
+    end
+  endfunction
+
   function void data(abz_data::kind_e kind, int unsigned len, ref bytes_t out);
     abz_data::make(kind, rng, len, out);
   endfunction
@@ -302,6 +377,7 @@ class abz_test;
     bit failed;
     if (!injects_integrity) check_integrity_zero();
     env.host.stop();
+    abz_stream::report();
     env.sb.report();
     abz_info($sformatf("memory: %0d read beats, %0d write beats (%0d bytes), %0d reads in flight at most, %0d errors injected",
                        env.mem.read_beats, env.mem.write_beats, env.mem.bytes_written, env.mem.max_reads_seen,

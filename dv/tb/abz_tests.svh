@@ -563,6 +563,14 @@ class abz_test_fuzz extends abz_test;
       if ((only < 0 && i >= first) || i == only) jobs.push_back(job);
       if (i == only) print_stream(job.src);
     end
+    // Streams split at their sync flushes follow, from a generator of their own
+    fixed = new(64'h5eed_5743);
+    for (int i = count + count / 4; i < count + count / 4 + count / 8; i++) begin
+      abz_job split[$];
+      split_stream(fixed, i, split);
+      if ((only < 0 && i >= first) || i == only) foreach (split[k]) jobs.push_back(split[k]);
+    end
+
     // One stream at a time when a failure has to be pinned to its stream
     if ($test$plusargs("FUZZ_SERIAL")) begin
       foreach (jobs[i]) begin
@@ -625,6 +633,75 @@ class abz_test_fuzz extends abz_test;
     job.soft_verdict = 1;
     job.label = $sformatf("fuzz %0d, %s, %s", index, how, job.dict_buf.describe());
     return job;
+  endfunction
+
+  // A stream with sync flushes, split at them, then damaged: bits flipped in one piece, a piece
+  // cut short, or one boundary moved a byte before or after its flush
+  function void split_stream(abz_rng fixed, int unsigned index, ref abz_job jobs[$]);
+    bytes_t plain;
+    bytes_t source;
+    bytes_t empty;
+    int unsigned points[$];
+    int unsigned cuts[$];
+    framing_e framing;
+    abz_stream stream;
+    int unsigned pieces;
+    int unsigned k;
+    int unsigned from;
+    int unsigned to;
+    string how;
+    framing = framing_e'(fixed.range(0, 2));
+    abz_data::make(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.range(64, 12000), plain);
+    pieces = fixed.range(2, 4);
+    for (int i = 1; i < pieces; i++) points.push_back(plain.size() * i / pieces);
+    empty = new[0];
+    sync_stream(plain, framing, int'(fixed.range(1, 9)), points, empty, source, cuts);
+    k = fixed.range(0, pieces - 1);
+    from = k == 0 ? 0 : cuts[k-1];
+    to = k < pieces - 1 ? cuts[k] : source.size();
+    case (index % 4)
+      0: begin
+        int unsigned flips;
+        flips = fixed.range(1, 3);
+        how = $sformatf("piece %0d flipped", k);
+        for (int f = 0; f < flips; f++) begin
+          int unsigned bit_index;
+          bit_index = fixed.range(from * 8, to * 8 - 1);
+          source[bit_index/8] ^= 8'(1 << (bit_index % 8));
+          how = $sformatf("%s %0d", how, bit_index);
+        end
+      end
+      1: begin
+        int unsigned keep;
+        bytes_t shorter;
+        keep = fixed.range(from, to - 1);
+        shorter = new[source.size() - (to - keep)];
+        foreach (shorter[i]) shorter[i] = i < keep ? source[i] : source[i+to-keep];
+        source = shorter;
+        for (int i = k; i < cuts.size(); i++) cuts[i] -= to - keep;
+        how = $sformatf("piece %0d cut to %0d bytes", k, keep - from);
+      end
+      default: begin
+        if (k == pieces - 1) k--;
+        if (index % 4 == 2) cuts[k]--;
+        else cuts[k]++;
+        how = $sformatf("boundary %0d a byte %s its flush", k, abz_pick(index % 4 == 2, "before", "after"));
+      end
+    endcase
+    stream = new(env.host, OpDecompress, framing, index % 4, $sformatf("fuzz %0d", index));
+    for (int i = 0; i < pieces; i++) begin
+      bytes_t piece;
+      abz_job job;
+      from = i == 0 ? 0 : cuts[i-1];
+      to = i < pieces - 1 ? cuts[i] : source.size();
+      if (to < from) to = from;
+      piece = new[to - from];
+      foreach (piece[b]) piece[b] = source[from+b];
+      job = stream.add(piece, i < pieces - 1);
+      stream.step_of(job).zlib_verdict = 1;
+      job.label = $sformatf("fuzz %0d piece %0d, %s", index, i, how);
+      jobs.push_back(job);
+    end
   endfunction
 
   // Hex dump of one stream for a failure report
@@ -1164,6 +1241,7 @@ class abz_test_random extends abz_test;
       end
       maybe_dict(jobs[$]);
     end
+    mix_streams(jobs, 3);
     run_jobs(jobs, "random jobs");
   endtask
 endclass

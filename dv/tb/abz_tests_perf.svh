@@ -391,6 +391,12 @@ function automatic abz_test abz_make_test(string name);
   abz_test_dict_reset dict_reset;
   abz_test_perf_dict_load perf_dict_load;
   abz_test_perf_dict_latency perf_dict_latency;
+  abz_test_stream_compress stream_compress;
+  abz_test_stream_decompress stream_decompress;
+  abz_test_stream_errors stream_errors;
+  abz_test_stream_verify stream_verify;
+  abz_test_stream_reset stream_reset;
+  abz_test_perf_stream perf_stream;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -439,6 +445,12 @@ function automatic abz_test abz_make_test(string name);
     "dict_reset": begin dict_reset = new(); return dict_reset; end
     "perf_dict_load": begin perf_dict_load = new(); return perf_dict_load; end
     "perf_dict_latency": begin perf_dict_latency = new(); return perf_dict_latency; end
+    "stream_compress": begin stream_compress = new(); return stream_compress; end
+    "stream_decompress": begin stream_decompress = new(); return stream_decompress; end
+    "stream_errors": begin stream_errors = new(); return stream_errors; end
+    "stream_verify": begin stream_verify = new(); return stream_verify; end
+    "stream_reset": begin stream_reset = new(); return stream_reset; end
+    "perf_stream": begin perf_stream = new(); return perf_stream; end
     default: return null;
   endcase
 endfunction

@@ -1,0 +1,555 @@
+// Stream driver and parser
+
+typedef abz_model_pkg::abz_stream_job abz_model_job;
+typedef abz_model_pkg::abz_ctx abz_model_ctx;
+
+// One job of a stream and what the reference model expects of it
+class abz_stream_step;
+  abz_job       job;
+  abz_model_job predicted;
+
+  // A code the test forces (descriptor, read and write faults), ErrNone to follow the model
+  err_e         forced = ErrNone;
+  bit           forced_no_datapath;
+
+  // Judged by zlib's verdict in a test that damages streams on purpose
+  bit           zlib_verdict;
+
+  // Expected state block of ctx_out when the job does not save
+  bytes_t       kept_state;
+
+  // The model's plan moves on only when the job is expected to succeed
+  bit           advances;
+
+  // The plan after the job, to go back to after a reset
+  abz_model_ctx ctx_after;
+  int unsigned  seq_after;
+  int           current_after;
+endclass
+
+class abz_stream;
+  abz_host          host;
+  abz_mem_model     mem;
+  abz_scoreboard    sb;
+  abz_rng           rng;
+  string            name;
+  opcode_e          opcode;
+  framing_e         framing;
+  int unsigned      qid;
+  bytes_t           dict;
+  bytes_t           none;
+  abz_ctx_buf       bufs[2];
+  abz_model_pkg::abz_stream_model model;
+
+  // Buffer that holds the context of the last job planned to succeed, -1 before the first
+  int               current = -1;
+  bytes_t           buf_state[2];
+  abz_stream_step   steps[int unsigned];
+  abz_stream_step   order[$];
+
+  // Compressed stream so far, in record order
+  byte_q_t          stream_out;
+  byte_q_t          data;
+
+  // Set once a job ends otherwise than planned, after which the plan of the buffers is void
+  bit               diverged;
+
+  int unsigned      jobs_done;
+  int unsigned      jobs_failed;
+  int unsigned      contexts_checked;
+  int unsigned      prefixes_inflated;
+
+  static int unsigned streams_made;
+  static abz_stream all[$];
+
+  abz_model_pkg::abz_stream_checker parser;
+
+  function new(abz_host host, opcode_e opcode, framing_e framing, int unsigned qid, string name = "");
+    this.host = host;
+    this.mem = host.mem;
+    this.sb = host.sb;
+    this.opcode = opcode;
+    this.framing = framing;
+    this.qid = qid;
+    streams_made++;
+    this.name = name == "" ? $sformatf("stream %0d", streams_made) : $sformatf("stream %0d (%s)", streams_made, name);
+    rng = new(64'h7374_7265 + streams_made);
+    foreach (bufs[i]) begin
+      bufs[i] = host.ctx_buf(opcode, $sformatf("%0d%s", streams_made, abz_pick(i == 0, "A", "B")));
+      mem.read_bytes(bufs[i].addr, CtxStateBytes, buf_state[i]);
+    end
+    model = new(opcode, framing);
+    parser = new();
+    all.push_back(this);
+  endfunction
+
+  // Use buffers that the test placed itself
+  function void use_buffers(abz_ctx_buf first, abz_ctx_buf second);
+    bufs[0] = first;
+    bufs[1] = second;
+    foreach (bufs[i]) mem.read_bytes(bufs[i].addr, CtxStateBytes, buf_state[i]);
+  endfunction
+
+  // Preset dictionary of the first job
+  function void set_dict(const ref bytes_t dict);
+    this.dict = dict;
+    model.start(dict);
+  endfunction
+
+  // Software's view: the next job loads the last saved context and saves into the other buffer
+  function abz_job new_job(bit more);
+    abz_job job;
+    job = new();
+    job.qid = qid;
+    job.opcode = opcode;
+    job.framing = framing;
+    job.stream = this;
+    job.uid = host.next_uid++;
+    job.more = more;
+    job.cont = current >= 0;
+    job.stream_seq = model.next_seq;
+    if (job.cont) job.ctx_in = bufs[current];
+    if (more) job.ctx_out = bufs[current == 0 ? 1 : 0];
+    if (!job.cont && dict.size() != 0) begin
+      job.dict = dict;
+      job.dict_buf = host.plain_buf(dict.size(), rng.range(0, 63));
+    end
+    return job;
+  endfunction
+
+  function int buf_index(abz_ctx_buf buffer);
+    foreach (bufs[i]) if (bufs[i] == buffer) return i;
+    return -1;
+  endfunction
+
+  // Next job of the stream, predicted by the model from the stream so far. A forced code makes
+  // the job one that fails, which leaves the plan where it was.
+  function abz_job add(const ref bytes_t src, input bit more, input err_e forced = ErrNone,
+                       input bit forced_no_datapath = 0, input longint dst_len = -1);
+    abz_job job;
+    abz_stream_step step;
+    longint unsigned cap;
+    job = new_job(more);
+    job.src = src;
+    job.src_buf = host.plain_buf(src.size(), rng.chance(50) ? rng.range(0, 63) : 0);
+    step = new();
+    step.job = job;
+    step.forced = forced;
+    step.forced_no_datapath = forced_no_datapath;
+    if (job.ctx_out != null) step.kept_state = buf_state[buf_index(job.ctx_out)];
+
+    // Predict, and move the plan on for a job that must succeed
+    if (opcode == OpCompress) cap = dst_len >= 0 ? dst_len : src.size() + src.size() / 64 + 5 * (src.size() / 65535 + 1) + 96;
+    else cap = dst_len >= 0 ? dst_len : 4 * 1024 * 1024;
+    if (forced == ErrNone) begin
+      step.predicted = model.next(src, more, cap);
+      step.advances = step.predicted.err == ErrNone && !step.predicted.err_any;
+    end else begin
+      step.predicted = model.predict(model.ctx, model.next_seq, src, more, model.ctx == null ? dict : none, cap);
+    end
+    if (opcode == OpDecompress && dst_len < 0) cap = step.predicted.out.size() + (step.advances ? 0 : 64);
+    job.plain = opcode == OpCompress ? src : step.predicted.out;
+    job.dst_buf = host.plain_buf(cap == 0 ? 16 : cap, rng.range(0, 63));
+    job.label = $sformatf("%0d source bytes", src.size());
+    if (step.advances && job.more) begin
+      current = buf_index(job.ctx_out);
+      abz_model_ctx::state_bytes(step.predicted.ctx_out.state, buf_state[current]);
+    end
+    keep(step);
+    return job;
+  endfunction
+
+  function void keep(abz_stream_step step);
+    step.ctx_after = model.ctx;
+    step.seq_after = model.next_seq;
+    step.current_after = current;
+    steps[step.job.uid] = step;
+    order.push_back(step);
+  endfunction
+
+  // Go back to the last job with a record, as software does after a reset. Jobs without one are
+  // forgotten, and the buffers hold whatever the engine left in them.
+  function int unsigned rollback();
+    int last;
+    last = -1;
+    foreach (order[i]) if (order[i].job.done && order[i].advances) last = i;
+    if (last < 0) begin
+      model.start(dict);
+      current = -1;
+    end else begin
+      model.ctx = order[last].ctx_after;
+      model.next_seq = order[last].seq_after;
+      current = order[last].current_after;
+    end
+    foreach (order[i]) if (!order[i].job.done) forget(order[i].job);
+    order.delete();
+    foreach (bufs[i]) mem.read_bytes(bufs[i].addr, CtxStateBytes, buf_state[i]);
+    return model.next_seq;
+  endfunction
+
+  // A job predicted from what its context buffer holds now, for tests that change memory or
+  // point a job at another buffer. It must be submitted before anything else changes memory.
+  function abz_job add_from_memory(const ref bytes_t src, input bit more, input int in_index, input int out_index,
+                                   input int unsigned stream_seq);
+    abz_job job;
+    abz_stream_step step;
+    abz_model_ctx loaded;
+    longint unsigned cap;
+    job = add(src, more, ErrCtx);
+    step = steps[job.uid];
+    job.cont = in_index >= 0;
+    job.ctx_in = in_index >= 0 ? bufs[in_index] : null;
+    job.more = out_index >= 0;
+    job.ctx_out = out_index >= 0 ? bufs[out_index] : null;
+    job.stream_seq = stream_seq;
+    if (job.ctx_out != null) step.kept_state = buf_state[out_index];
+    if (job.cont) begin
+      bytes_t area;
+      loaded = new(opcode, framing);
+      mem.read_bytes(job.ctx_in.addr, CtxBytes, area);
+      loaded.from_area(area);
+    end
+    step.forced = ErrNone;
+    cap = opcode == OpCompress ? job.dst_buf.len : 4 * 1024 * 1024;
+    step.predicted = model.predict(loaded, stream_seq, src, job.more, job.cont ? none : dict, cap);
+    step.advances = step.predicted.err == ErrNone && !step.predicted.err_any;
+    if (opcode == OpDecompress) begin
+      job.plain = step.predicted.out;
+      job.dst_buf = host.plain_buf(job.plain.size() + (step.advances ? 0 : 64), rng.range(0, 63));
+    end
+    if (step.advances) begin
+      model.ctx = step.predicted.ctx_out;
+      model.next_seq = stream_seq + 1;
+      if (job.more) begin
+        current = out_index;
+        abz_model_ctx::state_bytes(step.predicted.ctx_out.state, buf_state[current]);
+      end
+    end
+    step.ctx_after = model.ctx;
+    step.seq_after = model.next_seq;
+    step.current_after = current;
+    return job;
+  endfunction
+
+  function abz_stream_step step_of(abz_job job);
+    return steps[job.uid];
+  endfunction
+
+  // Change a byte of a context as a fault would, keeping the expected copy of the state block
+  function void poke(int index, int unsigned offset, byte unsigned value);
+    mem.write_byte(bufs[index].addr + offset, value);
+    if (offset < CtxStateBytes) buf_state[index][offset] = value;
+  endfunction
+
+  // Rewrite a state block with one field changed and a good CRC. For the CRC itself the value is
+  // a mask of the bits to flip.
+  function void forge(int index, string field, longint unsigned value);
+    ctx_state_t state;
+    bytes_t block;
+    bytes_t head;
+    int unsigned crc;
+    mem.read_bytes(bufs[index].addr, CtxStateBytes, block);
+    foreach (block[i]) state[i*8+:8] = block[i];
+    case (field)
+      "magic": state.magic = value;
+      "version": state.version = value;
+      "direction": state.direction = value;
+      "framing": state.framing = value;
+      "seq": state.seq = value;
+      "hist_len": state.hist_len = value;
+      "ended": state.flags[CtxFlagEnded] = value;
+      "bit_count": state.bit_count = value;
+      "crc": state.crc ^= value;
+      default: abz_fatal($sformatf("%s: no state block field %s", name, field));
+    endcase
+    foreach (block[i]) block[i] = state[i*8+:8];
+    if (field != "crc") begin
+      head = new[60](block);
+      crc = abz_crc32(head);
+      for (int i = 0; i < 4; i++) block[60+i] = crc[8*i+:8];
+    end
+    foreach (block[i]) poke(index, i, block[i]);
+  endfunction
+
+  // Record checks
+
+  function void forget(abz_job job);
+    if (steps.exists(job.uid)) steps.delete(job.uid);
+  endfunction
+
+  function void fail(abz_job job, string msg);
+    if (job.passed) begin
+      jobs_failed++;
+      sb.jobs_failed++;
+      $display("  record: err %s, consumed %0d, produced %0d, crc32 0x%08h, adler32 0x%08h, sq_head %0d",
+               abz_err_name(job.cqe.err), job.cqe.bytes_consumed, job.cqe.bytes_produced, job.cqe.crc32,
+               job.cqe.adler32, job.cqe.sq_head);
+    end
+    job.passed = 0;
+    abz_error($sformatf("%s, %s: %s", name, job.describe(), msg));
+  endfunction
+
+  function void complete(abz_job job, cqe_t cqe);
+    abz_stream_step step;
+    abz_model_job predicted;
+    bit want_ok;
+    job.records++;
+    job.cqe = cqe;
+    job.done = 1;
+    job.passed = 1;
+    if (job.records > 1) begin
+      fail(job, "second completion record");
+      return;
+    end
+    if (!steps.exists(job.uid)) begin
+      fail(job, "record for a stream job that was not expected");
+      return;
+    end
+    step = steps[job.uid];
+    predicted = step.predicted;
+    steps.delete(job.uid);
+    jobs_done++;
+    sb.jobs_checked++;
+
+    // Identity fields
+    if (cqe.job_id != job.job_id) fail(job, $sformatf("job_id 0x%08h, expected 0x%08h", cqe.job_id, job.job_id));
+    if (cqe.opcode != job.desc.opcode) fail(job, $sformatf("opcode 0x%02h, expected 0x%02h", cqe.opcode, job.desc.opcode));
+    if (cqe.qid != job.qid) fail(job, $sformatf("qid %0d, expected %0d", cqe.qid, job.qid));
+    if (cqe.reserved_st != 0 || cqe.reserved_mid != 0 || cqe.reserved_hi != 0) fail(job, "reserved record bits set");
+    if (cqe.sq_head != job.sq_next) fail(job, $sformatf("sq_head %0d, expected %0d", cqe.sq_head, job.sq_next));
+
+    // Verdict
+    want_ok = step.forced == ErrNone && predicted.err == ErrNone && !predicted.err_any;
+    if (step.zlib_verdict) begin
+      sb.verdict_total++;
+      if (want_ok != (cqe.err == ErrNone)) begin
+        string line;
+        sb.verdict_miss++;
+        line = $sformatf("%s, %s: zlib %s, engine %s", name, job.describe(), abz_pick(want_ok, "accepts", "rejects"),
+                         abz_err_name(cqe.err));
+        sb.verdict_misses.push_back(line);
+        $display("VERDICT MISS: %s", line);
+        return;
+      end
+    end
+    if (want_ok && cqe.err != ErrNone) begin
+      fail(job, $sformatf("failed with %s", abz_err_name(cqe.err)));
+      check_kept_state(step);
+      diverged = 1;
+      return;
+    end
+    if (!want_ok && cqe.err == ErrNone) diverged = 1;
+    if (!want_ok) begin
+      check_failed(step, cqe);
+      return;
+    end
+    check_good(step, cqe);
+  endfunction
+
+  // A failed job writes no state block, and one that never entered a datapath writes nothing
+  function void check_failed(abz_stream_step step, cqe_t cqe);
+    abz_job job;
+    abz_model_job predicted;
+    err_e code;
+    bit no_datapath;
+    job = step.job;
+    predicted = step.predicted;
+    code = step.forced != ErrNone ? step.forced : predicted.err;
+    no_datapath = step.forced != ErrNone ? step.forced_no_datapath : !predicted.enters_datapath;
+    if (cqe.err == ErrNone) begin
+      fail(job, $sformatf("succeeded, expected %s (%s)", abz_pick(predicted.err_any && step.forced == ErrNone, "an error",
+                                                                abz_err_name(code)), predicted.reason));
+    end else if (!(predicted.err_any && step.forced == ErrNone) && cqe.err != code) begin
+      fail(job, $sformatf("error %s, expected %s%s", abz_err_name(cqe.err), abz_err_name(code),
+                          step.forced == ErrNone ? {" (", predicted.reason, ")"} : ""));
+    end
+    if (cqe.err == ErrNone) return;
+    if (no_datapath || cqe.err == ErrDescField || cqe.err == ErrDescOpcode) begin
+      if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job that never ran", mem.bytes_of(job.uid)));
+    end
+    if (cqe.err == ErrDescField || cqe.err == ErrDescOpcode || (cqe.err == code && no_datapath)) begin
+      if (cqe.bytes_consumed != 0 || cqe.bytes_produced != 0 || cqe.crc32 != 0 || cqe.adler32 != 0) begin
+        fail(job, "record of a job that never ran has non-zero counts or checksums");
+      end
+    end
+    if (cqe.err == ErrCtx && mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job failing CTX", mem.bytes_of(job.uid)));
+    if (cqe.err == ErrDictRead && job.opcode == OpDecompress && mem.bytes_of(job.uid) != 0) begin
+      fail(job, $sformatf("%0d output bytes written by a decompress job failing DICT_READ", mem.bytes_of(job.uid)));
+    end
+    if (cqe.bytes_produced > job.desc.dst_len) fail(job, $sformatf("bytes_produced %0d past dst_len %0d", cqe.bytes_produced, job.desc.dst_len));
+    if (job.more) check_kept_state(step);
+  endfunction
+
+  function void check_kept_state(abz_stream_step step);
+    bytes_t block;
+    longint diff;
+    if (step.job.ctx_out == null || diverged) return;
+    mem.read_bytes(step.job.ctx_out.addr, CtxStateBytes, block);
+    diff = abz_first_diff(block, step.kept_state);
+    if (diff >= 0) fail(step.job, $sformatf("state block of %s changed at byte %0d by a failed job", step.job.ctx_out.describe(), diff));
+  endfunction
+
+  function void check_good(abz_stream_step step, cqe_t cqe);
+    abz_job job;
+    abz_model_job predicted;
+    longint diff;
+    bytes_t expected;
+    job = step.job;
+    predicted = step.predicted;
+    if (mem.bytes_of(job.uid) != cqe.bytes_produced) begin
+      fail(job, $sformatf("%0d bytes written to the destination, bytes_produced %0d", mem.bytes_of(job.uid), cqe.bytes_produced));
+    end
+    if (cqe.bytes_produced > job.dst_buf.len) begin
+      fail(job, $sformatf("bytes_produced %0d past dst_len %0d", cqe.bytes_produced, job.dst_buf.len));
+      return;
+    end
+    if (cqe.bytes_consumed != predicted.bytes_consumed) fail(job, $sformatf("bytes_consumed %0d, expected %0d", cqe.bytes_consumed, predicted.bytes_consumed));
+    if (cqe.crc32 != predicted.crc32) fail(job, $sformatf("running crc32 0x%08h, expected 0x%08h", cqe.crc32, predicted.crc32));
+    if (cqe.adler32 != predicted.adler32) fail(job, $sformatf("running adler32 0x%08h, expected 0x%08h", cqe.adler32, predicted.adler32));
+    job.dst_buf.get(mem, cqe.bytes_produced, job.out);
+`ifdef ABZ_TB_NO_MODEL
+    if (opcode == OpCompress) begin
+      sb.model_not_run++;
+      return;
+    end
+`endif
+    expected = predicted.out;
+    diff = abz_first_diff(job.out, expected);
+    if (opcode == OpCompress) sb.model_compared++;
+    else sb.inflate_checked++;
+    if (diff >= 0) begin
+      dump(step);
+      fail(job, $sformatf("output differs from the %s at byte %0d (engine %0d, expected %0d bytes)",
+                          abz_pick(opcode == OpCompress, "reference model", "zlib"), diff, job.out.size(), expected.size()));
+    end
+    if (opcode == OpCompress) inflate_so_far(step);
+    if (job.more) check_context(step);
+  endfunction
+
+  function void dump(abz_stream_step step);
+    string dir;
+    abz_job job;
+    bytes_t expected;
+    job = step.job;
+    if (!$value$plusargs("DUMP_DIR=%s", dir)) return;
+    expected = step.predicted.out;
+    sb.write_file($sformatf("%s/job%0d_src.bin", dir, job.uid), job.src);
+    sb.write_file($sformatf("%s/job%0d_out.bin", dir, job.uid), job.out);
+    sb.write_file($sformatf("%s/job%0d_expected.bin", dir, job.uid), expected);
+    expected = step.predicted.history;
+    sb.write_file($sformatf("%s/job%0d_history.bin", dir, job.uid), expected);
+    $display("  source, output, expected output and history dumped to %s/job%0d_*.bin", dir, job.uid);
+  endfunction
+
+  // The compressed stream so far, closed with an empty final block and the trailer where the job
+  // leaves it open, must inflate with zlib to the data so far and pass the stream parser
+  function void inflate_so_far(abz_stream_step step);
+    abz_job job;
+    bytes_t whole;
+    bytes_t plain;
+    bytes_t inflated;
+    byte_q_t checked;
+    int rc;
+    int consumed;
+    longint diff;
+    job = step.job;
+    foreach (job.out[i]) stream_out.push_back(job.out[i]);
+    foreach (job.src[i]) data.push_back(job.src[i]);
+    if (job.more) begin
+      int unsigned n;
+      n = job.out.size();
+      if (n < 4 || job.out[n-4] != 8'h00 || job.out[n-3] != 8'h00 || job.out[n-2] != 8'hff || job.out[n-1] != 8'hff) begin
+        fail(job, "the output of a more job does not end with an empty stored block");
+      end
+    end
+    plain = new[data.size()];
+    foreach (plain[i]) plain[i] = data[i];
+    close_stream(plain, job.more, whole);
+    if (dict.size() != 0) rc = abz_zlib_dpi_pkg::inflate_bytes_dict(int'(framing), dict, whole, plain.size() + 64, inflated, consumed);
+    else rc = abz_zlib_dpi_pkg::inflate_bytes(int'(framing), whole, plain.size() + 64, inflated, consumed);
+    prefixes_inflated++;
+    sb.inflate_checked++;
+    if (rc < 0) begin
+      fail(job, $sformatf("zlib cannot inflate the stream up to this job (rc %0d, %0d bytes)", rc, whole.size()));
+    end else begin
+      diff = abz_first_diff(inflated, plain);
+      if (diff >= 0) fail(job, $sformatf("the stream up to this job inflates to other data at byte %0d (%0d vs %0d bytes)", diff, inflated.size(), plain.size()));
+      if (consumed != whole.size()) fail(job, $sformatf("zlib used %0d of %0d stream bytes", consumed, whole.size()));
+    end
+    if (!(dict.size() != 0 ? parser.check(whole, int'(framing), checked, dict) : parser.check(whole, int'(framing), checked))) begin
+      foreach (parser.errors[i]) fail(job, {"stream check: ", parser.errors[i]});
+    end
+    sb.streams_checked++;
+  endfunction
+
+  // Output so far, with an empty final fixed block and the trailer appended when it is open
+  function void close_stream(const ref bytes_t plain, input bit open, ref bytes_t whole);
+    byte_q_t bytes;
+    bytes = stream_out;
+    if (open) begin
+      int unsigned check;
+      bytes.push_back(8'h03);
+      bytes.push_back(8'h00);
+      if (framing == FrameZlib) begin
+        check = abz_adler32(plain);
+        for (int i = 3; i >= 0; i--) bytes.push_back(check[8*i+:8]);
+      end else if (framing == FrameGzip) begin
+        check = abz_crc32(plain);
+        for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
+        check = plain.size();
+        for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
+      end
+    end
+    whole = new[bytes.size()];
+    foreach (whole[i]) whole[i] = bytes[i];
+  endfunction
+
+  // Saved context against the model's
+  function void check_context(abz_stream_step step);
+    abz_job job;
+    abz_model_ctx seen;
+    bytes_t area;
+    string diff;
+    int unsigned len;
+    job = step.job;
+    contexts_checked++;
+    if (step.predicted.ctx_out == null) begin
+      fail(job, "the model saves no context for a more job");
+      return;
+    end
+    mem.read_bytes(job.ctx_out.addr, CtxBytes, area);
+    seen = new(opcode, framing);
+    seen.from_area(area);
+    len = step.predicted.ctx_out.history.size();
+    diff = seen.diff(step.predicted.ctx_out);
+    if (diff != "") begin
+      fail(job, $sformatf("saved context at %s: %s", job.ctx_out.describe(), diff));
+      $display("  seen:     %s", seen.describe());
+      $display("  expected: %s", step.predicted.ctx_out.describe());
+    end
+    if (mem.bytes_of(host.history_owner(job)) != len) begin
+      fail(job, $sformatf("%0d history bytes written, expected %0d", mem.bytes_of(host.history_owner(job)), len));
+    end
+    if (mem.bytes_of(host.state_owner(job)) != CtxStateBytes) begin
+      fail(job, $sformatf("%0d state block bytes written, expected 64", mem.bytes_of(host.state_owner(job))));
+    end
+  endfunction
+
+  static function void report();
+    int unsigned jobs;
+    int unsigned contexts;
+    int unsigned prefixes;
+    if (all.size() == 0) return;
+    jobs = 0;
+    contexts = 0;
+    prefixes = 0;
+    foreach (all[i]) begin
+      jobs += all[i].jobs_done;
+      contexts += all[i].contexts_checked;
+      prefixes += all[i].prefixes_inflated;
+      foreach (all[i].steps[uid]) abz_error($sformatf("%s, %s: no completion record", all[i].name, all[i].steps[uid].job.describe()));
+    end
+    abz_info($sformatf("streams: %0d streams, %0d jobs checked, %0d contexts compared, %0d compressed prefixes inflated",
+                       all.size(), jobs, contexts, prefixes));
+  endfunction
+endclass
