@@ -495,6 +495,37 @@ queue with interrupts enabled waits for its ``irq_o`` bit, clears
 each record to the oldest pending job of the queue, because records of a queue
 are written in dispatch order, and writes ``Q_CQ_HEAD`` after each batch.
 
+Streams
+^^^^^^^
+
+A stream is driven by ``abz_stream``, which plays the part of software. It
+owns two context buffers, each 64-byte aligned with 256 bytes of memory on
+either side that no client may read or write, and filled with noise so that a
+buffer that was never saved fails every state block check. The first job of a
+stream has ``more`` alone and saves into the first buffer. Each later job loads
+the buffer that the last good job saved and saves into the other one, with
+``stream_seq`` set to the number of good jobs before it. A job that fails
+leaves the plan where it was, so the next job given is the failed one again.
+You can submit every job of a stream at once, because the engine dispatches a
+stream job only when its queue has nothing in flight.
+
+While a more job is in flight, the memory model allows its history client
+(``WrIdCompCtx`` or ``WrIdDecompCtx``) to write the 32,768-byte history area
+of ``ctx_out_addr`` and the record client to write its 64-byte state block.
+Both are withdrawn when the job's record is read. The state block may be read
+by any client, and the history area by the dictionary path of the buffer's
+direction (the compressor's source client, and the decompressor's dictionary
+client, which also serves the inflate pass of a verify job).
+
+The expected result of every stream job comes from ``abz_stream_model`` in the
+reference model, which keeps the stream's context and predicts each job's
+record, output and saved context. A test that damages a context or points a
+job at the wrong buffer asks for the prediction from the bytes that the buffer
+holds at submission (``add_from_memory``). After a reset, ``rollback`` returns
+a stream to its last job with a record, and the test submits the rest again.
+Take the records that are already in the CQ before you roll back, because a
+job behind the last record you saw may already have written the other buffer.
+
 Scoreboard
 ^^^^^^^^^^
 
@@ -544,6 +575,27 @@ the six ``ECC_COUNT`` registers, and each must read exactly 0.
 A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs
 from zlib's while both accept the stream is an error in every test.
+
+Stream jobs are checked by their ``abz_stream`` instead, against the model's
+prediction:
+
+* the record fields, the error code, the byte counts and the running CRC-32 and
+  Adler-32,
+* the output, bit for bit against the model for compression and against zlib
+  for decompression,
+* the saved context, whose state block and history must equal the model's,
+  with exactly ``hist_len'`` history bytes and 64 state block bytes written,
+* for a compress job, the stream so far, closed where the job leaves it open
+  with an empty final block and the trailer, which zlib must inflate to the
+  data so far and the stream checker must accept,
+* for a job that fails, an unchanged state block at ``ctx_out_addr``, and for
+  one that never enters a datapath (``DESC_FIELD``, or ``CTX`` and
+  ``DICT_READ`` on the state block) no output and zero counts and checksums.
+
+Once a job of a stream ends otherwise than predicted, the unchanged state
+block is no longer checked for the rest of that stream, so that one fault is
+reported once. At the end of a test the testbench prints how many streams,
+stream jobs and contexts it checked.
 
 When the testbench is built without the reference model (define
 ``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the
@@ -667,7 +719,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        16,384 bytes for compress and 1 to 32,768 for decompress, the largest
        in 15% of them), from a generator of its own so that the data of a seed
        stays as it was. A decompress job then gets a new stream made with that
-       dictionary
+       dictionary. Three streams of two to five jobs follow, from another
+       generator of their own, in random direction, framing and queue, with
+       their jobs spread among the others in order
    * - ``ring_wrap``
      - SQ and CQ rings of 2 to 8 slots wrapped many times, the phase bit, and
        ``Q_CQ_TAIL`` and ``Q_SQ_HEAD`` against the host's view
@@ -721,7 +775,11 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        240 stay as they were. Each is made by zlib with a preset dictionary
        of 1 to 20,000 bytes (32,768 in 20%) that shares pieces with the data,
        and is then cut or flipped, or given a dictionary with one byte
-       changed or cut short
+       changed or cut short. 30 decompress streams with two to four pieces
+       follow, made by zlib with a sync flush at each piece boundary. One
+       piece has bits flipped, or is cut short, or one boundary is moved a
+       byte before or after its flush. Every job of these streams is judged
+       by zlib fed the same pieces
    * - ``reset_traffic``
      - Reset in mid-traffic with the memory model reset too, twice, each time
        followed by bring-up and a round of jobs that must pass
@@ -958,6 +1016,54 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        dictionary is being loaded, then while a compress job's dictionary is
        being read, each with eight dictionary jobs outstanding, followed by a
        bring-up and eight dictionary jobs that must pass
+   * - ``stream_compress``
+     - Compress streams in raw, zlib and gzip framing. A first job of 17,000
+       bytes (16,387 in zlib framing) fills the window, and jobs whose last
+       8-byte group holds 1 to 7 bytes, an empty job and a 4 KiB job follow,
+       each saving a history at its limit. Streams whose first job has a
+       dictionary of 5, 1,000 and 16,384 bytes (the last with an empty first
+       job) in raw and zlib framing, and streams of empty and of 1 to 9-byte
+       jobs. Every output is compared with the model bit for bit, every
+       context with the model's, and every stream is inflated whole by zlib
+       after each of its jobs
+   * - ``stream_decompress``
+     - zlib level 6 streams of text made with a sync flush every 4 KiB and
+       every 64 KiB of input in all three framings, with a 32 KiB dictionary
+       in raw and zlib framing, decompressed as one job per piece. Raw and zlib
+       streams without flushes cut just after each block end, so that the next
+       job starts with the leftover bits. A more job of the zlib header alone.
+       A more job that meets the final block, which must save an ended
+       context, and a cont job behind it, which must fail with ``CTX``
+   * - ``stream_errors``
+     - In both directions: every ``CTX`` cause of the state block (magic,
+       version, CRC, direction, framing, ``seq``, ``hist_len`` over the
+       limit, ``ended``, ``bit_count``) and a history byte changed, each
+       followed by the job again on a restored context. SLVERR and DECERR on
+       the state block and on the history (``DICT_READ``), and write errors on
+       the history and on the state block (``DST_WRITE``, state block
+       unwritten), each followed by the job again. A job that fails before its
+       save followed by the next job given from the buffer the failed job
+       should have written and from the one it read, which must fail with
+       ``CTX``, and then both jobs again. Every ``DESC_FIELD`` case of bytes
+       40 to 63 over the eight combinations of ``dict``, ``cont`` and
+       ``more``, flags on a no-operation job, zero, misaligned and overlapping
+       contexts. Contexts back to back between the destinations of two jobs of
+       other queues, saved with full histories. A more job cut inside a block
+       and a last job that ends at a flush (``TRUNCATED``). A zlib stream
+       without FDICT given a 1 KiB dictionary, whose next job reaches into the
+       dictionary (``DIST_TOO_FAR``) or to the first byte produced (passes)
+   * - ``stream_verify``
+     - Verified compress streams of four jobs over 16 KiB and a short last
+       job in each framing on queues 0 to 2, while decompress jobs of up to
+       64 KiB keep queues 4 to 7 busy. Streams started on the buffers of a
+       verified stream right behind its last job in the same queue, one
+       compress and one decompress
+   * - ``stream_reset``
+     - Two streams of ten jobs in each direction. A quiesce with no stream job
+       in flight and one with jobs in flight, each followed by a reset of the
+       engine alone, then a reset of the engine and the memory model in
+       mid-traffic. After each, every stream resumes from its last context and
+       all streams must reach their ends
 
 A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
 functional tests from ``smoke`` to ``match_wrap`` in the order of the test list
@@ -1069,6 +1175,16 @@ target of their own.
        per cycle of 32 such jobs over the eight queues, from the first doorbell
        to the last record (all reported)
      - None
+   * - ``perf_stream``
+     - In each direction: cycles of a 4 KiB cont and more job with a full
+       history, the load cost (a cont job less a plain job of the same data)
+       and the save cost (a cont and more job less a cont job), and the bytes
+       per cycle of one stream of 16 jobs of 4 KiB and of 4 jobs of 64 KiB
+       (all reported). Plain jobs on queues 0 to 3 beside streams of 4 KiB
+       jobs of their own direction on queues 4 to 7 (reported). The
+       compressor's input bytes per cycle over 32 jobs of 64 KiB on queues 0
+       to 3 beside a decompress stream of 4 KiB jobs on queue 4
+     - At least 7 for the last figure
 
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make
 test-top`` on the same tests gave the same figures at 0f70912 (``make perf``
