@@ -683,6 +683,10 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
      - Run only damaged stream *i* and print it in hex, start at stream *i*, or
        run the streams one at a time, to pin a failure to its stream
        (``fuzz_wide`` reads ``+FUZZ_ONLY`` only)
+   * - ``+STREAM_MIX=<n>``
+     - Number of streams mixed into ``random`` (3 by default) or of split
+       streams in ``fuzz`` (30 by default). 0 runs those tests as they were
+       before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 

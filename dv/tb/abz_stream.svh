@@ -1,4 +1,4 @@
-// Stream driver and parser
+// Stream driver and checker
 
 typedef abz_model_pkg::abz_stream_job abz_model_job;
 typedef abz_model_pkg::abz_ctx abz_model_ctx;
@@ -58,6 +58,8 @@ class abz_stream;
   int unsigned      jobs_failed;
   int unsigned      contexts_checked;
   int unsigned      prefixes_inflated;
+
+  localparam int unsigned WholeCheckBytes = 200000;
 
   static int unsigned streams_made;
   static abz_stream all[$];
@@ -329,6 +331,13 @@ class abz_stream;
                          abz_err_name(cqe.err));
         sb.verdict_misses.push_back(line);
         $display("VERDICT MISS: %s", line);
+        diverged = 1;
+        return;
+      end
+
+      // Both reject: zlib names no code to compare with
+      if (!want_ok) begin
+        if (job.more) check_kept_state(step);
         return;
       end
     end
@@ -442,7 +451,7 @@ class abz_stream;
   endfunction
 
   // The compressed stream so far, closed with an empty final block and the trailer where the job
-  // leaves it open, must inflate with zlib to the data so far and pass the stream parser
+  // leaves it open, must inflate with zlib to the data so far and pass the stream checker
   function void inflate_so_far(abz_stream_step step);
     abz_job job;
     bytes_t whole;
@@ -462,6 +471,9 @@ class abz_stream;
         fail(job, "the output of a more job does not end with an empty stored block");
       end
     end
+    // Inflating the whole stream after every job costs time that grows with the square of its
+    // length, so a long stream is inflated only after its last job
+    if (job.more && data.size() > WholeCheckBytes) return;
     plain = new[data.size()];
     foreach (plain[i]) plain[i] = data[i];
     close_stream(plain, job.more, whole);

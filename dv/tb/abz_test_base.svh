@@ -231,6 +231,7 @@ class abz_test;
   abz_rng stream_rng;
 
   function void mix_streams(ref abz_job jobs[$], input int unsigned count);
+    void'($value$plusargs("STREAM_MIX=%d", count));
     if (stream_rng == null) stream_rng = new(env.seed ^ 64'h7374_726d);
     for (int s = 0; s < count; s++) begin
       abz_stream stream;

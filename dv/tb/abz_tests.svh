@@ -512,6 +512,7 @@ class abz_test_fuzz extends abz_test;
     real rate;
     int only;
     int first;
+    int unsigned split_count;
     count = 240;
     only = -1;
     first = 0;
@@ -565,7 +566,9 @@ class abz_test_fuzz extends abz_test;
     end
     // Streams split at their sync flushes follow, from a generator of their own
     fixed = new(64'h5eed_5743);
-    for (int i = count + count / 4; i < count + count / 4 + count / 8; i++) begin
+    split_count = count / 8;
+    void'($value$plusargs("STREAM_MIX=%d", split_count));
+    for (int i = count + count / 4; i < count + count / 4 + split_count; i++) begin
       abz_job split[$];
       split_stream(fixed, i, split);
       if ((only < 0 && i >= first) || i == only) foreach (split[k]) jobs.push_back(split[k]);

@@ -1098,16 +1098,16 @@ class abz_test_perf_stream extends abz_test_stream_base;
   bit feeding;
   abz_job fed[$];
 
-  function void start_feeders(opcode_e opcode, int unsigned first_queue);
+  function void start_feeders(opcode_e opcode, int unsigned first_queue, int unsigned count);
     feeders.delete();
     feed_sources.delete();
     feed_cuts.delete();
     feed_next.delete();
     fed.delete();
-    for (int q = first_queue; q < first_queue + 4; q++) begin
+    for (int q = first_queue; q < first_queue + count; q++) begin
       bytes_t source;
       int unsigned cuts[$];
-      stream_pieces(opcode, FrameRaw, 160 * 4096, 4096, source, cuts);
+      stream_pieces(opcode, FrameRaw, 96 * 4096, 4096, source, cuts);
       feeders.push_back(new_stream(opcode, FrameRaw, q, "load"));
       feed_sources.push_back(source);
       feed_cuts.push_back(cuts);
@@ -1142,7 +1142,7 @@ class abz_test_perf_stream extends abz_test_stream_base;
     longint unsigned start;
     longint unsigned last;
     longint unsigned bytes;
-    start_feeders(opcode, 4);
+    start_feeders(opcode, 4, 4);
     feeding = 1;
     fork
       feed();
@@ -1159,6 +1159,9 @@ class abz_test_perf_stream extends abz_test_stream_base;
     foreach (jobs[i]) while (!jobs[i].done) env.wait_cycles(10);
     feeding = 0;
     env.host.wait_all("stream load jobs");
+    foreach (feed_next[i]) begin
+      if (feed_next[i] >= feed_cuts[i].size()) abz_error("a load stream ran out of pieces before the plain jobs ended");
+    end
     start = jobs[0].submit_cycle;
     last = 0;
     bytes = 0;
@@ -1183,8 +1186,7 @@ class abz_test_perf_stream extends abz_test_stream_base;
     int unsigned stream_jobs;
     count = 32;
     void'($value$plusargs("PERF_JOBS=%d", count));
-    start_feeders(OpDecompress, 4);
-    feeders = '{feeders[0]};
+    start_feeders(OpDecompress, 4, 1);
     feeding = 1;
     fork
       feed();
