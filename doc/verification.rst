@@ -652,13 +652,11 @@ leaves the plan where it was, so the next job given is the failed one again.
 You can submit every job of a stream at once, because the engine dispatches a
 stream job only when its queue has nothing in flight.
 
-While a more job is in flight, the memory model allows its history client
-(``WrIdCompCtx`` or ``WrIdDecompCtx``) to write the 32,768-byte history area
-of ``ctx_out_addr`` and the record client to write its 64-byte state block.
-Both are withdrawn when the job's record is read. The state block may be read
-by any client, and the history area by the dictionary path of the buffer's
-direction (the compressor's source client, and the decompressor's dictionary
-client, which also serves the inflate pass of a verify job).
+The 256 bytes on either side of a context buffer are guarded in the memory
+model, so a write there ends the test. The context of a more job is opened as
+a second destination when the job is submitted, and the buffer of a cont job
+as a readable state block and history, as the scoreboard's ``allow_stream``
+does for every stream job.
 
 The expected result of every stream job comes from ``abz_stream_model`` in the
 reference model, which keeps the stream's context and predicts each job's
@@ -733,26 +731,21 @@ A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs
 from zlib's while both accept the stream is an error in every test.
 
-Stream jobs are checked by their ``abz_stream`` instead, against the model's
-prediction:
+The stream driver hands each stream job to the scoreboard with the model's
+prediction (``expect_stream``), so the record, the output and the saved context
+are checked there. It adds two checks of its own. A job that fails must leave
+the state block at ``ctx_out_addr`` as it was. After every successful compress
+more job, the stream so far, closed with an empty final block and the trailer,
+must inflate with zlib to the data so far and pass the stream checker (up to
+200,000 bytes of data, because the cost grows with the square of the length).
+Once a job of a stream ends otherwise than predicted, the first of these checks
+is dropped for the rest of that stream, so that one fault is reported once.
 
-* the record fields, the error code, the byte counts and the running CRC-32 and
-  Adler-32,
-* the output, bit for bit against the model for compression and against zlib
-  for decompression,
-* the saved context, whose state block and history must equal the model's,
-  with exactly ``hist_len'`` history bytes and 64 state block bytes written,
-* for a compress job, the stream so far, closed where the job leaves it open
-  with an empty final block and the trailer, which zlib must inflate to the
-  data so far and the stream checker must accept,
-* for a job that fails, an unchanged state block at ``ctx_out_addr``, and for
-  one that never enters a datapath (``DESC_FIELD``, or ``CTX`` and
-  ``DICT_READ`` on the state block) no output and zero counts and checksums.
-
-Once a job of a stream ends otherwise than predicted, the unchanged state
-block is no longer checked for the rest of that stream, so that one fault is
-reported once. At the end of a test the testbench prints how many streams,
-stream jobs and contexts it checked.
+A stream job that a test judges by zlib's verdict alone (``fuzz``) is checked
+by its ``abz_stream`` in full instead. A disagreement with zlib's verdict is
+counted as a miss, and when both reject the job no code is compared. At the
+end of a test the testbench prints how many streams, stream jobs and contexts
+it checked.
 
 When the testbench is built without the reference model (define
 ``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the

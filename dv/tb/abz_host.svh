@@ -119,7 +119,11 @@ class abz_host;
   // Context buffer with 256 bytes of unallowed memory on each side, filled with noise so that
   // an unsaved buffer never passes the state block check
   function abz_ctx_buf ctx_buf(opcode_e direction, string name);
-    return ctx_buf_at(alloc(CtxBytes + 512, 64) + 256, direction, name);
+    abz_ctx_buf buffer;
+    buffer = ctx_buf_at(alloc(CtxBytes + 512, 64) + 256, direction, name);
+    mem.guard(buffer.addr - 256, 256, {"the guard ahead of ", buffer.describe()});
+    mem.guard(buffer.addr + CtxBytes, 256, {"the guard behind ", buffer.describe()});
+    return buffer;
   endfunction
 
   // Context buffer at a given address, which the test keeps clear of other buffers
@@ -133,26 +137,7 @@ class abz_host;
     noise = new[CtxBytes];
     foreach (noise[i]) noise[i] = rng.byte_val();
     mem.write_bytes(buffer.addr, noise);
-    register_ctx(buffer);
     return buffer;
-  endfunction
-
-  // The state block is read by the descriptor client and the history by the dictionary path of
-  // the buffer's direction (the inflate pass of a verify job reads a compress history too)
-  function void register_ctx(abz_ctx_buf buffer);
-    mem.allow_read(buffer.addr, CtxStateBytes);
-    mem.allow_dict_read(buffer.addr + CtxStateBytes, CtxHistBytes,
-                        buffer.direction == OpDecompress ? 1 << RdIdDecDict : (1 << RdIdCompSrc) | (1 << RdIdDecDict),
-                        {"the history of ", buffer.describe()});
-  endfunction
-
-  // Memory model owners of a job's context writes
-  function int history_owner(abz_job job);
-    return -100000 - int'(job.uid);
-  endfunction
-
-  function int state_owner(abz_job job);
-    return -200000 - int'(job.uid);
   endfunction
 
   // Queue bring-up
@@ -272,15 +257,6 @@ class abz_host;
       job.dst_buf.allow(mem, job.uid, $sformatf("job %0d", job.uid),
                         job.opcode == OpDecompress ? WrIdDecompOut : WrIdCompOut);
     end
-
-    // A more job may write its context while it is in flight
-    if (job.more && job.ctx_out != null) begin
-      mem.allow(job.ctx_out.addr + CtxStateBytes, CtxHistBytes, history_owner(job),
-                $sformatf("the history area of job %0d", job.uid),
-                job.opcode == OpDecompress ? WrIdDecompCtx : WrIdCompCtx);
-      mem.allow(job.ctx_out.addr, CtxStateBytes, state_owner(job), $sformatf("the state block of job %0d", job.uid),
-                WrIdRecord);
-    end
     build_desc(job);
     if (job.raw_desc) job.desc.job_id = job.job_id;
     bytes = new[SqeBytes];
@@ -290,7 +266,8 @@ class abz_host;
     mem.write_bytes(ring.sq_base + 64 * ring.sq_tail, bytes);
     ring.sq_tail = (ring.sq_tail + 1) % ring.sq_size;
     ring.pending.push_back(job);
-    if (job.stream == null) sb.expect_job(job);
+    if (job.stream != null) job.stream.register(job);
+    else sb.expect_job(job);
     if (doorbell) ring_doorbell(job.qid);
   endtask
 
@@ -350,8 +327,6 @@ class abz_host;
     job = ring.pending.pop_front();
     job.done_cycle = cycle;
     mem.revoke(job.uid);
-    mem.revoke(history_owner(job));
-    mem.revoke(state_owner(job));
     if (job.stream != null) job.stream.complete(job, cqe);
     else sb.complete(job, cqe);
   endfunction
@@ -417,10 +392,8 @@ class abz_host;
     foreach (queues[q]) begin
       foreach (queues[q].pending[i]) begin
         mem.revoke(queues[q].pending[i].uid);
-        mem.revoke(history_owner(queues[q].pending[i]));
-        mem.revoke(state_owner(queues[q].pending[i]));
         if (queues[q].pending[i].stream != null) queues[q].pending[i].stream.forget(queues[q].pending[i]);
-        else sb.forget(queues[q].pending[i]);
+        sb.forget(queues[q].pending[i]);
       end
       queues[q].pending.delete();
       queues[q].enabled = 0;

@@ -152,7 +152,7 @@ class abz_stream;
     if (opcode == OpDecompress && dst_len < 0) cap = step.predicted.out.size() + (step.advances ? 0 : 64);
     job.plain = opcode == OpCompress ? src : step.predicted.out;
     job.dst_buf = host.plain_buf(cap == 0 ? 16 : cap, rng.range(0, 63));
-    job.label = $sformatf("%0d source bytes", src.size());
+    job.label = $sformatf("%s, %0d source bytes", name, src.size());
     if (step.advances && job.more) begin
       current = buf_index(job.ctx_out);
       abz_model_ctx::state_bytes(step.predicted.ctx_out.state, buf_state[current]);
@@ -275,6 +275,30 @@ class abz_stream;
 
   // Record checks
 
+  // Hand a job to the scoreboard with the model's prediction, or for a job judged by zlib's
+  // verdict only open its context buffers, since the checks below are then its own
+  function void register(abz_job job);
+    abz_stream_step step;
+    step = steps[job.uid];
+    if (step.zlib_verdict) begin
+      sb.allow_stream(job);
+      return;
+    end
+    if (step.forced != ErrNone) begin
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err = step.forced;
+    end else if (step.predicted.err_any) begin
+      job.expect_kind = abz_job::ExpectAnyErr;
+    end else if (step.predicted.err != ErrNone) begin
+      job.expect_kind = abz_job::ExpectErr;
+      job.expect_err = step.predicted.err;
+    end else begin
+      job.expect_kind = abz_job::ExpectOk;
+    end
+    sb.expect_stream(job, step.predicted, 0);
+    sb.expect_job(job);
+  endfunction
+
   function void forget(abz_job job);
     if (steps.exists(job.uid)) steps.delete(job.uid);
   endfunction
@@ -292,6 +316,37 @@ class abz_stream;
   endfunction
 
   function void complete(abz_job job, cqe_t cqe);
+    abz_stream_step step;
+    if (steps.exists(job.uid) && !steps[job.uid].zlib_verdict) begin
+      step = steps[job.uid];
+      steps.delete(job.uid);
+      jobs_done++;
+      sb.complete(job, cqe);
+      after_record(step, cqe);
+      return;
+    end
+    judge(job, cqe);
+  endfunction
+
+  // What the scoreboard leaves to the stream: the buffer a failed job must not touch, and the
+  // compressed stream so far
+  function void after_record(abz_stream_step step, cqe_t cqe);
+    bit want_ok;
+    want_ok = step.forced == ErrNone && step.predicted.err == ErrNone && !step.predicted.err_any;
+    if (want_ok != (cqe.err == ErrNone)) begin
+      diverged = 1;
+      jobs_failed++;
+    end
+    if (cqe.err != ErrNone) begin
+      if (step.job.more) check_kept_state(step);
+      return;
+    end
+    if (want_ok && opcode == OpCompress) inflate_so_far(step, 0);
+    if (want_ok && step.job.more) contexts_checked++;
+  endfunction
+
+  // A job judged by zlib's verdict alone, checked here in full
+  function void judge(abz_job job, cqe_t cqe);
     abz_stream_step step;
     abz_model_job predicted;
     bit want_ok;
@@ -431,7 +486,7 @@ class abz_stream;
       fail(job, $sformatf("output differs from the %s at byte %0d (engine %0d, expected %0d bytes)",
                           abz_pick(opcode == OpCompress, "reference model", "zlib"), diff, job.out.size(), expected.size()));
     end
-    if (opcode == OpCompress) inflate_so_far(step);
+    if (opcode == OpCompress) inflate_so_far(step, 1);
     if (job.more) check_context(step);
   endfunction
 
@@ -452,7 +507,7 @@ class abz_stream;
 
   // The compressed stream so far, closed with an empty final block and the trailer where the job
   // leaves it open, must inflate with zlib to the data so far and pass the stream checker
-  function void inflate_so_far(abz_stream_step step);
+  function void inflate_so_far(abz_stream_step step, bit last_too);
     abz_job job;
     bytes_t whole;
     bytes_t plain;
@@ -474,6 +529,7 @@ class abz_stream;
     // Inflating the whole stream after every job costs time that grows with the square of its
     // length, so a long stream is inflated only after its last job
     if (job.more && data.size() > WholeCheckBytes) return;
+    if (!job.more && !last_too) return;
     plain = new[data.size()];
     foreach (plain[i]) plain[i] = data[i];
     close_stream(plain, job.more, whole);
@@ -539,11 +595,11 @@ class abz_stream;
       $display("  seen:     %s", seen.describe());
       $display("  expected: %s", step.predicted.ctx_out.describe());
     end
-    if (mem.bytes_of(host.history_owner(job)) != len) begin
-      fail(job, $sformatf("%0d history bytes written, expected %0d", mem.bytes_of(host.history_owner(job)), len));
+    if (mem.ctx_history_bytes(job.uid) != len) begin
+      fail(job, $sformatf("%0d history bytes written, expected %0d", mem.ctx_history_bytes(job.uid), len));
     end
-    if (mem.bytes_of(host.state_owner(job)) != CtxStateBytes) begin
-      fail(job, $sformatf("%0d state block bytes written, expected 64", mem.bytes_of(host.state_owner(job))));
+    if (mem.ctx_state_bytes(job.uid) != CtxStateBytes) begin
+      fail(job, $sformatf("%0d state block bytes written, expected 64", mem.ctx_state_bytes(job.uid)));
     end
   endfunction
 
