@@ -116,6 +116,30 @@ class abz_host;
     return buffer;
   endfunction
 
+  // Context buffer with 256 bytes of unallowed memory on each side, filled with noise so that
+  // an unsaved buffer never passes the state block check
+  function abz_ctx_buf ctx_buf(opcode_e direction, string name);
+    abz_ctx_buf buffer;
+    buffer = ctx_buf_at(alloc(CtxBytes + 512, 64) + 256, direction, name);
+    mem.guard(buffer.addr - 256, 256, {"the guard ahead of ", buffer.describe()});
+    mem.guard(buffer.addr + CtxBytes, 256, {"the guard behind ", buffer.describe()});
+    return buffer;
+  endfunction
+
+  // Context buffer at a given address, which the test keeps clear of other buffers
+  function abz_ctx_buf ctx_buf_at(longint unsigned addr, opcode_e direction, string name);
+    abz_ctx_buf buffer;
+    bytes_t noise;
+    buffer = new();
+    buffer.direction = direction;
+    buffer.name = name;
+    buffer.addr = addr;
+    noise = new[CtxBytes];
+    foreach (noise[i]) noise[i] = rng.byte_val();
+    mem.write_bytes(buffer.addr, noise);
+    return buffer;
+  endfunction
+
   // Queue bring-up
   task setup_queue(int unsigned q, int unsigned sq_log2 = 6, int unsigned cq_log2 = 6,
                    int unsigned weight = 1, bit use_irq = 0, int unsigned coal_count = 1,
@@ -192,6 +216,13 @@ class abz_host;
       job.desc.load_addr = job.dict_buf.addr;
       job.desc.dict_len = job.dict_buf.len;
     end
+    job.desc.flags.cont = job.cont;
+    job.desc.flags.more = job.more;
+    if (job.cont) begin
+      job.desc.load_addr = job.ctx_in.addr;
+      job.desc.stream_seq = job.stream_seq;
+    end
+    if (job.more) job.desc.ctx_out_addr = job.ctx_out.addr;
   endfunction
 
   // Dictionary read IDs: the compressor source client, and the decompressor's dictionary
@@ -235,7 +266,8 @@ class abz_host;
     mem.write_bytes(ring.sq_base + 64 * ring.sq_tail, bytes);
     ring.sq_tail = (ring.sq_tail + 1) % ring.sq_size;
     ring.pending.push_back(job);
-    sb.expect_job(job);
+    if (job.stream != null) job.stream.register(job);
+    else sb.expect_job(job);
     if (doorbell) ring_doorbell(job.qid);
   endtask
 
@@ -295,7 +327,8 @@ class abz_host;
     job = ring.pending.pop_front();
     job.done_cycle = cycle;
     mem.revoke(job.uid);
-    sb.complete(job, cqe);
+    if (job.stream != null) job.stream.complete(job, cqe);
+    else sb.complete(job, cqe);
   endfunction
 
   // Collector of one ring, by polling or on its interrupt
@@ -359,6 +392,7 @@ class abz_host;
     foreach (queues[q]) begin
       foreach (queues[q].pending[i]) begin
         mem.revoke(queues[q].pending[i].uid);
+        if (queues[q].pending[i].stream != null) queues[q].pending[i].stream.forget(queues[q].pending[i]);
         sb.forget(queues[q].pending[i]);
       end
       queues[q].pending.delete();
