@@ -68,6 +68,7 @@ rtl/cmd/abz_cmd.sv
 rtl/cmd/abz_cmd_cpl.sv
 rtl/cmd/abz_cmd_dispatch.sv
 rtl/cmd/abz_cmd_fetch.sv
+rtl/cmd/abz_cmd_load.sv
 rtl/cmd/abz_cmd_queue.sv
 rtl/cmd/abz_cmd_regs.sv
 rtl/cmd/abz_cmd_sched.sv

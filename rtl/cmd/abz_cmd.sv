@@ -67,6 +67,13 @@ module abz_cmd
     input  logic                              dwr_done_valid_i,
     output logic                              dwr_done_ready_o,
     input  wr_done_t                          dwr_done_i,
+    // Context history writes
+    input  logic                              cctx_done_valid_i,
+    output logic                              cctx_done_ready_o,
+    input  wr_done_t                          cctx_done_i,
+    input  logic                              dctx_done_valid_i,
+    output logic                              dctx_done_ready_o,
+    input  wr_done_t                          dctx_done_i,
     // Completion records
     output logic                              rec_req_valid_o,
     input  logic                              rec_req_ready_i,
@@ -103,6 +110,18 @@ module abz_cmd
   logic                                    fetch_err;
   head_t      [NumQueues-1:0]              head;
   logic                                    fetch_idle;
+
+  logic                                    state_req_valid;
+  logic                                    state_req_ready;
+  addr_t                                   state_req_addr;
+  logic                                    state_valid;
+  beat_t                                   state_beat;
+  logic       [NumQueues-1:0]              load_ready;
+  logic       [NumQueues-1:0]              load_failed;
+  load_slot_t                              comp_slot;
+  load_slot_t                              decomp_slot;
+  logic       [NumQueues-1:0]              load_busy;
+  logic                                    load_idle;
 
   logic       [NumQueues-1:0]              dispatch_ok;
   ring_idx_t  [NumQueues-1:0]              resv_slot;
@@ -183,6 +202,8 @@ module abz_cmd
           .resv_phase_o   (resv_phase[q]),
           .sq_next_o      (sq_next[q]),
           .dispatch_i     (dispatch[q]),
+          .head_wait_i    (head[q].wait_idle),
+          .load_busy_i    (load_busy[q]),
           .rec_mode_o     (rec_mode[q]),
           .rec_ok_i       (rec_ok[q]),
           .rec_fail_i     (rec_fail[q]),
@@ -198,7 +219,7 @@ module abz_cmd
       logic unused_queue;
 
       assign unused_queue   = ^{fetch_issue[q], fetch_done[q], dispatch[q], rec_ok[q], rec_fail[q],
-                                discard[q], rec_busy[q], jobs[q]};
+                                discard[q], rec_busy[q], jobs[q], load_busy[q]};
       assign fetch_want[q] = 1'b0;
       assign fetch_idx[q] = '0;
       assign dispatch_ok[q] = 1'b0;
@@ -215,22 +236,46 @@ module abz_cmd
   abz_cmd_fetch #(
       .Queues(Queues)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .want_i         (fetch_want),
-      .idx_i          (fetch_idx),
-      .cfg_i          (q_cfg),
-      .issue_o        (fetch_issue),
-      .sqe_req_valid_o(sqe_req_valid_o),
-      .sqe_req_ready_i(sqe_req_ready_i),
-      .sqe_req_o      (sqe_req_o),
-      .sqe_valid_i    (sqe_valid_i),
-      .sqe_ready_o    (sqe_ready_o),
-      .sqe_i          (sqe_i),
-      .done_o         (fetch_done),
-      .err_o          (fetch_err),
-      .head_o         (head),
-      .idle_o         (fetch_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .want_i           (fetch_want),
+      .idx_i            (fetch_idx),
+      .cfg_i            (q_cfg),
+      .issue_o          (fetch_issue),
+      .state_req_valid_i(state_req_valid),
+      .state_req_ready_o(state_req_ready),
+      .state_req_addr_i (state_req_addr),
+      .state_valid_o    (state_valid),
+      .state_o          (state_beat),
+      .sqe_req_valid_o  (sqe_req_valid_o),
+      .sqe_req_ready_i  (sqe_req_ready_i),
+      .sqe_req_o        (sqe_req_o),
+      .sqe_valid_i      (sqe_valid_i),
+      .sqe_ready_o      (sqe_ready_o),
+      .sqe_i            (sqe_i),
+      .done_o           (fetch_done),
+      .err_o            (fetch_err),
+      .head_o           (head),
+      .idle_o           (fetch_idle)
+  );
+
+  // State blocks of cont jobs
+  abz_cmd_load u_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .dispatch_ok_i(dispatch_ok),
+      .head_i       (head),
+      .req_valid_o  (state_req_valid),
+      .req_ready_i  (state_req_ready),
+      .req_addr_o   (state_req_addr),
+      .state_valid_i(state_valid),
+      .state_i      (state_beat),
+      .ready_o      (load_ready),
+      .failed_o     (load_failed),
+      .comp_slot_o  (comp_slot),
+      .decomp_slot_o(decomp_slot),
+      .busy_o       (load_busy),
+      .idle_o       (load_idle)
   );
 
   // Scheduling and dispatch
@@ -244,6 +289,10 @@ module abz_cmd
       .sq_next_i       (sq_next),
       .weight_i        (weight),
       .dispatch_o      (dispatch),
+      .load_ready_i    (load_ready),
+      .load_failed_i   (load_failed),
+      .comp_slot_i     (comp_slot),
+      .decomp_slot_i   (decomp_slot),
       .tags_free_i     (tags_free),
       .alloc_valid_o   (alloc_valid),
       .alloc_o         (alloc),
@@ -273,41 +322,47 @@ module abz_cmd
       .Queues(Queues),
       .Tags  (Tags)
   ) u_cpl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_i         (alloc),
-      .tags_free_o     (tags_free),
-      .cdone_valid_i   (cdone_valid_i),
-      .cdone_ready_o   (cdone_ready_o),
-      .cdone_i         (cdone_i),
-      .cwr_done_valid_i(cwr_done_valid_i),
-      .cwr_done_ready_o(cwr_done_ready_o),
-      .cwr_done_i      (cwr_done_i),
-      .ddone_valid_i   (ddone_valid_i),
-      .ddone_ready_o   (ddone_ready_o),
-      .ddone_i         (ddone_i),
-      .dwr_done_valid_i(dwr_done_valid_i),
-      .dwr_done_ready_o(dwr_done_ready_o),
-      .dwr_done_i      (dwr_done_i),
-      .rec_req_valid_o (rec_req_valid_o),
-      .rec_req_ready_i (rec_req_ready_i),
-      .rec_req_o       (rec_req_o),
-      .rec_valid_o     (rec_valid_o),
-      .rec_ready_i     (rec_ready_i),
-      .rec_o           (rec_o),
-      .rec_done_valid_i(rec_done_valid_i),
-      .rec_done_ready_o(rec_done_ready_o),
-      .rec_done_i      (rec_done_i),
-      .rec_mode_i      (rec_mode),
-      .cfg_i           (q_cfg),
-      .jobs_o          (jobs),
-      .rec_ok_o        (rec_ok),
-      .rec_fail_o      (rec_fail),
-      .rec_fail_slot_o (rec_fail_slot),
-      .discard_o       (discard),
-      .rec_busy_o      (rec_busy),
-      .idle_o          (cpl_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_i          (alloc),
+      .tags_free_o      (tags_free),
+      .cdone_valid_i    (cdone_valid_i),
+      .cdone_ready_o    (cdone_ready_o),
+      .cdone_i          (cdone_i),
+      .cwr_done_valid_i (cwr_done_valid_i),
+      .cwr_done_ready_o (cwr_done_ready_o),
+      .cwr_done_i       (cwr_done_i),
+      .ddone_valid_i    (ddone_valid_i),
+      .ddone_ready_o    (ddone_ready_o),
+      .ddone_i          (ddone_i),
+      .dwr_done_valid_i (dwr_done_valid_i),
+      .dwr_done_ready_o (dwr_done_ready_o),
+      .dwr_done_i       (dwr_done_i),
+      .cctx_done_valid_i(cctx_done_valid_i),
+      .cctx_done_ready_o(cctx_done_ready_o),
+      .cctx_done_i      (cctx_done_i),
+      .dctx_done_valid_i(dctx_done_valid_i),
+      .dctx_done_ready_o(dctx_done_ready_o),
+      .dctx_done_i      (dctx_done_i),
+      .rec_req_valid_o  (rec_req_valid_o),
+      .rec_req_ready_i  (rec_req_ready_i),
+      .rec_req_o        (rec_req_o),
+      .rec_valid_o      (rec_valid_o),
+      .rec_ready_i      (rec_ready_i),
+      .rec_o            (rec_o),
+      .rec_done_valid_i (rec_done_valid_i),
+      .rec_done_ready_o (rec_done_ready_o),
+      .rec_done_i       (rec_done_i),
+      .rec_mode_i       (rec_mode),
+      .cfg_i            (q_cfg),
+      .jobs_o           (jobs),
+      .rec_ok_o         (rec_ok),
+      .rec_fail_o       (rec_fail),
+      .rec_fail_slot_o  (rec_fail_slot),
+      .discard_o        (discard),
+      .rec_busy_o       (rec_busy),
+      .idle_o           (cpl_idle)
   );
 
   // Quiescent once disabled, drained and idle on AXI
@@ -315,7 +370,8 @@ module abz_cmd
     if (!rst_ni) begin
       quiescent_q <= 1'b1;
     end else begin
-      quiescent_q <= !engine_enable && cpl_idle && fetch_idle && dispatch_idle && axi_idle_i;
+      quiescent_q <= !engine_enable && cpl_idle && fetch_idle && load_idle && dispatch_idle
+          && axi_idle_i;
     end
   end
 
@@ -330,7 +386,10 @@ module abz_cmd
                                     cdst_req_valid_o, djob_valid_o, dsrc_req_valid_o,
                                     ddst_req_valid_o, rec_req_valid_o, rec_valid_o})
   `ABZ_ASSERT_KNOWN(ReadiesKnown_A, {sqe_ready_o, cdone_ready_o, cwr_done_ready_o, ddone_ready_o,
-                                     dwr_done_ready_o, rec_done_ready_o, s_axil_awready_o,
-                                     s_axil_wready_o, s_axil_arready_o})
+                                     dwr_done_ready_o, rec_done_ready_o, cctx_done_ready_o,
+                                     dctx_done_ready_o, s_axil_awready_o, s_axil_wready_o,
+                                     s_axil_arready_o})
+  `ABZ_ASSERT(StreamDispatchIdle_A,
+              alloc_valid && head[alloc.qid].wait_idle |-> jobs[alloc.qid] == '0)
 
 endmodule

@@ -14,6 +14,14 @@ module abz_cmd_dispatch
     input  ring_idx_t  [NumQueues-1:0]              sq_next_i,
     input  logic       [NumQueues-1:0][WeightW-1:0] weight_i,
     output logic       [NumQueues-1:0]              dispatch_o,
+    // Loaded state blocks of cont jobs
+    input  logic       [NumQueues-1:0]              load_ready_i,
+    input  logic       [NumQueues-1:0]              load_failed_i,
+    // Validity comes with load_ready_i and load_failed_i, and a compress slot has no bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  load_slot_t                              comp_slot_i,
+    input  load_slot_t                              decomp_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Tags
     input  logic       [  NumTags-1:0]              tags_free_i,
     output logic                                    alloc_valid_o,
@@ -73,7 +81,17 @@ module abz_cmd_dispatch
   logic      [$clog2(NumClasses)-1:0] class_idx;
   logic                               fire;
   qid_t                               qid;
+  // The queue reads the wait flag of its head
+  /* verilator lint_off UNUSEDSIGNAL */
   head_t                              head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [         NumQueues-1:0] runs;
+  logic      [         NumQueues-1:0] settled;
+  err_e                               load_err;
+  stream_t                            comp_stream;
+  stream_t                            decomp_stream;
+  dict_ref_t                          comp_dict;
+  dict_ref_t                          decomp_dict;
 
   logic                               cjob_valid_q;
   logic                               csrc_valid_q;
@@ -102,13 +120,17 @@ module abz_cmd_dispatch
   assign comp_free   = !cjob_valid_q && !csrc_valid_q && !cdst_valid_q;
   assign decomp_free = !djob_valid_q && !dsrc_valid_q && !ddst_valid_q;
 
-  // Sort ready heads by the datapath they need
+  // Sort ready heads by the datapath they need. A cont job runs once its state block has
+  // passed and completes without a datapath once it has failed.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      req_comp[q] = dispatch_ok_i[q] && (head_i[q].kind == KindCompress) && comp_free && tag_avail;
-      req_decomp[q] = dispatch_ok_i[q] && (head_i[q].kind == KindDecompress) && decomp_free
+      runs[q] = !head_i[q].cont || load_ready_i[q];
+      settled[q] = (head_i[q].kind == KindLocal) || (head_i[q].cont && load_failed_i[q]);
+      req_comp[q] = dispatch_ok_i[q] && (head_i[q].kind == KindCompress) && runs[q] && comp_free
           && tag_avail;
-      req_local[q] = dispatch_ok_i[q] && (head_i[q].kind == KindLocal) && tag_avail;
+      req_decomp[q] = dispatch_ok_i[q] && (head_i[q].kind == KindDecompress) && runs[q]
+          && decomp_free && tag_avail;
+      req_local[q] = dispatch_ok_i[q] && settled[q] && tag_avail;
     end
   end
 
@@ -190,19 +212,54 @@ module abz_cmd_dispatch
     end
   end
 
+  // Stream fields of a job entering a datapath. The history of a cont job travels as its
+  // dictionary.
+  always_comb begin
+    comp_stream              = '0;
+    comp_stream.cont         = head.cont;
+    comp_stream.more         = head.more;
+    comp_stream.save         = head.more;
+    comp_stream.ctx_addr     = head.ctx_out_addr;
+    comp_stream.adler32      = 32'd1;
+    comp_stream.hist_adler32 = 32'd1;
+    comp_dict                = head.dict;
+    decomp_stream            = comp_stream;
+    decomp_dict              = head.dict;
+    if (head.cont) begin
+      comp_stream.crc32          = comp_slot_i.crc32;
+      comp_stream.adler32        = comp_slot_i.adler32;
+      comp_stream.total_len      = comp_slot_i.total_len;
+      comp_stream.hist_adler32   = comp_slot_i.hist_adler32;
+      comp_dict                  = comp_slot_i.hist;
+      decomp_stream.crc32        = decomp_slot_i.crc32;
+      decomp_stream.adler32      = decomp_slot_i.adler32;
+      decomp_stream.total_len    = decomp_slot_i.total_len;
+      decomp_stream.hist_adler32 = decomp_slot_i.hist_adler32;
+      decomp_stream.bit_count    = decomp_slot_i.bit_count;
+      decomp_stream.bits         = decomp_slot_i.bits;
+      decomp_dict                = decomp_slot_i.hist;
+    end
+  end
+
   // Enter the job into the tag table
+  assign load_err = (head.kind == KindDecompress) ? decomp_slot_i.err : comp_slot_i.err;
+
   always_comb begin
     alloc_valid_o     = fire;
     alloc_o           = '0;
     alloc_o.tag       = free_tag;
     alloc_o.qid       = qid;
     alloc_o.local_job = class_gnt[ClassLocal];
-    alloc_o.local_err = head.err;
+    alloc_o.local_err = (head.kind == KindLocal) ? head.err : load_err;
     alloc_o.opcode    = head.opcode;
     alloc_o.job_id    = head.job_id;
     alloc_o.slot      = resv_slot_i[qid];
     alloc_o.phase     = resv_phase_i[qid];
     alloc_o.sq_head   = sq_next_i[qid];
+    alloc_o.save      = head.more && !class_gnt[ClassLocal];
+    alloc_o.framing   = head.framing;
+    alloc_o.ctx_addr  = head.ctx_out_addr;
+    alloc_o.seq       = head.stream_seq;
   end
 
   // Hold each request until its unit takes it
@@ -248,9 +305,10 @@ module abz_cmd_dispatch
         cjob_q.framing <= head.framing;
         cjob_q.verify <= head.verify;
         cjob_q.src_len <= head.src_len;
-        cjob_q.dict <= head.dict;
+        cjob_q.dict <= comp_dict;
+        cjob_q.stream <= comp_stream;
         csrc_q.src <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
-        csrc_q.dict <= head.dict;
+        csrc_q.dict <= comp_dict;
         cdst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
 
@@ -262,7 +320,8 @@ module abz_cmd_dispatch
         djob_q.framing <= head.framing;
         djob_q.src_len <= head.src_len;
         djob_q.dst_len <= head.dst_len;
-        djob_q.dict <= head.dict;
+        djob_q.dict <= decomp_dict;
+        djob_q.stream <= decomp_stream;
         dsrc_q <= buffer(free_tag, head.src_addr, head.src_len, head.src_sg, head.src_sg_count);
         ddst_q <= buffer(free_tag, head.dst_addr, head.dst_len, head.dst_sg, head.dst_sg_count);
       end
@@ -295,7 +354,12 @@ module abz_cmd_dispatch
   `ABZ_ASSERT(DispatchReady_A, fire |-> dispatch_ok_i[qid] && tags_free_i[free_tag])
   `ABZ_ASSERT(
       KindMatchesClass_A,
-      fire |-> (class_gnt[ClassCompress] == (head.kind == KindCompress)) && (class_gnt[ClassDecompress] == (head.kind == KindDecompress)))
+      fire && !class_gnt[ClassLocal] |-> (class_gnt[ClassCompress] == (head.kind == KindCompress)) && (class_gnt[ClassDecompress] == (head.kind == KindDecompress)))
+  `ABZ_ASSERT(LocalSettled_A, fire && class_gnt[ClassLocal] |-> settled[qid])
+  `ABZ_ASSERT(ContLoaded_A, fire && head.cont && !class_gnt[ClassLocal] |-> load_ready_i[qid])
+  `ABZ_ASSERT(
+      ContSlotOwned_A,
+      fire && head.cont && (head.kind != KindLocal) |-> ((head.kind == KindDecompress) ? decomp_slot_i.qid : comp_slot_i.qid) == qid)
   `ABZ_ASSERT(
       SameTagAcrossRequests_A,
       cjob_valid_q && csrc_valid_q && cdst_valid_q |-> cjob_q.tag == csrc_q.src.tag && csrc_q.src.tag == cdst_q.tag)

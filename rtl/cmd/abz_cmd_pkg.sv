@@ -135,7 +135,26 @@ package abz_cmd_pkg;
     len_t                dst_len;
     logic [SgCountW-1:0] dst_sg_count;
     dict_ref_t           dict;
+    logic                wait_idle;
+    logic                cont;
+    logic                more;
+    addr_t               ctx_out_addr;
+    logic [31:0]         stream_seq;
   } head_t;
+
+  // Loaded state block of a cont job, held for its dispatch
+  typedef struct packed {
+    logic        valid;
+    qid_t        qid;
+    err_e        err;
+    dict_ref_t   hist;
+    logic [31:0] crc32;
+    logic [31:0] adler32;
+    logic [63:0] total_len;
+    logic [31:0] hist_adler32;
+    logic [2:0]  bit_count;
+    logic [6:0]  bits;
+  } load_slot_t;
 
   // What happens to the records of a queue
   typedef enum logic [1:0] {
@@ -155,6 +174,10 @@ package abz_cmd_pkg;
     ring_idx_t   slot;
     logic        phase;
     ring_idx_t   sq_head;
+    logic        save;
+    framing_e    framing;
+    addr_t       ctx_addr;
+    logic [31:0] seq;
   } tag_alloc_t;
 
   // Tag table words held in RAM, written at dispatch
@@ -164,6 +187,9 @@ package abz_cmd_pkg;
     logic        phase;
     ring_idx_t   sq_head;
     err_e        local_err;
+    framing_e    framing;
+    addr_t       ctx_addr;
+    logic [31:0] seq;
   } tag_job_t;
 
   // Datapath result of a job
@@ -172,6 +198,7 @@ package abz_cmd_pkg;
     len_t        consumed;
     logic [31:0] crc32;
     logic [31:0] adler32;
+    stream_end_t stream;
   } tag_dp_t;
 
   // Write engine result of a job

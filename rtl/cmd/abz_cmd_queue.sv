@@ -27,6 +27,8 @@ module abz_cmd_queue
     output logic                   resv_phase_o,
     output ring_idx_t              sq_next_o,
     input  logic                   dispatch_i,
+    input  logic                   head_wait_i,
+    input  logic                   load_busy_i,
     // Records
     output rec_mode_e              rec_mode_o,
     input  logic                   rec_ok_i,
@@ -90,7 +92,7 @@ module abz_cmd_queue
 
   assign sq_mask = ring_mask(cfg_i.sq_log2);
   assign cq_mask = ring_mask(cfg_i.cq_log2);
-  assign busy = fetch_pending_q || (jobs_i != '0);
+  assign busy = fetch_pending_q || load_busy_i || (jobs_i != '0);
   assign in_error = (err_cause_q != QerrNone);
 
   // Check ring configuration at enable
@@ -278,8 +280,9 @@ module abz_cmd_queue
       && !fetch_pending_q && (sq_head_q != sq_tail_q);
   assign fetch_idx_o = sq_head_q;
   assign cq_space = (ring_next(cq_resv_q, cfg_i.cq_log2) != cq_head_q);
+  // A stream job goes only to an idle queue, so the context it loads was saved before
   assign dispatch_ok_o = enable_q && engine_enable_i && !in_error && head_valid_q && cq_space_q
-      && (jobs_i < (TagW + 1)'(QueueJobLimit));
+      && (jobs_i < (TagW + 1)'(QueueJobLimit)) && (!head_wait_i || (jobs_i == '0));
   assign resv_slot_o = cq_resv_q;
   assign resv_phase_o = cq_resv_phase_q;
   assign sq_next_o = ring_next(sq_head_q, cfg_i.sq_log2);
@@ -319,6 +322,7 @@ module abz_cmd_queue
   `ABZ_ASSERT(DoneOnlyWhenPending_A, fetch_done_i |-> fetch_pending_q)
   `ABZ_ASSERT(DispatchOnlyWhenOk_A, dispatch_i |-> dispatch_ok_o)
   `ABZ_ASSERT(DispatchHasCqSlot_A, dispatch_i |-> cq_space)
+  `ABZ_ASSERT(StreamJobAlone_A, dispatch_i && head_wait_i |-> jobs_i == '0)
   `ABZ_ASSERT(SqHeadInRing_A, enable_q |-> (sq_head_q & ~sq_mask) == '0)
   `ABZ_ASSERT(SqTailInRing_A, enable_q |-> (sq_tail_q & ~sq_mask) == '0)
   `ABZ_ASSERT(CqResvInRing_A, enable_q && !in_error |-> (cq_resv_q & ~cq_mask) == '0)
