@@ -65,13 +65,24 @@ module abz_verify
   localparam int unsigned ParkDepth = 4;
   localparam int unsigned ResultDepth = 2;
 
+  // Stream fields the inflate pass needs. It saves no context.
+  typedef struct packed {
+    logic        cont;
+    logic        more;
+    logic [31:0] crc32;
+    logic [31:0] adler32;
+    logic [63:0] total_len;
+    logic [31:0] hist_adler32;
+  } pass_stream_t;
+
   // Compress job as the verify path keeps it
   typedef struct packed {
-    logic      verify;
-    tag_t      tag;
-    framing_e  framing;
-    len_t      src_len;
-    dict_ref_t dict;
+    logic         verify;
+    tag_t         tag;
+    framing_e     framing;
+    len_t         src_len;
+    dict_ref_t    dict;
+    pass_stream_t stream;
   } job_info_t;
 
   // Compress jobs in compressor order
@@ -89,7 +100,15 @@ module abz_verify
           tag: cjob_i.tag,
           framing: cjob_i.framing,
           src_len: cjob_i.src_len,
-          dict: cjob_i.dict
+          dict: cjob_i.dict,
+          stream: '{
+              cont: cjob_i.stream.cont,
+              more: cjob_i.stream.more,
+              crc32: cjob_i.stream.crc32,
+              adler32: cjob_i.stream.adler32,
+              total_len: cjob_i.stream.total_len,
+              hist_adler32: cjob_i.stream.hist_adler32
+          }
       };
   assign def_job_valid_o = cjob_valid_i && info_ready;
   assign def_job_o = cjob_i;
@@ -153,7 +172,8 @@ module abz_verify
   always_comb begin
     head_in = info;
     if (def_out_i.err != ErrNone) begin
-      head_in.dict.len = '0;
+      head_in.dict.len            = '0;
+      head_in.stream.hist_adler32 = 32'd1;
     end
   end
 
@@ -215,12 +235,18 @@ module abz_verify
   assign djob_ready_o    = inf_job_ready_i && owner_ready && !pick_verify;
 
   always_comb begin
-    verify_job         = '0;
-    verify_job.tag     = head.tag;
-    verify_job.framing = head.framing;
-    verify_job.dst_len = head.src_len;
-    verify_job.dict    = head.dict;
-    inf_job_o          = pick_verify ? verify_job : djob_i;
+    verify_job                     = '0;
+    verify_job.tag                 = head.tag;
+    verify_job.framing             = head.framing;
+    verify_job.dst_len             = head.src_len;
+    verify_job.dict                = head.dict;
+    verify_job.stream.cont         = head.stream.cont;
+    verify_job.stream.more         = head.stream.more;
+    verify_job.stream.crc32        = head.stream.crc32;
+    verify_job.stream.adler32      = head.stream.adler32;
+    verify_job.stream.total_len    = head.stream.total_len;
+    verify_job.stream.hist_adler32 = head.stream.hist_adler32;
+    inf_job_o                      = pick_verify ? verify_job : djob_i;
   end
 
   // Let a waiting stream go ahead of the next decompress job, and the reverse, so that
@@ -346,7 +372,7 @@ module abz_verify
 
   // Compare the inflated result with the compressor's. A job that already failed keeps its
   // own code, and an error of the inflate pass, a dictionary read error among them, keeps the
-  // decompressor's code.
+  // decompressor's code. Both CRC-32 values of a stream job run from the same seed.
   assign done_take        = inf_done_valid_i && inf_done_ready_o;
   assign inf_done_ready_o = done_verify ? (park_valid && result_ready) : ddone_ready_i;
   assign result_push      = inf_done_valid_i && done_verify && park_valid && result_ready;
