@@ -134,10 +134,28 @@
 #define ABZ_FLAG_DST_SG       (1u << 1)
 #define ABZ_FLAG_VERIFY       (1u << 2)
 #define ABZ_FLAG_DICT         (1u << 3)
+#define ABZ_FLAG_CONT         (1u << 4)
+#define ABZ_FLAG_MORE         (1u << 5)
 
 /* Preset dictionary lengths, 1 up to these */
 #define ABZ_COMP_DICT_MAX     16384u
 #define ABZ_DECOMP_DICT_MAX   32768u
+
+/* Stream contexts: a state block, then the history area with the history at its end */
+#define ABZ_CTX_STATE_BYTES   64u
+#define ABZ_CTX_HIST_BYTES    32768u
+#define ABZ_CTX_BYTES         (ABZ_CTX_STATE_BYTES + ABZ_CTX_HIST_BYTES)
+#define ABZ_CTX_ALIGN         64u
+#define ABZ_CTX_MAGIC         0x435A4241u
+#define ABZ_CTX_VERSION       1u
+#define ABZ_CTX_FLAG_ENDED    (1u << 0)
+#define ABZ_CTX_CRC_BYTES     60u
+#define ABZ_COMP_HIST_MAX     16384u
+#define ABZ_DECOMP_HIST_MAX   32768u
+
+/* First history byte of a context holding hist_len bytes */
+#define ABZ_CTX_HIST_ADDR(ctx, hist_len) \
+  ((uint64_t)(ctx) + ABZ_CTX_BYTES - (uint64_t)(hist_len))
 
 /* Framing */
 #define ABZ_FRAME_RAW         0u
@@ -154,6 +172,7 @@
 #define ABZ_ERR_DST_OVERFLOW    0x13u
 #define ABZ_ERR_SG_SHORT        0x14u
 #define ABZ_ERR_DICT_READ       0x15u
+#define ABZ_ERR_CTX             0x16u
 #define ABZ_ERR_ECC_UNCORR      0x20u
 #define ABZ_ERR_PARITY          0x21u
 #define ABZ_ERR_VERIFY          0x22u
@@ -193,9 +212,15 @@ typedef struct {
   uint32_t dst_len;
   uint16_t dst_sg_count;
   uint16_t reserved_dst;
-  uint64_t dict_addr;    /* used when ABZ_FLAG_DICT is set, else 0 */
-  uint32_t dict_len;
-  uint32_t reserved[3];
+  union {
+    uint64_t dict_addr;   /* with ABZ_FLAG_DICT */
+    uint64_t ctx_in_addr; /* with ABZ_FLAG_CONT */
+  };                      /* 0 with neither */
+  uint32_t dict_len;      /* with ABZ_FLAG_DICT, else 0 */
+  /* The save address sits at byte 52, which is not 8-byte aligned, so it is split */
+  uint32_t ctx_out_lo;    /* with ABZ_FLAG_MORE, else 0 */
+  uint32_t ctx_out_hi;
+  uint32_t stream_seq;    /* with ABZ_FLAG_CONT, else 0 */
 } abz_desc_t;
 
 /* Scatter-gather entry, 16 bytes */
@@ -223,6 +248,25 @@ typedef struct {
 
 #define ABZ_CQE_PHASE         (1u << 31)
 
+/* Context state block, 64 bytes, at the start of a context */
+typedef struct {
+  uint32_t magic;
+  uint8_t  version;
+  uint8_t  direction;    /* opcode of the stream's jobs */
+  uint8_t  framing;
+  uint8_t  flags;        /* ABZ_CTX_FLAG_ENDED */
+  uint32_t seq;          /* jobs of the stream so far */
+  uint32_t hist_len;
+  uint32_t crc32;        /* running checksums of the uncompressed data */
+  uint32_t adler32;
+  uint64_t total_len;    /* uncompressed length so far */
+  uint32_t hist_adler32;
+  uint8_t  bit_count;    /* decompress only, input bits left over */
+  uint8_t  bits;
+  uint8_t  reserved[22];
+  uint32_t crc;          /* CRC-32 of bytes 0 to 59 */
+} abz_ctx_state_t;
+
 /* Check the layouts in both C and C++ */
 #ifdef __cplusplus
 #define ABZ_STATIC_ASSERT(cond, msg) static_assert(cond, msg)
@@ -233,5 +277,6 @@ typedef struct {
 ABZ_STATIC_ASSERT(sizeof(abz_desc_t) == 64, "descriptor is 64 bytes");
 ABZ_STATIC_ASSERT(sizeof(abz_sg_entry_t) == 16, "SG entry is 16 bytes");
 ABZ_STATIC_ASSERT(sizeof(abz_cqe_t) == 32, "completion record is 32 bytes");
+ABZ_STATIC_ASSERT(sizeof(abz_ctx_state_t) == ABZ_CTX_STATE_BYTES, "state block is 64 bytes");
 
 #endif /* ABZ_REGS_H */
