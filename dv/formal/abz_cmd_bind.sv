@@ -27,5 +27,6 @@ bind abz_cmd abz_cmd_sva u_cmd_sva (
     .rec_o           (rec_o),
     .rec_done_valid_i(rec_done_valid_i),
     .rec_done_ready_o(rec_done_ready_o),
-    .rec_done_i      (rec_done_i)
+    .rec_done_i      (rec_done_i),
+    .dispatch_i      (dispatch)
 );

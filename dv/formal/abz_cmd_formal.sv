@@ -16,6 +16,9 @@ module abz_cmd_formal
     input logic       sqe_pick_i,
     input logic       sqe_fail_i,
     input logic [1:0] sqe_op_i,
+    // stream flags of a descriptor and direction of a state block
+    input logic [1:0] sqe_stream_i,
+    input logic       ctx_dir_i,
     // datapaths and write engine
     input logic       cjob_ready_i,
     input logic       csrc_req_ready_i,
@@ -27,6 +30,8 @@ module abz_cmd_formal
     input logic       ddst_req_ready_i,
     input logic       ddone_pick_i,
     input logic       dwr_pick_i,
+    input logic       cctx_pick_i,
+    input logic       dctx_pick_i,
     input logic       fail_i,
     // record writes
     input logic       rec_req_ready_i,
@@ -39,6 +44,11 @@ module abz_cmd_formal
   localparam int unsigned RingLog2 = 2;
   localparam int unsigned SeqW = 4;
   localparam logic [31:0] QueueBase = 32'h1000;
+  localparam int unsigned StateBit = 16;
+  localparam int unsigned QueueBit = 20;
+  localparam logic [AxiAddrW-1:0] CtxInBase = 64'h1_0000;
+  localparam logic [AxiAddrW-1:0] CtxOutBase = 64'h2_0000;
+  localparam logic [AxiAddrW-1:0] SrcBase = 64'h4000_0000;
 
   localparam logic [3:0] SelCtrl = 4'd0;
   localparam logic [3:0] SelQCtrl = 4'd1;
@@ -51,6 +61,31 @@ module abz_cmd_formal
   localparam logic [3:0] SelErrClear = 4'd8;
 
   typedef logic [SeqW-1:0] seq_t;
+
+  // State block that a cont job of either direction accepts, with seq 1 and an empty history
+  function automatic logic [2*AxiDataW-1:0] good_state(opcode_e direction);
+    ctx_state_t block;
+    logic [31:0] crc;
+    block              = '0;
+    block.magic        = CtxMagic;
+    block.version      = CtxVersion;
+    block.direction    = 8'(direction);
+    block.seq          = 32'd1;
+    block.adler32      = 32'd1;
+    block.hist_adler32 = 32'd1;
+    crc                = 32'hffff_ffff;
+    for (int b = 0; b < CtxStateBytes - 4; b++) begin
+      crc = crc ^ {24'd0, 8'(block >> (8 * b))};
+      for (int i = 0; i < 8; i++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hedb8_8320) : (crc >> 1);
+      end
+    end
+    block.crc = ~crc;
+    return block;
+  endfunction
+
+  localparam logic [2*AxiDataW-1:0] StateComp = good_state(OpCompress);
+  localparam logic [2*AxiDataW-1:0] StateDecomp = good_state(OpDecompress);
 
   // Register write built from the selection
   logic [AxilAddrW-1:0] reg_addr;
@@ -135,6 +170,12 @@ module abz_cmd_formal
   logic                      dwr_done_valid;
   logic                      dwr_done_ready;
   wr_done_t                  dwr_done;
+  logic                      cctx_done_valid;
+  logic                      cctx_done_ready;
+  wr_done_t                  cctx_done;
+  logic                      dctx_done_valid;
+  logic                      dctx_done_ready;
+  wr_done_t                  dctx_done;
   logic                      rec_req_valid;
   buf_req_t                  rec_req;
   logic                      rec_valid;
@@ -203,6 +244,12 @@ module abz_cmd_formal
       .dwr_done_valid_i(dwr_done_valid),
       .dwr_done_ready_o(dwr_done_ready),
       .dwr_done_i      (dwr_done),
+      .cctx_done_valid_i(cctx_done_valid),
+      .cctx_done_ready_o(cctx_done_ready),
+      .cctx_done_i     (cctx_done),
+      .dctx_done_valid_i(dctx_done_valid),
+      .dctx_done_ready_o(dctx_done_ready),
+      .dctx_done_i     (dctx_done),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready_i),
       .rec_req_o       (rec_req),
@@ -264,20 +311,32 @@ module abz_cmd_formal
     end
   end
 
-  // Descriptor reads answered in order, one or two beats each
+  // Descriptor and state block reads answered in order, one or two beats each. A state block
+  // read has the state bit set in its address, and the queue bit says whose context it is.
+  localparam int unsigned ReadDepth = 3;
+
   logic        sqe_take;
   logic        beat_take;
-  logic  [1:0] fetch_q_q     [      2];
+  logic  [1:0] fetch_q_q     [ReadDepth];
   logic  [1:0] fetch_count_q;
   logic        beat_second_q;
   logic        fetch_queue;
-  seq_t        fetch_seq_q   [NumUsed];
+  logic        fetch_state;
+  logic        req_state;
+  seq_t        fetch_seq_q   [  NumUsed];
   desc_t       desc;
   logic  [7:0] desc_opcode;
+  logic  [2*AxiDataW-1:0] state_block;
+  logic  [2*AxiDataW-1:0] read_data;
+  logic  [1:0] desc_reads;
 
   assign sqe_take    = sqe_req_valid && sqe_req_ready_i;
   assign beat_take   = sqe_valid_q && sqe_ready;
   assign fetch_queue = fetch_q_q[0][0];
+  assign fetch_state = fetch_q_q[0][1];
+  assign req_state   = sqe_req.addr[StateBit];
+  assign state_block = ctx_dir_i ? StateDecomp : StateComp;
+  assign read_data   = fetch_state ? state_block : desc;
 
   always_comb begin
     unique case (sqe_op_i)
@@ -286,17 +345,37 @@ module abz_cmd_formal
       2'd2:    desc_opcode = OpDecompress;
       default: desc_opcode = 8'h7f;
     endcase
-    desc         = '0;
-    desc.opcode  = opcode_e'(desc_opcode);
-    desc.job_id  = {23'd0, fetch_queue, 4'd0, fetch_seq_q[fetch_queue]};
-    desc.src_len = 32'd64;
-    desc.dst_len = 32'd64;
+    desc            = '0;
+    desc.opcode     = opcode_e'(desc_opcode);
+    desc.job_id     = {23'd0, fetch_queue, 4'd0, fetch_seq_q[fetch_queue]};
+    desc.src_addr   = SrcBase | (addr_t'({fetch_queue, fetch_seq_q[fetch_queue]}) << 8);
+    desc.src_len    = 32'd64;
+    desc.dst_len    = 32'd64;
+    desc.flags.cont = sqe_stream_i[0];
+    desc.flags.more = sqe_stream_i[1];
+    if (sqe_stream_i[0]) begin
+      desc.load_addr  = CtxInBase | (addr_t'(fetch_queue) << QueueBit);
+      desc.stream_seq = 32'd1;
+    end
+    if (sqe_stream_i[1]) begin
+      desc.ctx_out_addr = CtxOutBase | (addr_t'(fetch_queue) << QueueBit);
+    end
+  end
+
+  always_comb begin
+    desc_reads = '0;
+    for (int i = 0; i < ReadDepth; i++) begin
+      if ((2'(i) < fetch_count_q) && !fetch_q_q[i][1]) begin
+        desc_reads = desc_reads + 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_q_q[0]   <= '0;
-      fetch_q_q[1]   <= '0;
+      for (int i = 0; i < ReadDepth; i++) begin
+        fetch_q_q[i] <= '0;
+      end
       fetch_count_q  <= '0;
       beat_second_q  <= 1'b0;
       sqe_valid_q    <= 1'b0;
@@ -305,17 +384,16 @@ module abz_cmd_formal
       fetch_seq_q[1] <= '0;
     end else begin
       if (beat_take && sqe_beat_q.last) begin
-        fetch_q_q[0] <= fetch_q_q[1];
-        if (sqe_beat_q.err == ErrNone) begin
+        for (int i = 0; i < ReadDepth - 1; i++) begin
+          fetch_q_q[i] <= fetch_q_q[i+1];
+        end
+        if ((sqe_beat_q.err == ErrNone) && !fetch_state) begin
           fetch_seq_q[fetch_queue] <= fetch_seq_q[fetch_queue] + 1'b1;
         end
       end
       if (sqe_take) begin
-        if ((beat_take && sqe_beat_q.last) ? (fetch_count_q == 2'd2) : (fetch_count_q == 2'd1)) begin
-          fetch_q_q[1] <= {1'b0, sqe_req.addr[12]};
-        end else begin
-          fetch_q_q[0] <= {1'b0, sqe_req.addr[12]};
-        end
+        fetch_q_q[fetch_count_q-2'((beat_take && sqe_beat_q.last) ? 1 : 0)] <=
+            {req_state, req_state ? sqe_req.addr[QueueBit] : sqe_req.addr[12]};
       end
       fetch_count_q <= fetch_count_q + 2'(sqe_take) - 2'(beat_take && sqe_beat_q.last);
 
@@ -325,7 +403,7 @@ module abz_cmd_formal
         beat_second_q <= !sqe_beat_q.last;
       end else if (!sqe_valid_q && sqe_pick_i && (fetch_count_q != '0)) begin
         sqe_valid_q       <= 1'b1;
-        sqe_beat_q.data   <= beat_second_q ? desc[511:256] : desc[255:0];
+        sqe_beat_q.data   <= beat_second_q ? read_data[511:256] : read_data[255:0];
         sqe_beat_q.nbytes <= sqe_fail_i ? '0 : BeatCntW'(BeatBytes);
         sqe_beat_q.last   <= sqe_fail_i || beat_second_q;
         sqe_beat_q.err    <= sqe_fail_i ? ErrSrcRead : ErrNone;
@@ -395,6 +473,46 @@ module abz_cmd_formal
       .count_o    ()
   );
 
+  logic [4:0] cctx_data;
+  logic [4:0] dctx_data;
+
+  abz_formal_reply #(
+      .DataW(5)
+  ) u_cctx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (cjob_valid && cjob_ready_i && cjob.stream.save),
+      .push_data_i({fail_i, cjob.tag}),
+      .pick_i     (cctx_pick_i),
+      .ready_i    (cctx_done_ready),
+      .valid_o    (cctx_done_valid),
+      .data_o     (cctx_data),
+      .count_o    ()
+  );
+
+  abz_formal_reply #(
+      .DataW(5)
+  ) u_dctx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (djob_valid && djob_ready_i && djob.stream.save),
+      .push_data_i({fail_i, djob.tag}),
+      .pick_i     (dctx_pick_i),
+      .ready_i    (dctx_done_ready),
+      .valid_o    (dctx_done_valid),
+      .data_o     (dctx_data),
+      .count_o    ()
+  );
+
+  always_comb begin
+    cctx_done     = '0;
+    cctx_done.tag = cctx_data[3:0];
+    cctx_done.err = cctx_data[4] ? ErrDstWrite : ErrNone;
+    dctx_done     = '0;
+    dctx_done.tag = dctx_data[3:0];
+    dctx_done.err = dctx_data[4] ? ErrDstWrite : ErrNone;
+  end
+
   always_comb begin
     cdone        = '0;
     cdone.tag    = cdone_data[3:0];
@@ -410,27 +528,38 @@ module abz_cmd_formal
     dwr_done.err = dwr_data[4] ? ErrDstWrite : ErrNone;
   end
 
-  // Record writes: the beat follows its request, the result follows the beat
+  // Record and state block writes: the beats follow their request, the result follows the
+  // last beat. A state block write is 64 bytes in two beats at the queue's save address.
   logic       rec_req_take;
   logic       rec_take;
+  logic       rec_last_take;
   logic       rec_done_take;
-  logic [1:0] rec_beats_owed_q;
+  logic [2:0] rec_beats_owed_q;
   logic [1:0] rec_results_owed_q;
   logic [1:0] rec_beat_q_q       [2];
+  logic [1:0] rec_reqs_q;
+  logic       rec_beat_second_q;
   logic       rec_beat_queue;
-  logic [5:0] rec_done_data;
+  logic       rec_beat_state;
+  logic [6:0] rec_done_data;
   logic       rec_done_queue;
   logic       rec_done_fail;
+  logic       rec_done_state;
+  logic       rec_req_state;
   logic       rec_req_queue;
 
   assign rec_ready      = rec_ready_i && (rec_beats_owed_q != '0);
   assign rec_req_take   = rec_req_valid && rec_req_ready_i;
   assign rec_take       = rec_valid && rec_ready;
+  assign rec_last_take  = rec_take && (!rec_beat_state || rec_beat_second_q);
   assign rec_done_take  = rec_done_valid && rec_done_ready;
-  assign rec_req_queue  = rec_req.addr[12];
+  assign rec_req_state  = (rec_req.len == len_t'(CtxStateBytes));
+  assign rec_req_queue  = rec_req_state ? rec_req.addr[QueueBit] : rec_req.addr[12];
   assign rec_beat_queue = rec_beat_q_q[0][0];
+  assign rec_beat_state = rec_beat_q_q[0][1];
   assign rec_done_queue = rec_done_data[4];
   assign rec_done_fail  = rec_done_data[5];
+  assign rec_done_state = rec_done_data[6];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -438,30 +567,37 @@ module abz_cmd_formal
       rec_results_owed_q <= '0;
       rec_beat_q_q[0]    <= '0;
       rec_beat_q_q[1]    <= '0;
+      rec_beat_second_q  <= 1'b0;
+      rec_reqs_q         <= '0;
     end else begin
       if (rec_take) begin
+        rec_beat_second_q <= rec_beat_state && !rec_beat_second_q;
+      end
+      if (rec_last_take) begin
         rec_beat_q_q[0] <= rec_beat_q_q[1];
       end
       if (rec_req_take) begin
-        if (rec_take ? (rec_beats_owed_q == 2'd2) : (rec_beats_owed_q == 2'd1)) begin
-          rec_beat_q_q[1] <= {1'b0, rec_req_queue};
+        if (rec_last_take ? (rec_reqs_q == 2'd2) : (rec_reqs_q == 2'd1)) begin
+          rec_beat_q_q[1] <= {rec_req_state, rec_req_queue};
         end else begin
-          rec_beat_q_q[0] <= {1'b0, rec_req_queue};
+          rec_beat_q_q[0] <= {rec_req_state, rec_req_queue};
         end
       end
-      rec_beats_owed_q   <= rec_beats_owed_q + 2'(rec_req_take) - 2'(rec_take);
-      rec_results_owed_q <= rec_results_owed_q + 2'(rec_take) - 2'(rec_done_take);
+      rec_beats_owed_q <= rec_beats_owed_q + (rec_req_take ? (rec_req_state ? 3'd2 : 3'd1) : 3'd0)
+          - 3'(rec_take);
+      rec_results_owed_q <= rec_results_owed_q + 2'(rec_last_take) - 2'(rec_done_take);
+      rec_reqs_q <= rec_reqs_q + 2'(rec_req_take) - 2'(rec_last_take);
     end
   end
 
   abz_formal_reply #(
-      .DataW(6),
+      .DataW(7),
       .Depth(4)
   ) u_rec_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (rec_req_take),
-      .push_data_i({rec_fail_i, rec_req_queue, rec_req.tag}),
+      .push_data_i({rec_req_state, rec_fail_i, rec_req_queue, rec_req.tag}),
       .pick_i     (rec_done_pick_i && (rec_results_owed_q != '0)),
       .ready_i    (rec_done_ready),
       .valid_o    (rec_done_valid),
@@ -514,9 +650,9 @@ module abz_cmd_formal
       // Advance on a written record, park on a failed one
       if (rec_done_take) begin
         rec_open_q[rec_done_queue] <= 1'b0;
-        if (!rec_done_fail) begin
+        if (!rec_done_state && !rec_done_fail) begin
           rec_next_q[rec_done_queue] <= rec_next_q[rec_done_queue] + 1'b1;
-        end else if (enabled_q[rec_done_queue]) begin
+        end else if (!rec_done_state && enabled_q[rec_done_queue]) begin
           failed_q[rec_done_queue] <= 1'b1;
         end
       end
@@ -591,21 +727,27 @@ module abz_cmd_formal
   end
 
 `ifdef FORMAL_RECORD
-  // Check that each queue has at most one descriptor read in flight
+  // Check that each queue has at most one descriptor read in flight, beside one state block read
   always_comb begin
     if (rst_ni && sqe_take) begin
-      assert (fetch_count_q < 2'd2);
+      assert (fetch_count_q < 2'(ReadDepth));
+      assert (req_state || (desc_reads < 2'd2));
     end
   end
 
   // Check each record request: its own queue's ring, the reserved slot, one at a time. A
   // record chosen in the cycle that a disable takes effect is still written, and its request
   // appears one cycle after the disable's response, so the enable is taken from either cycle.
+  // A state block goes to the save address of the queue's job, ahead of its record.
   always_comb begin
-    if (rst_ni && rec_req_valid) begin
+    if (rst_ni && rec_req_valid && !rec_req_state) begin
       assert (rec_req.addr[AxiAddrW-1:13] == '0);
       assert (rec_req.addr[11:0] == {5'd0, req_next[RingLog2-1:0], 5'd0});
       assert (rec_req.len == len_t'(CqeBytes));
+      assert (!rec_req.sg);
+    end
+    if (rst_ni && rec_req_valid && rec_req_state) begin
+      assert (rec_req.addr == (CtxOutBase | (addr_t'(rec_req_queue) << QueueBit)));
       assert (!rec_req.sg);
     end
     if (rst_ni && rec_req_rise) begin
@@ -617,12 +759,61 @@ module abz_cmd_formal
 
   // Check each record's contents against the job that owns the slot
   always_comb begin
-    if (rst_ni && rec_take) begin
+    if (rst_ni && rec_take && !rec_beat_state) begin
       assert (rec_beat.last && (rec_beat.nbytes == BeatCntW'(CqeBytes)));
       assert (cqe.qid == 8'(rec_beat_queue));
       assert (cqe.job_id == {23'd0, rec_beat_queue, 4'd0, beat_next});
       assert (cqe.sq_head == 16'(2'(beat_next + 1'b1)));
       assert (cqe.phase == !beat_next[RingLog2]);
+    end
+    if (rst_ni && rec_take && rec_beat_state) begin
+      assert (rec_beat.last == rec_beat_second_q);
+      assert (rec_beat.nbytes == BeatCntW'(BeatBytes));
+    end
+  end
+
+  // Check that a job with cont or more leaves its queue only when every earlier job of the
+  // queue has its record written: at its dispatch, at its state block read and on its datapath
+  logic   comp_seen_q;
+  logic   decomp_seen_q;
+  logic   dp_queue;
+  seq_t   dp_seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comp_seen_q   <= 1'b0;
+      decomp_seen_q <= 1'b0;
+    end else begin
+      comp_seen_q   <= cjob_valid && !cjob_ready_i;
+      decomp_seen_q <= djob_valid && !djob_ready_i;
+    end
+  end
+
+  always_comb begin
+    dp_queue = csrc_req.src.addr[8+SeqW];
+    dp_seq   = csrc_req.src.addr[8+:SeqW];
+    if (djob_valid && !decomp_seen_q) begin
+      dp_queue = dsrc_req.addr[8+SeqW];
+      dp_seq   = dsrc_req.addr[8+:SeqW];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NumUsed; q++) begin
+      if (rst_ni && u_dut.dispatch[q] && u_dut.head[q].wait_idle) begin
+        assert (rec_next_q[q] == fetch_seq_q[q] - 1'b1);
+      end
+    end
+    if (rst_ni && sqe_take && req_state) begin
+      assert (rec_next_q[sqe_req.addr[QueueBit]] == fetch_seq_q[sqe_req.addr[QueueBit]] - 1'b1);
+    end
+    if (rst_ni && cjob_valid && !comp_seen_q && (cjob.stream.cont || cjob.stream.more)) begin
+      assert (csrc_req_valid);
+      assert (rec_next_q[dp_queue] == dp_seq);
+    end
+    if (rst_ni && djob_valid && !decomp_seen_q && (djob.stream.cont || djob.stream.more)) begin
+      assert (dsrc_req_valid);
+      assert (rec_next_q[dp_queue] == dp_seq);
     end
   end
 `endif
