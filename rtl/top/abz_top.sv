@@ -129,6 +129,51 @@ module abz_top
   logic                            dwr_done_ready;
   wr_done_t                        dwr_done;
 
+  // Context saves of stream jobs
+  logic                            cctx_req_valid;
+  logic                            cctx_req_ready;
+  ctx_req_t                        cctx_req;
+  logic                            cctx_valid;
+  logic                            cctx_ready;
+  beat_t                           cctx;
+  logic                            cctx_done_valid;
+  logic                            cctx_done_ready;
+  wr_done_t                        cctx_done;
+  logic                            dctx_req_valid;
+  logic                            dctx_req_ready;
+  ctx_req_t                        dctx_req;
+  logic                            dctx_valid;
+  logic                            dctx_ready;
+  beat_t                           dctx;
+  logic                            dctx_done_valid;
+  logic                            dctx_done_ready;
+  wr_done_t                        dctx_done;
+
+  // Hold the context ports idle until the datapaths and the write engine have them. This block
+  // lets the command processor build alone and goes once the other units are merged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ctx;
+  assign unused_ctx      = ^{cctx_req_ready, cctx_ready, cctx_done_ready, dctx_req_ready, dctx_ready,
+                             dctx_done_ready, cctx_req, cctx, dctx_req, dctx, cctx_req_valid,
+                             cctx_valid, dctx_req_valid, dctx_valid};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cctx_req_ready  = 1'b0;
+  assign cctx_ready      = 1'b0;
+  assign dctx_req_ready  = 1'b0;
+  assign dctx_ready      = 1'b0;
+  assign cctx_req_valid  = 1'b0;
+  assign cctx_req        = '0;
+  assign cctx_valid      = 1'b0;
+  assign cctx            = '0;
+  assign cctx_done_valid = 1'b0;
+  assign cctx_done       = '0;
+  assign dctx_req_valid  = 1'b0;
+  assign dctx_req        = '0;
+  assign dctx_valid      = 1'b0;
+  assign dctx            = '0;
+  assign dctx_done_valid = 1'b0;
+  assign dctx_done       = '0;
+
   // Decompressor dictionaries
   logic                            ddict_req_valid;
   logic                            ddict_req_ready;
@@ -162,76 +207,82 @@ module abz_top
   logic                            wr_idle;
 
   abz_cmd u_cmd (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_sync_n),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .sqe_req_valid_o (sqe_req_valid),
-      .sqe_req_ready_i (sqe_req_ready),
-      .sqe_req_o       (sqe_req),
-      .sqe_valid_i     (sqe_valid),
-      .sqe_ready_o     (sqe_ready),
-      .sqe_i           (sqe),
-      .cjob_valid_o    (cjob_valid),
-      .cjob_ready_i    (cjob_ready),
-      .cjob_o          (cjob),
-      .csrc_req_valid_o(csrc_req_valid),
-      .csrc_req_ready_i(csrc_req_ready),
-      .csrc_req_o      (csrc_req),
-      .cdst_req_valid_o(cdst_req_valid),
-      .cdst_req_ready_i(cdst_req_ready),
-      .cdst_req_o      (cdst_req),
-      .cdone_valid_i   (cdone_valid),
-      .cdone_ready_o   (cdone_ready),
-      .cdone_i         (cdone),
-      .cwr_done_valid_i(cwr_done_valid),
-      .cwr_done_ready_o(cwr_done_ready),
-      .cwr_done_i      (cwr_done),
-      .djob_valid_o    (djob_valid),
-      .djob_ready_i    (djob_ready),
-      .djob_o          (djob),
-      .dsrc_req_valid_o(dsrc_req_valid),
-      .dsrc_req_ready_i(dsrc_req_ready),
-      .dsrc_req_o      (dsrc_req),
-      .ddst_req_valid_o(ddst_req_valid),
-      .ddst_req_ready_i(ddst_req_ready),
-      .ddst_req_o      (ddst_req),
-      .ddone_valid_i   (ddone_valid),
-      .ddone_ready_o   (ddone_ready),
-      .ddone_i         (ddone),
-      .dwr_done_valid_i(dwr_done_valid),
-      .dwr_done_ready_o(dwr_done_ready),
-      .dwr_done_i      (dwr_done),
-      .rec_req_valid_o (rec_req_valid),
-      .rec_req_ready_i (rec_req_ready),
-      .rec_req_o       (rec_req),
-      .rec_valid_o     (rec_valid),
-      .rec_ready_i     (rec_ready),
-      .rec_o           (rec),
-      .rec_done_valid_i(rec_done_valid),
-      .rec_done_ready_o(rec_done_ready),
-      .rec_done_i      (rec_done),
-      .ecc_inj_arm_o   (ecc_inj_arm),
-      .ecc_inj_dual_o  (ecc_inj_dual),
-      .ecc_corr_cnt_i  (ecc_corr_cnt),
-      .ecc_uncorr_cnt_i(ecc_uncorr_cnt),
-      .axi_idle_i      (rd_idle && wr_idle),
-      .irq_o           (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .sqe_req_valid_o  (sqe_req_valid),
+      .sqe_req_ready_i  (sqe_req_ready),
+      .sqe_req_o        (sqe_req),
+      .sqe_valid_i      (sqe_valid),
+      .sqe_ready_o      (sqe_ready),
+      .sqe_i            (sqe),
+      .cjob_valid_o     (cjob_valid),
+      .cjob_ready_i     (cjob_ready),
+      .cjob_o           (cjob),
+      .csrc_req_valid_o (csrc_req_valid),
+      .csrc_req_ready_i (csrc_req_ready),
+      .csrc_req_o       (csrc_req),
+      .cdst_req_valid_o (cdst_req_valid),
+      .cdst_req_ready_i (cdst_req_ready),
+      .cdst_req_o       (cdst_req),
+      .cdone_valid_i    (cdone_valid),
+      .cdone_ready_o    (cdone_ready),
+      .cdone_i          (cdone),
+      .cwr_done_valid_i (cwr_done_valid),
+      .cwr_done_ready_o (cwr_done_ready),
+      .cwr_done_i       (cwr_done),
+      .djob_valid_o     (djob_valid),
+      .djob_ready_i     (djob_ready),
+      .djob_o           (djob),
+      .dsrc_req_valid_o (dsrc_req_valid),
+      .dsrc_req_ready_i (dsrc_req_ready),
+      .dsrc_req_o       (dsrc_req),
+      .ddst_req_valid_o (ddst_req_valid),
+      .ddst_req_ready_i (ddst_req_ready),
+      .ddst_req_o       (ddst_req),
+      .ddone_valid_i    (ddone_valid),
+      .ddone_ready_o    (ddone_ready),
+      .ddone_i          (ddone),
+      .dwr_done_valid_i (dwr_done_valid),
+      .dwr_done_ready_o (dwr_done_ready),
+      .dwr_done_i       (dwr_done),
+      .cctx_done_valid_i(cctx_done_valid),
+      .cctx_done_ready_o(cctx_done_ready),
+      .cctx_done_i      (cctx_done),
+      .dctx_done_valid_i(dctx_done_valid),
+      .dctx_done_ready_o(dctx_done_ready),
+      .dctx_done_i      (dctx_done),
+      .rec_req_valid_o  (rec_req_valid),
+      .rec_req_ready_i  (rec_req_ready),
+      .rec_req_o        (rec_req),
+      .rec_valid_o      (rec_valid),
+      .rec_ready_i      (rec_ready),
+      .rec_o            (rec),
+      .rec_done_valid_i (rec_done_valid),
+      .rec_done_ready_o (rec_done_ready),
+      .rec_done_i       (rec_done),
+      .ecc_inj_arm_o    (ecc_inj_arm),
+      .ecc_inj_dual_o   (ecc_inj_dual),
+      .ecc_corr_cnt_i   (ecc_corr_cnt),
+      .ecc_uncorr_cnt_i (ecc_uncorr_cnt),
+      .axi_idle_i       (rd_idle && wr_idle),
+      .irq_o            (irq_o)
   );
 
   // Destination list walks
