@@ -149,31 +149,6 @@ module abz_top
   logic                            dctx_done_ready;
   wr_done_t                        dctx_done;
 
-  // Hold the context ports idle until the datapaths and the write engine have them. This block
-  // lets the command processor build alone and goes once the other units are merged.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ctx;
-  assign unused_ctx      = ^{cctx_req_ready, cctx_ready, cctx_done_ready, dctx_req_ready, dctx_ready,
-                             dctx_done_ready, cctx_req, cctx, dctx_req, dctx, cctx_req_valid,
-                             cctx_valid, dctx_req_valid, dctx_valid};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign cctx_req_ready  = 1'b0;
-  assign cctx_ready      = 1'b0;
-  assign dctx_req_ready  = 1'b0;
-  assign dctx_ready      = 1'b0;
-  assign cctx_req_valid  = 1'b0;
-  assign cctx_req        = '0;
-  assign cctx_valid      = 1'b0;
-  assign cctx            = '0;
-  assign cctx_done_valid = 1'b0;
-  assign cctx_done       = '0;
-  assign dctx_req_valid  = 1'b0;
-  assign dctx_req        = '0;
-  assign dctx_valid      = 1'b0;
-  assign dctx            = '0;
-  assign dctx_done_valid = 1'b0;
-  assign dctx_done       = '0;
-
   // Decompressor dictionaries
   logic                            ddict_req_valid;
   logic                            ddict_req_ready;
@@ -391,6 +366,24 @@ module abz_top
       .dwr_done_valid_o (dwr_done_valid),
       .dwr_done_ready_i (dwr_done_ready),
       .dwr_done_o       (dwr_done),
+      .cctx_req_valid_i (cctx_req_valid),
+      .cctx_req_ready_o (cctx_req_ready),
+      .cctx_req_i       (cctx_req),
+      .cctx_valid_i     (cctx_valid),
+      .cctx_ready_o     (cctx_ready),
+      .cctx_i           (cctx),
+      .cctx_done_valid_o(cctx_done_valid),
+      .cctx_done_ready_i(cctx_done_ready),
+      .cctx_done_o      (cctx_done),
+      .dctx_req_valid_i (dctx_req_valid),
+      .dctx_req_ready_o (dctx_req_ready),
+      .dctx_req_i       (dctx_req),
+      .dctx_valid_i     (dctx_valid),
+      .dctx_ready_o     (dctx_ready),
+      .dctx_i           (dctx),
+      .dctx_done_valid_o(dctx_done_valid),
+      .dctx_done_ready_i(dctx_done_ready),
+      .dctx_done_o      (dctx_done),
       .rec_req_valid_i  (rec_req_valid),
       .rec_req_ready_o  (rec_req_ready),
       .rec_req_i        (rec_req),
@@ -500,6 +493,12 @@ module abz_top
       .done_valid_o   (def_done_valid),
       .done_ready_i   (def_done_ready),
       .done_o         (def_done),
+      .ctx_req_valid_o(cctx_req_valid),
+      .ctx_req_ready_i(cctx_req_ready),
+      .ctx_req_o      (cctx_req),
+      .ctx_valid_o    (cctx_valid),
+      .ctx_ready_i    (cctx_ready),
+      .ctx_o          (cctx),
       .win_ecc_inj_i  (ecc_inj[MemWindow]),
       .hash_ecc_inj_i (ecc_inj[MemHash]),
       .raw_ecc_inj_i  (ecc_inj[MemRaw]),
@@ -531,6 +530,12 @@ module abz_top
       .done_valid_o    (inf_done_valid),
       .done_ready_i    (inf_done_ready),
       .done_o          (inf_done),
+      .ctx_req_valid_o (dctx_req_valid),
+      .ctx_req_ready_i (dctx_req_ready),
+      .ctx_req_o       (dctx_req),
+      .ctx_valid_o     (dctx_valid),
+      .ctx_ready_i     (dctx_ready),
+      .ctx_o           (dctx),
       .hist_ecc_inj_i  (ecc_inj[MemHistory]),
       .hist_ecc_evt_o  (ecc_evt[MemHistory]),
       .tab_par_inj_i   (ecc_inj[MemDecTab].single || ecc_inj[MemDecTab].dual),
