@@ -243,11 +243,13 @@ module abz_enc_ctrl
   assign final_blk = info.blk.final_block;
   assign next_framing = bank_info_i[bank_q].blk.framing;
 
-  // A more job leaves its last block open for the sync flush
+  // Leave the last block of a more job open for the sync flush
   assign bfinal = final_blk && !dict_i.more;
 
-  // A cont job goes on from a stream whose first job wrote the header
+  // Skip every block of a job that failed or whose history failed its check
   assign job_failed = (bank_info_i[bank_q].blk.err != ErrNone) || dict_i.ctx_bad;
+
+  // Write no header on a cont job, because its stream already has one
   assign job_hdr = !job_open_q && !dict_i.cont &&
       ((next_framing == FrameZlib) || (next_framing == FrameGzip));
 
@@ -492,7 +494,7 @@ module abz_enc_ctrl
         flush_o.err       = info.blk.err;
         flush_o.totals    = sum_i;
         flush_o.total_len = stream_total;
-        // A history that fails its check outranks every error but the read of that history
+        // Report a failed history check over every error but the read of that history
         if (dict_i.ctx_bad && (info.blk.err != ErrDictRead)) begin
           flush_o.err = ErrCtx;
         end
