@@ -1194,8 +1194,8 @@ Each folder under ``dv/unit`` holds one unit testbench, which ``make
 test-<folder>`` builds and runs and ``make test`` runs with the others. The
 ``model``, ``formal_sva`` and ``prim_macro`` testbenches are described with
 the reference model, the formal checks and the macro path. This section gives
-the read engine's testbench and the preset-dictionary cases of the match
-finder and decompressor testbenches.
+the read engine's testbench, the preset-dictionary cases of the match finder
+and decompressor testbenches, and the checksum and encoder testbenches.
 
 Read engine
 ~~~~~~~~~~~
@@ -1274,6 +1274,50 @@ dictionary cases are:
 The testbench also counts the dictionary requests against the dictionary
 jobs, in take order and with no stream left open, the preload rate while a
 beat is waiting, and the dictionary beats discarded for failed jobs.
+
+Checksum unit
+~~~~~~~~~~~~~
+
+``dv/unit/cksum`` runs ``abz_cksum`` against zlib's ``crc32()`` and
+``adler32()`` called with a start value, through a DPI file of its own
+(``dv/unit/cksum/tb_cksum.c``). Words carry 0 to 8 bytes with noise above
+``nbytes_i``, and idle cycles fall between them. The cases are:
+
+* empty jobs and a 1,000-byte job from the plain start values ``00000000``
+  and ``00000001``, with ``clear_i`` alone and with the first word,
+* 400 jobs of up to 300 bytes from random start values, whose Adler-32 halves
+  are below 65,521 and often 0 or 65,520,
+* 5,000 bytes of ``ff`` from a CRC-32 of ``ffffffff`` and an Adler-32 of
+  ``fff0fff0``,
+* 20 streams of 8,000 bytes cut into 1 to 6 jobs, each job started from the
+  unit's result for the job before, against zlib over the whole stream.
+
+The sums must also hold still while the unit is idle.
+
+Encoder
+~~~~~~~
+
+``dv/unit/enc`` runs the token buffer, the tree builder and the encoder as the
+compressor connects them, with the testbench in place of the match finder.
+Groups carry literals only and blocks are cut at 64 KiB, so zlib can inflate
+every job without a match finder. The testbench gives each job its head and
+its summary, whose running checksums come from zlib over the stream so far,
+and stalls the output in 25% of the cycles. Every result is checked against
+the rules of the compression specification, section Streams: the sync flush
+at the end of a ``more`` job, the zlib or gzip trailer with ISIZE over the
+stream, the exact bytes of every empty job, ``stream.total_len``, and no byte
+for a failed job. Every plain job and every stream is then inflated by zlib, a
+stream as a whole. The cases are:
+
+* plain jobs, empty and of 5,000 bytes, in each framing,
+* streams in each framing with jobs of up to 70,000 bytes that give dynamic,
+  fixed and stored blocks, ten short jobs of 1 to 40 bytes, empty jobs at the
+  start, in the middle and at the end, and a stream of one job,
+* zlib streams whose first job has a 1,000-byte dictionary, one of them empty,
+* ``CTX`` on a ``cont`` job of two blocks, with a history read error
+  (``DICT_READ`` is reported) and with a source error (``CTX`` is reported),
+  each followed by a plain job,
+* gzip jobs whose stream length passes 2\ :sup:`32`, one of them empty.
 
 Results
 ~~~~~~~
