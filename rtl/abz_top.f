@@ -24,6 +24,8 @@ rtl/cksum/abz_cksum.sv
 rtl/lz_match/abz_lz_hash.sv
 rtl/lz_match/abz_lz_match.sv
 rtl/lz_match/abz_lz_outq.sv
+rtl/lz_match/abz_lz_save_sum.sv
+rtl/lz_match/abz_lz_save.sv
 rtl/lz_match/abz_lz_select.sv
 rtl/lz_match/abz_lz_table.sv
 rtl/lz_match/abz_lz_unpack.sv

@@ -27,7 +27,17 @@ module abz_lz_match
     output lz_group_t        grp_o,
     output logic             dict_sum_valid_o,
     output logic             dict_sum_used_o,
+    output logic             dict_sum_fail_o,
     output logic      [31:0] dict_sum_o,
+    output logic             ctx_req_valid_o,
+    input  logic             ctx_req_ready_i,
+    output ctx_req_t         ctx_req_o,
+    output logic             ctx_valid_o,
+    input  logic             ctx_ready_i,
+    output beat_t            ctx_o,
+    output logic             save_valid_o,
+    input  logic             save_ready_i,
+    output save_res_t        save_o,
     input  ecc_inj_t         win_ecc_inj_i,
     input  ecc_inj_t         hash_ecc_inj_i,
     output ecc_evt_t         win_ecc_evt_o,
@@ -39,51 +49,68 @@ module abz_lz_match
 
   localparam int unsigned SlotBits = $clog2(WindowSize) - LaneW;
 
-  lz_ctl_t                     unp_grp;
-  logic                        unp_valid;
-  lz_ctl_t                     ctl_q      [NumStages];
-  lz_ctl_t                     in_grp;
-  logic                        adv;
-  logic                        in_ok;
-  logic                        out_ok;
-  logic       [  SlotBits-1:0] slot_q;
-  logic       [  SlotBits-1:0] job_base_q;
-  logic       [  SlotBits-1:0] first_base;
-  lane_req_t  [     Lanes-1:0] lane_req;
-  bank_req_t  [TableBanks-1:0] bank_req;
-  lane_cand_t [     Lanes-1:0] cand;
-  lane_len_t  [     Lanes-1:0] lens;
-  logic                        cont;
-  logic                        win_err;
-  logic                        cmp_cut;
-  cont_req_t                   cont_req;
-  logic                        sel_push;
-  lz_group_t                   sel_grp;
-  logic                        len_push;
-  logic       [ MatchLenW-1:0] len;
-  logic                        grp_space;
+  lz_ctl_t                                     unp_grp;
+  logic                                        unp_valid;
+  lz_ctl_t                                     ctl_q              [NumStages];
+  lz_ctl_t                                     in_grp;
+  logic                                        adv;
+  logic                                        in_ok;
+  logic                                        out_ok;
+  logic       [    SlotBits-1:0]               slot_q;
+  logic       [    SlotBits-1:0]               job_base_q;
+  logic       [    SlotBits-1:0]               first_base;
+  lane_req_t  [       Lanes-1:0]               lane_req;
+  bank_req_t  [  TableBanks-1:0]               bank_req;
+  lane_cand_t [       Lanes-1:0]               cand;
+  lane_len_t  [       Lanes-1:0]               lens;
+  logic                                        cont;
+  logic                                        win_err;
+  logic                                        cmp_cut;
+  cont_req_t                                   cont_req;
+  logic                                        sel_push;
+  lz_group_t                                   sel_grp;
+  logic                                        len_push;
+  logic       [   MatchLenW-1:0]               len;
+  logic                                        grp_space;
+  logic                                        unp_job_ready;
+  logic                                        unp_grp_valid;
+  logic                                        save_job_room;
+  logic                                        save_hold;
+  logic                                        save_sel;
+  logic       [WinBankAddrW-1:0]               save_row;
+  logic       [    WinBanks-1:0][WinWordW-1:0] save_data;
+  logic       [    WinBanks-1:0]               save_corrected;
+  logic       [    WinBanks-1:0]               save_uncorrectable;
+  ecc_evt_t                                    cmp_ecc_evt;
+  ecc_evt_t                                    save_ecc_evt;
+
+  assign job_ready_o = unp_job_ready && save_job_room;
 
   abz_lz_unpack u_unpack (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .job_valid_i     (job_valid_i),
-      .job_ready_o     (job_ready_o),
+      .job_valid_i     (job_valid_i && save_job_room),
+      .job_ready_o     (unp_job_ready),
       .job_i           (job_i),
       .src_valid_i     (src_valid_i),
       .src_ready_o     (src_ready_o),
       .src_i           (src_i),
-      .grp_valid_o     (unp_valid),
-      .grp_ready_i     (adv),
+      .grp_valid_o     (unp_grp_valid),
+      .grp_ready_i     (adv && !save_hold),
       .grp_o           (unp_grp),
       .dict_sum_valid_o(dict_sum_valid_o),
       .dict_sum_used_o (dict_sum_used_o),
+      .dict_sum_fail_o (dict_sum_fail_o),
       .dict_sum_o      (dict_sum_o)
   );
 
+  // Keep the next job's groups out while a history save has the window
+  assign unp_valid = unp_grp_valid && !save_hold;
+
   // Advance every stage together; a mid-job group only moves once its successor is here
-  assign in_ok  = unp_valid || !ctl_q[StIn].valid || ctl_q[StIn].last;
-  assign out_ok = !ctl_q[StOut].valid || grp_space;
-  assign adv    = in_ok && out_ok;
+  assign in_ok     = unp_valid || !ctl_q[StIn].valid || ctl_q[StIn].last;
+  assign out_ok    = !ctl_q[StOut].valid || grp_space;
+  assign adv       = in_ok && out_ok;
 
   // Give each group its window slot and the slot of its job's position 0, which follows the
   // dictionary groups
@@ -149,20 +176,27 @@ module abz_lz_match
   abz_lz_window #(
       .WindowSize(WindowSize)
   ) u_window (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .adv_i    (adv),
-      .wrd_ctl_i(ctl_q[StWrd]),
-      .cmp_ctl_i(ctl_q[StCmp]),
-      .cand_i   (cand),
-      .cont_i   (cont_req),
-      .cmp_cut_i(cmp_cut),
-      .inj_i    (win_ecc_inj_i),
-      .len_o    (lens),
-      .cont_o   (cont),
-      .ecc_err_o(win_err),
-      .evt_o    (win_ecc_evt_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .adv_i               (adv),
+      .wrd_ctl_i           (ctl_q[StWrd]),
+      .cmp_ctl_i           (ctl_q[StCmp]),
+      .cand_i              (cand),
+      .cont_i              (cont_req),
+      .cmp_cut_i           (cmp_cut),
+      .inj_i               (win_ecc_inj_i),
+      .len_o               (lens),
+      .cont_o              (cont),
+      .ecc_err_o           (win_err),
+      .evt_o               (cmp_ecc_evt),
+      .save_sel_i         (save_sel),
+      .save_row_i          (save_row),
+      .save_data_o         (save_data),
+      .save_corrected_o    (save_corrected),
+      .save_uncorrectable_o(save_uncorrectable)
   );
+
+  assign win_ecc_evt_o = cmp_ecc_evt | save_ecc_evt;
 
   abz_lz_select #(
       .CutMatches(CutMatches)
@@ -195,6 +229,36 @@ module abz_lz_match
       .grp_valid_o(grp_valid_o),
       .grp_ready_i(grp_ready_i),
       .grp_o      (grp_o)
+  );
+
+  abz_lz_save #(
+      .WindowSize(WindowSize)
+  ) u_save (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_take_i     (job_valid_i && job_ready_o),
+      .job_i          (job_i),
+      .job_room_o     (save_job_room),
+      .adv_i          (adv),
+      .hold_set_i     (adv && unp_valid && unp_grp.last && unp_grp.save),
+      .sel_ctl_i      (ctl_q[StSel]),
+      .sel_ecc_err_i  (win_err),
+      .hold_o         (save_hold),
+      .sel_o          (save_sel),
+      .row_o          (save_row),
+      .data_i         (save_data),
+      .corrected_i    (save_corrected),
+      .uncorrectable_i(save_uncorrectable),
+      .evt_o          (save_ecc_evt),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_o      (ctx_req_o),
+      .ctx_valid_o    (ctx_valid_o),
+      .ctx_ready_i    (ctx_ready_i),
+      .ctx_o          (ctx_o),
+      .res_valid_o    (save_valid_o),
+      .res_ready_i    (save_ready_i),
+      .res_o          (save_o)
   );
 
 `ifndef SYNTHESIS
@@ -255,6 +319,8 @@ module abz_lz_match
   `ABZ_STATIC_ASSERT(WindowPower_A, WindowSize == 2 ** $clog2(WindowSize))
 
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
+  `ABZ_ASSERT(SaveReadsAlone_A,
+              save_sel |-> !ctl_q[StIn].valid && !ctl_q[StWrd].valid && !ctl_q[StSel].valid)
   `ABZ_ASSERT_HANDSHAKE(JobHold_A, job_valid_i, job_ready_o, job_i)
   `ABZ_ASSERT_HANDSHAKE(SrcHold_A, src_valid_i, src_ready_o, src_i)
   `ABZ_ASSERT_KNOWN(GrpValidKnown_A, grp_valid_o)

@@ -41,6 +41,13 @@ package abz_lz_match_pkg;
   localparam int unsigned OutDepth = 40;
   localparam int unsigned LenDepth = 32;
 
+  // History save
+  localparam int unsigned SaveRowBytes = WinBanks * WinWordBytes;
+  localparam int unsigned SaveOffW = $clog2(SaveRowBytes);
+  localparam int unsigned SaveRowsW = $clog2(WindowBytes / SaveRowBytes + 2);
+  localparam int unsigned SaveJobDepth = 4;
+  localparam int unsigned SaveResDepth = 4;
+
   typedef enum int unsigned {
     StIn   = 0,
     StHash = 1,
@@ -62,6 +69,7 @@ package abz_lz_match_pkg;
     logic                 first;
     logic                 head;
     logic                 dict;
+    logic                 save;
     logic [LaneW-1:0]     pad;
     logic                 last;
     logic [JobSeqW-1:0]   job;
@@ -126,5 +134,18 @@ package abz_lz_match_pkg;
     logic [MatchLenW-1:0]    rem;
     logic [MatchDistW-1:0]   distance;
   } cont_req_t;
+
+  // Save job as taken, in job order
+  typedef struct packed {
+    addr_t               ctx_addr;
+    logic [DictLenW-1:0] dict_len;
+  } save_job_t;
+
+  // Save result of one job, in job order
+  typedef struct packed {
+    logic [DictLenW-1:0] hist_len;
+    logic [31:0]         hist_adler32;
+    logic                ecc_err;
+  } save_res_t;
 
 endpackage

@@ -8,7 +8,7 @@ module abz_lz_unpack
     input  logic           rst_ni,
     input  logic           job_valid_i,
     output logic           job_ready_o,
-    // Only the tag and the dictionary length are taken from the job
+    // Only the tag, the dictionary length and the save flag are taken from the job
     /* verilator lint_off UNUSEDSIGNAL */
     input  cjob_t          job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,7 @@ module abz_lz_unpack
     output lz_ctl_t        grp_o,
     output logic           dict_sum_valid_o,
     output logic           dict_sum_used_o,
+    output logic           dict_sum_fail_o,
     output logic    [31:0] dict_sum_o
 );
 
@@ -36,6 +37,7 @@ module abz_lz_unpack
     tag_t                 tag;
     logic [JobSeqW-1:0]   job;
     logic                 dict;
+    logic                 save;
     logic [LaneW-1:0]     pad;
     logic [GroupIdxW-1:0] lead;
   } slot_t;
@@ -45,6 +47,7 @@ module abz_lz_unpack
   logic  [  JobSeqW-1:0] job_seq_q;
   logic                  in_dict_q;
   logic                  in_drop_q;
+  logic                  job_save_q;
   logic  [    LaneW-1:0] job_pad_q;
   logic  [GroupIdxW-1:0] job_lead_q;
   // Keep both beats in flops, because the head and the beat behind it are read every cycle
@@ -94,6 +97,7 @@ module abz_lz_unpack
       job_seq_q    <= '0;
       in_dict_q    <= 1'b0;
       in_drop_q    <= 1'b0;
+      job_save_q   <= 1'b0;
       job_pad_q    <= '0;
       job_lead_q   <= '0;
     end else begin
@@ -103,6 +107,7 @@ module abz_lz_unpack
         job_seq_q    <= job_seq_q + 1'b1;
         in_dict_q    <= (job_i.dict.len != '0);
         in_drop_q    <= 1'b0;
+        job_save_q   <= job_i.stream.save;
         job_pad_q    <= LaneW'(-job_i.dict.len);
         job_lead_q   <= '0 - ((GroupIdxW'(job_i.dict.len) + GroupIdxW'(Lanes - 1)) >> LaneW);
       end else if (src_take && src_i.last) begin
@@ -169,6 +174,7 @@ module abz_lz_unpack
     grp_o.first  = grp_first_q;
     grp_o.head   = grp_head_q && !(head_dict && head.err == ErrNone);
     grp_o.dict   = head_dict && (head.err == ErrNone);
+    grp_o.save   = slot_q[0].save;
     grp_o.pad    = (grp_o.dict && grp_first_q) ? slot_q[0].pad : '0;
     grp_o.last   = grp_last;
     grp_o.job    = slot_q[0].job;
@@ -195,6 +201,7 @@ module abz_lz_unpack
           tag: job_tag_q,
           job: job_seq_q,
           dict: in_dict_q,
+          save: job_save_q,
           pad: job_pad_q,
           lead: job_lead_q
       };
@@ -232,6 +239,7 @@ module abz_lz_unpack
   logic                dict_sum_take;
   logic [SumDelay-1:0] sum_dly_q;
   logic [SumDelay-1:0] sum_used_q;
+  logic [SumDelay-1:0] sum_fail_q;
   logic                adler_clear_q;
   logic                adler_valid_q;
   logic [ Lanes*8-1:0] adler_bytes_q;
@@ -272,14 +280,18 @@ module abz_lz_unpack
     if (!rst_ni) begin
       sum_dly_q  <= '0;
       sum_used_q <= '0;
+      sum_fail_q <= '0;
     end else begin
       sum_dly_q  <= {sum_dly_q[SumDelay-2:0], dict_sum_take};
       sum_used_q <= {sum_used_q[SumDelay-2:0], !grp_first_q || head_dict};
+      sum_fail_q <= {sum_fail_q[SumDelay-2:0], head_dict};
     end
   end
 
+  // A head group that still comes from the dictionary stream is its read error group
   assign dict_sum_valid_o = sum_dly_q[SumDelay-1];
   assign dict_sum_used_o  = sum_used_q[SumDelay-1];
+  assign dict_sum_fail_o  = sum_fail_q[SumDelay-1];
 
   `ABZ_ASSERT(CountInRange_A, count_q <= 2'(Slots))
   `ABZ_ASSERT(

@@ -6,22 +6,27 @@ module abz_lz_window
 #(
     parameter int unsigned WindowSize = WindowBytes
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   adv_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        adv_i,
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lz_ctl_t                wrd_ctl_i,
-    input  lz_ctl_t                cmp_ctl_i,
+    input  lz_ctl_t                                     wrd_ctl_i,
+    input  lz_ctl_t                                     cmp_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lane_cand_t [Lanes-1:0] cand_i,
-    input  cont_req_t              cont_i,
-    input  logic                   cmp_cut_i,
-    input  ecc_inj_t               inj_i,
-    output lane_len_t  [Lanes-1:0] len_o,
-    output logic                   cont_o,
-    output logic                   ecc_err_o,
-    output ecc_evt_t               evt_o
+    input  lane_cand_t [       Lanes-1:0]               cand_i,
+    input  cont_req_t                                   cont_i,
+    input  logic                                        cmp_cut_i,
+    input  ecc_inj_t                                    inj_i,
+    output lane_len_t  [       Lanes-1:0]               len_o,
+    output logic                                        cont_o,
+    output logic                                        ecc_err_o,
+    output ecc_evt_t                                    evt_o,
+    input  logic                                        save_sel_i,
+    input  logic       [WinBankAddrW-1:0]               save_row_i,
+    output logic       [    WinBanks-1:0][WinWordW-1:0] save_data_o,
+    output logic       [    WinBanks-1:0]               save_corrected_o,
+    output logic       [    WinBanks-1:0]               save_uncorrectable_o
 );
 
   `include "abz_assert.svh"
@@ -44,24 +49,30 @@ module abz_lz_window
     logic                  ecc_err;
   } cmp_res_t;
 
-  lane_rd_t  [    Lanes-1:0]              rd_d;
-  logic                                   cmp_cont_q;
-  logic      [MatchLenW-1:0]              cmp_rem_q;
-  logic      [    LaneW+1:0]              span;
-  logic      [    Lanes-1:0][CmpLenW-1:0] limit;
-  lane_len_t [    Lanes-1:0]              lens;
-  logic      [    Lanes-1:0]              corrected;
-  logic      [    Lanes-1:0]              uncorrectable;
-  logic                                   fresh_q;
-  cmp_res_t                               res_d;
-  cmp_res_t                               res_hold_q;
-  cmp_res_t                               res_now;
-  cmp_res_t                               sel_res_q;
-  logic                                   res_sbe;
-  logic                                   res_dbe;
-  logic                                   wr_en;
-  logic                                   inj_armed_q;
-  ecc_inj_t                               inj_kind_q;
+  lane_rd_t  [    Lanes-1:0]                             rd_d;
+  logic                                                  cmp_cont_q;
+  logic      [MatchLenW-1:0]                             cmp_rem_q;
+  logic      [    LaneW+1:0]                             span;
+  logic      [    Lanes-1:0][ CmpLenW-1:0]               limit;
+  lane_len_t [    Lanes-1:0]                             lens;
+  logic      [    Lanes-1:0]                             corrected;
+  logic      [    Lanes-1:0]                             uncorrectable;
+  logic                                                  fresh_q;
+  cmp_res_t                                              res_d;
+  cmp_res_t                                              res_hold_q;
+  cmp_res_t                                              res_now;
+  cmp_res_t                                              sel_res_q;
+  logic                                                  res_sbe;
+  logic                                                  res_dbe;
+  logic                                                  wr_en;
+  logic                                                  inj_armed_q;
+  ecc_inj_t                                              inj_kind_q;
+  // Only the copy of lane 0 is read for a history save
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    Lanes-1:0][WinBanks-1:0][WinWordW-1:0] save_data;
+  logic      [    Lanes-1:0][WinBanks-1:0]               save_corrected;
+  logic      [    Lanes-1:0][WinBanks-1:0]               save_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Form each lane's read address, lane 0 taking the continuation when scheduled
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_rd_addr
@@ -126,33 +137,42 @@ module abz_lz_window
         .WindowSize(WindowSize),
         .Lane      (lane)
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .adv_i          (adv_i),
-        .read_valid_i   (rd_d[lane].valid),
-        .read_addr_i    (rd_d[lane].addr),
-        .read_row_next_i(rd_d[lane].row_inc),
-        .read_distance_i(rd_d[lane].distance),
-        .write_i        (wr_en),
-        .write_slot_i   (wrd_ctl_i.slot[SlotBits-1:0]),
-        .write_group_i  (wrd_ctl_i.bytes),
-        .inject_i       (inj_armed_q ? inj_kind_q : '0),
-        .compare_group_i(cmp_ctl_i.bytes),
-        .limit_i        (limit[lane]),
-        .result_o       (lens[lane]),
-        .corrected_o    (corrected[lane]),
-        .uncorrectable_o(uncorrectable[lane])
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .adv_i               (adv_i),
+        .read_valid_i        (rd_d[lane].valid),
+        .read_addr_i         (rd_d[lane].addr),
+        .read_row_next_i     (rd_d[lane].row_inc),
+        .read_distance_i     (rd_d[lane].distance),
+        .write_i             (wr_en),
+        .write_slot_i        (wrd_ctl_i.slot[SlotBits-1:0]),
+        .write_group_i       (wrd_ctl_i.bytes),
+        .inject_i            (inj_armed_q ? inj_kind_q : '0),
+        .compare_group_i     (cmp_ctl_i.bytes),
+        .limit_i             (limit[lane]),
+        .result_o            (lens[lane]),
+        .corrected_o         (corrected[lane]),
+        .uncorrectable_o     (uncorrectable[lane]),
+        .save_sel_i         ((lane == 0) && save_sel_i),
+        .save_row_i          (save_row_i[BankAddrBits-1:0]),
+        .save_data_o         (save_data[lane]),
+        .save_corrected_o    (save_corrected[lane]),
+        .save_uncorrectable_o(save_uncorrectable[lane])
     );
   end
 
-  assign res_sbe       = |corrected;
-  assign res_dbe       = |uncorrectable;
-  assign res_d.lens    = lens;
-  assign res_d.cont    = cmp_cont_q;
-  assign res_d.ecc_err = res_dbe;
+  assign save_data_o          = save_data[0];
+  assign save_corrected_o     = save_corrected[0];
+  assign save_uncorrectable_o = save_uncorrectable[0];
+
+  assign res_sbe              = |corrected;
+  assign res_dbe              = |uncorrectable;
+  assign res_d.lens           = lens;
+  assign res_d.cont           = cmp_cont_q;
+  assign res_d.ecc_err        = res_dbe;
 
   // Keep the result of the fresh read while the pipeline is stalled
-  assign res_now = fresh_q ? res_d : res_hold_q;
+  assign res_now              = fresh_q ? res_d : res_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,5 +213,6 @@ module abz_lz_window
   end
 
   `ABZ_ASSERT(ContOnValid_A, cont_i.valid |-> wrd_ctl_i.valid)
+  `ABZ_ASSERT(SaveWithoutGroup_A, save_sel_i |-> !wrd_ctl_i.valid && !cmp_ctl_i.valid)
 
 endmodule

@@ -10,22 +10,27 @@ module abz_lz_window_lane
     localparam int unsigned SlotBits   = AddrBits - LaneW,
     localparam int unsigned RowBits    = $clog2(WindowSize / (WinBanks * WinWordBytes))
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       adv_i,
-    input  logic                       read_valid_i,
-    input  logic      [  AddrBits-1:0] read_addr_i,
-    input  logic      [   RowBits-1:0] read_row_next_i,
-    input  logic      [MatchDistW-1:0] read_distance_i,
-    input  logic                       write_i,
-    input  logic      [  SlotBits-1:0] write_slot_i,
-    input  logic      [   Lanes*8-1:0] write_group_i,
-    input  ecc_inj_t                   inject_i,
-    input  logic      [   Lanes*8-1:0] compare_group_i,
-    input  logic      [   CmpLenW-1:0] limit_i,
-    output lane_len_t                  result_o,
-    output logic                       corrected_o,
-    output logic                       uncorrectable_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     adv_i,
+    input  logic                                     read_valid_i,
+    input  logic      [  AddrBits-1:0]               read_addr_i,
+    input  logic      [   RowBits-1:0]               read_row_next_i,
+    input  logic      [MatchDistW-1:0]               read_distance_i,
+    input  logic                                     write_i,
+    input  logic      [  SlotBits-1:0]               write_slot_i,
+    input  logic      [   Lanes*8-1:0]               write_group_i,
+    input  ecc_inj_t                                 inject_i,
+    input  logic      [   Lanes*8-1:0]               compare_group_i,
+    input  logic      [   CmpLenW-1:0]               limit_i,
+    output lane_len_t                                result_o,
+    output logic                                     corrected_o,
+    output logic                                     uncorrectable_o,
+    input  logic                                     save_sel_i,
+    input  logic      [   RowBits-1:0]               save_row_i,
+    output logic      [  WinBanks-1:0][WinWordW-1:0] save_data_o,
+    output logic      [  WinBanks-1:0]               save_corrected_o,
+    output logic      [  WinBanks-1:0]               save_uncorrectable_o
 );
 
   `include "abz_assert.svh"
@@ -53,7 +58,7 @@ module abz_lz_window_lane
   logic     [    CmpBytes*8-1:0]               cur;
 
   // Mark the fetched words that hold the group itself or the next, which are not in the RAM yet
-  assign back = (MatchDistW + 1)'(read_distance_i) + (MatchDistW + 1)'(Lanes - 1 - Lane);
+  assign back       = (MatchDistW + 1)'(read_distance_i) + (MatchDistW + 1)'(Lanes - 1 - Lane);
   assign back_words = (MatchDistW - LaneW + 1)'(back >> LaneW);
   for (genvar word = 0; word < FetchWords; word++) begin : g_fwd
     assign rd_d.fwd_cur[word]  = (back_words == (MatchDistW - LaneW + 1)'(word));
@@ -65,8 +70,8 @@ module abz_lz_window_lane
   assign rd_d.distance = read_distance_i;
 
   // Split the copy in four word banks so three consecutive words come back
-  assign first_word = read_addr_i[AddrBits-1:LaneW];
-  assign row        = first_word[SlotBits-1:WinBankSelW];
+  assign first_word    = read_addr_i[AddrBits-1:LaneW];
+  assign row           = first_word[SlotBits-1:WinBankSelW];
 
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_bank
     logic [RowBits-1:0] rd_addr;
@@ -91,12 +96,18 @@ module abz_lz_window_lane
         .wr_data_i         (write_group_i),
         .inj_i             (bank_wr ? inject_i : '0),
         .rd_en_i           (adv_i),
-        .rd_addr_i         (rd_addr),
+        .rd_addr_i         (save_sel_i ? save_row_i : rd_addr),
         .rd_data_o         (rd_data[bank]),
         .rd_corrected_o    (rd_corrected[bank]),
         .rd_uncorrectable_o(rd_uncorrectable[bank])
     );
   end
+
+  // Hand whole rows to the history save, which takes the read port while no group is compared.
+  // Its row is a flop, so the select adds no gate to the candidate address path.
+  assign save_data_o          = rd_data;
+  assign save_corrected_o     = rd_corrected;
+  assign save_uncorrectable_o = rd_uncorrectable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,5 +184,6 @@ module abz_lz_window_lane
   end
 
   `ABZ_ASSERT(LenBound_A, result_o.len <= CmpLenW'(CmpBytes - Lane))
+  `ABZ_ASSERT(SaveNotWithCompare_A, save_sel_i |-> !read_valid_i)
 
 endmodule
