@@ -5,6 +5,7 @@
 module abz_deflate
   import abz_pkg::*;
   import abz_enc_pkg::*;
+  import abz_lz_match_pkg::save_res_t;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +25,14 @@ module abz_deflate
     output logic      done_valid_o,
     input  logic      done_ready_i,
     output job_done_t done_o,
+
+    // History of each job that saves its stream context
+    output logic     ctx_req_valid_o,
+    input  logic     ctx_req_ready_i,
+    output ctx_req_t ctx_req_o,
+    output logic     ctx_valid_o,
+    input  logic     ctx_ready_i,
+    output beat_t    ctx_o,
 
     // Integrity
     input  ecc_inj_t win_ecc_inj_i,
@@ -45,6 +54,12 @@ module abz_deflate
   // job is never held back for want of room
   localparam int unsigned DictDepth = 16;
   localparam int unsigned DictCntW = $clog2(DictDepth + 1);
+  // The match finder reports a job's dictionary sum while at most about six jobs wait for theirs
+  localparam int unsigned HeadDepth = 8;
+  // Jobs between the group stream's job end and the encoder's result, beyond the sum queue and the
+  // encoder's four result slots
+  localparam int unsigned EndDepth = 16;
+  localparam int unsigned EndCntW = $clog2(EndDepth + 1);
 
   // Send each job to the match finder and the token buffer together
   logic                           lz_job_valid;
@@ -55,9 +70,12 @@ module abz_deflate
   cjob_t                          jq_data;
   logic  [$clog2(JobDepth+1)-1:0] jq_count;
   logic                           dict_room;
+  logic                           head_room;
+  logic                           fork_room;
 
-  assign job_ready_o  = lz_job_ready && jq_in_ready && dict_room;
-  assign lz_job_valid = job_valid_i && jq_in_ready && dict_room;
+  assign fork_room    = jq_in_ready && dict_room && head_room;
+  assign job_ready_o  = lz_job_ready && fork_room;
+  assign lz_job_valid = job_valid_i && fork_room;
 
   abz_fifo #(
       .T    (cjob_t),
@@ -65,7 +83,7 @@ module abz_deflate
   ) u_job_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (job_valid_i && lz_job_ready && dict_room),
+      .in_valid_i (job_valid_i && lz_job_ready && dict_room && head_room),
       .in_ready_o (jq_in_ready),
       .in_data_i  (job_i),
       .out_valid_o(jq_valid),
@@ -81,7 +99,11 @@ module abz_deflate
   logic             tb_grp_ready;
   logic             dict_sum_valid;
   logic             dict_sum_used;
+  logic             dict_sum_fail;
   logic      [31:0] dict_sum;
+  logic             save_valid;
+  logic             save_ready;
+  save_res_t        save;
 
   abz_lz_match u_lz_match (
       .clk_i           (clk_i),
@@ -97,7 +119,17 @@ module abz_deflate
       .grp_o           (grp),
       .dict_sum_valid_o(dict_sum_valid),
       .dict_sum_used_o (dict_sum_used),
+      .dict_sum_fail_o (dict_sum_fail),
       .dict_sum_o      (dict_sum),
+      .ctx_req_valid_o (ctx_req_valid_o),
+      .ctx_req_ready_i (ctx_req_ready_i),
+      .ctx_req_o       (ctx_req_o),
+      .ctx_valid_o     (ctx_valid_o),
+      .ctx_ready_i     (ctx_ready_i),
+      .ctx_o           (ctx_o),
+      .save_valid_o    (save_valid),
+      .save_ready_i    (save_ready),
+      .save_o          (save),
       .win_ecc_inj_i   (win_ecc_inj_i),
       .hash_ecc_inj_i  (hash_ecc_inj_i),
       .win_ecc_evt_o   (win_ecc_evt_o),
@@ -113,28 +145,38 @@ module abz_deflate
   len_t [SumDelay-1:0] sum_bytes_q;
   logic [        31:0] crc32;
   logic [        31:0] adler32;
+  logic [        31:0] crc32_seed;
+  logic [        31:0] adler32_seed;
   logic                sum_in_ready;
   logic [ SumCntW-1:0] sum_count;
   logic [ SumCntW-1:0] sum_pending;
   logic                sum_room;
+  logic [ EndCntW-1:0] end_count;
+  logic                end_room;
 
-  assign grp_job_end = grp.job_last || (grp.err != ErrNone);
-  assign sum_pending = SumCntW'(sum_dly_q[0]) + SumCntW'(sum_dly_q[1]);
-  assign sum_room    = (sum_count + sum_pending) < SumCntW'(SumDepth);
-  assign grp_ready   = tb_grp_ready && sum_room;
-  assign grp_take    = grp_valid && grp_ready;
+  assign grp_job_end  = grp.job_last || (grp.err != ErrNone);
+  assign sum_pending  = SumCntW'(sum_dly_q[0]) + SumCntW'(sum_dly_q[1]);
+  assign sum_room     = (sum_count + sum_pending) < SumCntW'(SumDepth);
+  assign end_room     = (end_count + EndCntW'(sum_pending)) < EndCntW'(EndDepth);
+  assign grp_ready    = tb_grp_ready && sum_room && end_room;
+  assign grp_take     = grp_valid && grp_ready;
+
+  // Take the seeds of a cont job only, so that a job whose stream fields are all zero still
+  // starts from the plain values
+  assign crc32_seed   = jq_data.stream.cont ? jq_data.stream.crc32 : 32'd0;
+  assign adler32_seed = jq_data.stream.cont ? jq_data.stream.adler32 : 32'd1;
 
   abz_cksum u_cksum (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (grp_take && job_first_q),
-      .crc32_seed_i  (32'd0),
-      .adler32_seed_i(32'd1),
-      .valid_i  (grp_take),
-      .data_i   (grp.bytes),
-      .nbytes_i (4'(grp.nbytes)),
-      .crc32_o  (crc32),
-      .adler32_o(adler32)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (grp_take && job_first_q),
+      .crc32_seed_i  (crc32_seed),
+      .adler32_seed_i(adler32_seed),
+      .valid_i       (grp_take),
+      .data_i        (grp.bytes),
+      .nbytes_i      (4'(grp.nbytes)),
+      .crc32_o       (crc32),
+      .adler32_o     (adler32)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,6 +195,52 @@ module abz_deflate
       end
     end
   end
+
+  // Stream length and save flag of each job, kept for its result
+  typedef struct packed {
+    logic        save;
+    logic [63:0] total_len;
+  } job_end_t;
+
+  logic     [63:0] total_seed_q;
+  logic            end_save_q;
+  job_end_t        end_in_q;
+  logic            end_in_ready;
+  logic            end_valid;
+  logic            end_ready;
+  job_end_t        end_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_seed_q <= '0;
+      end_save_q   <= 1'b0;
+      end_in_q     <= '0;
+    end else begin
+      if (grp_take && grp_job_end) begin
+        total_seed_q <= jq_data.stream.cont ? jq_data.stream.total_len : '0;
+        end_save_q   <= jq_data.stream.save;
+      end
+      if (sum_dly_q[0]) begin
+        end_in_q.save      <= end_save_q;
+        end_in_q.total_len <= total_seed_q + 64'(sum_bytes_q[0]);
+      end
+    end
+  end
+
+  abz_fifo #(
+      .T    (job_end_t),
+      .Depth(EndDepth)
+  ) u_end_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sum_dly_q[1]),
+      .in_ready_o (end_in_ready),
+      .in_data_i  (end_in_q),
+      .out_valid_o(end_valid),
+      .out_ready_i(end_ready),
+      .out_data_o (end_head),
+      .count_o    (end_count)
+  );
 
   // Job summaries wait here for the encoder to reach the job end
   job_sum_t sum_in;
@@ -181,6 +269,42 @@ module abz_deflate
       .count_o    (sum_count)
   );
 
+  // Stream fields of each job wait here for its dictionary sum
+  typedef struct packed {
+    logic        cont;
+    logic        more;
+    logic [31:0] hist_adler32;
+    logic [63:0] total_len;
+  } job_stream_t;
+
+  job_stream_t                           head_in;
+  logic                                  head_valid;
+  job_stream_t                           head;
+  logic        [$clog2(HeadDepth+1)-1:0] head_count;
+  logic        [                   31:0] primed_sum;
+
+  assign head_in = '{
+          cont: job_i.stream.cont,
+          more: job_i.stream.more,
+          hist_adler32: job_i.stream.hist_adler32,
+          total_len: job_i.stream.cont ? job_i.stream.total_len : '0
+      };
+
+  abz_fifo #(
+      .T    (job_stream_t),
+      .Depth(HeadDepth)
+  ) u_head_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid_i && job_ready_o),
+      .in_ready_o (head_room),
+      .in_data_i  (head_in),
+      .out_valid_o(head_valid),
+      .out_ready_i(dict_sum_valid),
+      .out_data_o (head),
+      .count_o    (head_count)
+  );
+
   // Dictionary sums wait here for the encoder's job header. The match finder reports one for
   // every job once its dictionary is in, so each job is taken only with an entry kept for it.
   logic                     dict_in_ready;
@@ -191,8 +315,17 @@ module abz_deflate
   logic      [DictCntW-1:0] dict_count;
   logic      [DictCntW-1:0] dict_owed_q;
 
-  assign dict_in   = '{used: dict_sum_used, adler32: dict_sum, cont: 1'b0, more: 1'b0, ctx_bad: 1'b0,
-                      total_len: '0};
+  // Compare a cont job's primed history with its context. A failed history read leaves the
+  // compare out, so that its DICT_READ is not taken over by CTX.
+  assign primed_sum = dict_sum_used ? dict_sum : 32'd1;
+  assign dict_in = '{
+          used: dict_sum_used,
+          adler32: dict_sum,
+          cont: head.cont,
+          more: head.more,
+          ctx_bad: head.cont && !dict_sum_fail && (primed_sum != head.hist_adler32),
+          total_len: head.total_len
+      };
   assign dict_room = (dict_count + dict_owed_q) < DictCntW'(DictDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,7 +379,7 @@ module abz_deflate
       .job_valid_i       (jq_valid),
       .job_ready_o       (jq_ready),
       .job_i             (jq_data),
-      .grp_valid_i       (grp_valid && sum_room),
+      .grp_valid_i       (grp_valid && sum_room && end_room),
       .grp_ready_o       (tb_grp_ready),
       .grp_i             (grp),
       .blk_valid_o       (blk_valid),
@@ -301,6 +434,10 @@ module abz_deflate
   );
 
   // Encoder
+  logic      enc_done_valid;
+  logic      enc_done_ready;
+  job_done_t enc_done;
+
   abz_enc u_enc (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -328,10 +465,34 @@ module abz_deflate
       .out_valid_o      (out_valid_o),
       .out_ready_i      (out_ready_i),
       .out_o            (out_o),
-      .done_valid_o     (done_valid_o),
-      .done_ready_i     (done_ready_i),
-      .done_o           (done_o)
+      .done_valid_o     (enc_done_valid),
+      .done_ready_i     (enc_done_ready),
+      .done_o           (enc_done)
   );
+
+  // Complete each result with the job's stream length and its saved history. A double-bit error
+  // in a saved window word fails a job that has no error of its own.
+  logic done_ok;
+
+  assign done_ok        = end_valid && (!end_head.save || save_valid);
+  assign done_valid_o   = enc_done_valid && done_ok;
+  assign enc_done_ready = done_ready_i && done_ok;
+  assign end_ready      = done_valid_o && done_ready_i;
+  assign save_ready     = end_ready && end_head.save;
+
+  always_comb begin
+    done_o                     = enc_done;
+    done_o.stream              = '0;
+    done_o.stream.total_len    = end_head.total_len;
+    done_o.stream.hist_adler32 = 32'd1;
+    if (end_head.save) begin
+      done_o.stream.hist_len     = save.hist_len;
+      done_o.stream.hist_adler32 = save.hist_adler32;
+      if (save.ecc_err && (enc_done.err == ErrNone)) begin
+        done_o.err = ErrEccUncorr;
+      end
+    end
+  end
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(JobInHandshake_A, job_valid_i, job_ready_o, job_i)
@@ -348,5 +509,13 @@ module abz_deflate
   `ABZ_ASSERT(DictOwed_A, dict_sum_valid |-> dict_owed_q != '0)
   `ABZ_ASSERT(DictAtFlush_A, dict_ready |-> dict_valid)
   `ABZ_ASSERT(DictNeverHolds_A, job_valid_i && lz_job_ready && jq_in_ready |-> dict_room)
+  `ABZ_ASSERT(HeadOwed_A, head_count == ($clog2(HeadDepth + 1))'(dict_owed_q))
+  `ABZ_ASSERT(HeadAtSum_A, dict_sum_valid |-> head_valid)
+  `ABZ_ASSERT(HeadNeverHolds_A, job_valid_i && lz_job_ready && jq_in_ready |-> head_room)
+  `ABZ_ASSERT(EndRoom_A, sum_dly_q[1] |-> end_in_ready)
+  `ABZ_ASSERT(EndNeverHolds_A, grp_valid && tb_grp_ready && sum_room |-> end_room)
+  `ABZ_ASSERT(EndAtDone_A, enc_done_valid |-> end_valid)
+  `ABZ_ASSERT_HANDSHAKE(CtxReqHandshake_A, ctx_req_valid_o, ctx_req_ready_i, ctx_req_o)
+  `ABZ_ASSERT_HANDSHAKE(CtxHandshake_A, ctx_valid_o, ctx_ready_i, ctx_o)
 
 endmodule
