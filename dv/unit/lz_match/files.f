@@ -17,6 +17,8 @@ rtl/lz_match/abz_lz_window_lane.sv
 rtl/lz_match/abz_lz_window.sv
 rtl/lz_match/abz_lz_select.sv
 rtl/lz_match/abz_lz_outq.sv
+rtl/lz_match/abz_lz_save_sum.sv
+rtl/lz_match/abz_lz_save.sv
 rtl/lz_match/abz_lz_match.sv
 +incdir+dv/model
 dv/model/abz_model_pkg.sv

@@ -5,7 +5,7 @@ module tb_lz_match;
   import abz_pkg::*;
   import abz_model_pkg::*;
 
-  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned MaxCycles = 800_000;
 
   // One job as driven and as expected
   class lz_job;
@@ -31,6 +31,13 @@ module tb_lz_match;
     lz_group_t    expect_groups[$ ];
     abz_lz_tok_t  toks         [$ ];
     int unsigned  block_ends   [$ ];
+    bit           save;
+    addr_t        ctx_addr;
+    bit           save_ecc;
+    int unsigned  save_len;
+    byte unsigned save_bytes   [];
+    bit           save_seen;
+    lz_job        behind;
   endclass
 
   logic      clk;
@@ -50,7 +57,17 @@ module tb_lz_match;
   ecc_evt_t  hash_evt;
   logic      dict_sum_valid;
   logic      dict_sum_used;
+  logic      dict_sum_fail;
   logic [31:0] dict_sum;
+  logic      ctx_req_valid;
+  logic      ctx_req_ready;
+  ctx_req_t  ctx_req;
+  logic      ctx_valid;
+  logic      ctx_ready;
+  beat_t     ctx;
+  logic      save_valid;
+  logic      save_ready;
+  abz_lz_match_pkg::save_res_t save_res;
 
   abz_lz_match dut (
       .clk_i         (clk),
@@ -66,7 +83,17 @@ module tb_lz_match;
       .grp_o         (grp),
       .dict_sum_valid_o(dict_sum_valid),
       .dict_sum_used_o(dict_sum_used),
+      .dict_sum_fail_o(dict_sum_fail),
       .dict_sum_o    (dict_sum),
+      .ctx_req_valid_o(ctx_req_valid),
+      .ctx_req_ready_i(ctx_req_ready),
+      .ctx_req_o     (ctx_req),
+      .ctx_valid_o   (ctx_valid),
+      .ctx_ready_i   (ctx_ready),
+      .ctx_o         (ctx),
+      .save_valid_o  (save_valid),
+      .save_ready_i  (save_ready),
+      .save_o        (save_res),
       .win_ecc_inj_i (win_inj),
       .hash_ecc_inj_i(hash_inj),
       .win_ecc_evt_o (win_evt),
@@ -104,7 +131,17 @@ module tb_lz_match;
       .grp_o         (cut_grp),
       .dict_sum_valid_o(),
       .dict_sum_used_o(),
+      .dict_sum_fail_o(),
       .dict_sum_o    (),
+      .ctx_req_valid_o(),
+      .ctx_req_ready_i(1'b1),
+      .ctx_req_o     (),
+      .ctx_valid_o   (),
+      .ctx_ready_i   (1'b1),
+      .ctx_o         (),
+      .save_valid_o  (),
+      .save_ready_i  (1'b1),
+      .save_o        (),
       .win_ecc_inj_i ('0),
       .hash_ecc_inj_i('0),
       .win_ecc_evt_o (cut_win_evt),
@@ -223,6 +260,7 @@ module tb_lz_match;
   typedef struct {
     string       name;
     bit          used;
+    bit          fail;
     bit          check;
     int unsigned adler;
   } dict_sum_t;
@@ -240,11 +278,135 @@ module tb_lz_match;
         e = sums_expected.pop_front();
         if (dict_sum_used != e.used)
           fail($sformatf("%s: dictionary sum used %0b, expected %0b", e.name, dict_sum_used, e.used));
+        else if (dict_sum_fail != e.fail)
+          fail($sformatf("%s: dictionary sum fail %0b, expected %0b", e.name, dict_sum_fail, e.fail));
         else if (e.check && dict_sum != e.adler)
           fail($sformatf("%s: dictionary Adler-32 %08h, expected %08h", e.name, dict_sum, e.adler));
       end
     end
   end
+
+  // History a save job leaves, from its own bytes: the last min(16,376 + k, H + n) bytes of its
+  // dictionary and data, where k is the byte count of the job's last group. A job that fails at
+  // the match finder saves nothing.
+  function automatic void expect_save(lz_job j);
+    int unsigned n;
+    int unsigned k;
+    int unsigned whole;
+    int unsigned first;
+    n     = j.data.size();
+    k     = (n == 0) ? 0 : ((n % Lanes == 0) ? Lanes : n % Lanes);
+    whole = j.dict.size() + n;
+    j.save_len = (whole < WindowBytes - Lanes + k) ? whole : WindowBytes - Lanes + k;
+    if (j.src_err || j.dict_err || (j.win_inj && j.inj_dual && !j.inj_in_dict)) j.save_len = 0;
+    j.save_bytes = new[j.save_len];
+    first        = whole - j.save_len;
+    for (int unsigned i = 0; i < j.save_len; i++) begin
+      int unsigned p;
+      p = first + i;
+      j.save_bytes[i] = (p < j.dict.size()) ? j.dict[p] : j.data[p-j.dict.size()];
+    end
+    save_reqs.push_back(j);
+    save_results.push_back(j);
+  endfunction
+
+  // Check every save request, its bytes and its result, in job order
+  lz_job        save_reqs     [$];
+  lz_job        save_results  [$];
+  lz_job        save_cur;
+  byte unsigned save_got      [$];
+  int unsigned  ctx_stall_pct;
+  int unsigned  saves_done;
+  int unsigned  save_offsets  [int unsigned];
+
+  always @(posedge clk) begin
+    // Draw no random number while the port runs free, so earlier sections keep their stalls
+    ctx_req_ready <= (ctx_stall_pct == 0) || ($urandom_range(99) >= ctx_stall_pct);
+    ctx_ready     <= (ctx_stall_pct == 0) || ($urandom_range(99) >= ctx_stall_pct);
+    save_ready    <= (ctx_stall_pct == 0) || ($urandom_range(99) >= ctx_stall_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_req_valid && ctx_req_ready) begin
+      if (save_cur != null) fail("save request before the last beat of the one before");
+      if (save_reqs.size() == 0) begin
+        fail("save request with no save job outstanding");
+      end else begin
+        save_cur = save_reqs.pop_front();
+        save_got.delete();
+        if (ctx_req.tag != save_cur.tag || ctx_req.addr != save_cur.ctx_addr
+            || int'(ctx_req.len) != save_cur.save_len)
+          fail($sformatf("%s: save request tag %0h addr %0h len %0d, expected %0h %0h %0d",
+                         save_cur.name, ctx_req.tag, ctx_req.addr, ctx_req.len, save_cur.tag,
+                         save_cur.ctx_addr, save_cur.save_len));
+        save_offsets[(dut.u_save.off_q)] = 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_valid && ctx_ready) begin
+      if (save_cur == null) begin
+        fail("save beat with no request");
+      end else begin
+        for (int unsigned b = 0; b < ctx.nbytes; b++) save_got.push_back(ctx.data[8*b+:8]);
+        if (!ctx.last && ctx.nbytes != BeatCntW'(BeatBytes))
+          fail($sformatf("%s: save beat of %0d bytes before the last", save_cur.name, ctx.nbytes));
+        if (ctx.err != ErrNone) fail($sformatf("%s: save beat with an error", save_cur.name));
+        if (ctx.last) begin
+          if (save_got.size() != save_cur.save_len) begin
+            fail($sformatf("%s: %0d history bytes saved, expected %0d", save_cur.name,
+                           save_got.size(), save_cur.save_len));
+          end else if (!save_cur.save_ecc) begin
+            int unsigned wrong;
+            wrong = 0;
+            foreach (save_got[i]) begin
+              if (save_got[i] != save_cur.save_bytes[i]) begin
+                if (wrong == 0)
+                  fail($sformatf("%s: history byte %0d of %0d is %02h, expected %02h",
+                                 save_cur.name, i, save_cur.save_len, save_got[i],
+                                 save_cur.save_bytes[i]));
+                if (wrong < 12) $display("   byte %0d: %02h, expected %02h", i, save_got[i], save_cur.save_bytes[i]);
+                wrong++;
+              end
+            end
+            if (wrong != 0) $display("   %0d bytes differ, offset %0d", wrong, dut.u_save.off_q);
+          end
+          save_cur.save_seen = 1;
+          save_cur = null;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && save_valid && save_ready) begin
+      if (save_results.size() == 0) begin
+        fail("save result with no save job outstanding");
+      end else begin
+        lz_job j;
+        j = save_results.pop_front();
+        saves_done++;
+        if (!j.save_seen) fail($sformatf("%s: save result before its last beat", j.name));
+        if (int'(save_res.hist_len) != j.save_len)
+          fail($sformatf("%s: saved length %0d, expected %0d", j.name, save_res.hist_len,
+                         j.save_len));
+        if (save_res.ecc_err != j.save_ecc)
+          fail($sformatf("%s: save ECC error %0b, expected %0b", j.name, save_res.ecc_err,
+                         j.save_ecc));
+        if (!j.save_ecc && save_res.hist_adler32 != abz_checksum::adler32(j.save_bytes))
+          fail($sformatf("%s: history Adler-32 %08h, expected %08h", j.name,
+                         save_res.hist_adler32, abz_checksum::adler32(j.save_bytes)));
+      end
+    end
+  end
+
+  // Arm a window injection for the next group written
+  task automatic inject_window(bit dual);
+    win_inj <= '{single: !dual, dual: dual};
+    @(posedge clk);
+    win_inj <= '0;
+  endtask
 
   // Send one stream of beats, with an error on the last beat or on beat err_beat
   task automatic send_stream(lz_job j, input byte unsigned bytes[], input bit zero_last,
@@ -295,12 +457,17 @@ module tb_lz_match;
   endtask
 
   // Drive jobs and their beats, the dictionary ahead of the source
+  lz_job last_driven;
+
   task automatic drive_job(lz_job j);
     if (j.check_model) predict(j);
+    if (last_driven != null && last_driven.save) j.behind = last_driven;
+    last_driven = j;
     sent.push_back(j);
     sums_expected.push_back('{
         name: j.name,
         used: j.dict.size() != 0,
+        fail: j.dict_err,
         check: j.dict.size() != 0 && !j.dict_err,
         adler: abz_checksum::adler32(j.dict)
     });
@@ -311,6 +478,13 @@ module tb_lz_match;
     job.src_len   <= LenW'(j.data.size());
     job.dict.addr <= '0;
     job.dict.len  <= DictLenW'(j.dict.size());
+    job.stream    <= '0;
+    if (j.save) begin
+      job.stream.more     <= 1'b1;
+      job.stream.save     <= 1'b1;
+      job.stream.ctx_addr <= j.ctx_addr;
+      expect_save(j);
+    end
     @(posedge clk);
     while (!job_ready) @(posedge clk);
     job_valid <= 1'b0;
@@ -421,6 +595,8 @@ module tb_lz_match;
   function automatic void check_group(lz_group_t g);
     bit exp_err = cur.src_err || cur.dict_err || (cur.win_inj && cur.inj_dual && !cur.inj_in_dict);
     int unsigned dict_len = cur.dict.size();
+    if (grp_index == 0 && cur.behind != null && !cur.behind.save_seen)
+      fail($sformatf("%s: started before the save of %s was read", cur.name, cur.behind.name));
     if (g.tag != cur.tag) fail($sformatf("%s: tag %0h, expected %0h", cur.name, g.tag, cur.tag));
     if (g.err != ErrNone) begin
       if (!exp_err) fail($sformatf("%s: unexpected error %s", cur.name, g.err.name()));
@@ -747,7 +923,7 @@ module tb_lz_match;
   endfunction
 
   task automatic wait_idle();
-    while (sent.size() != 0 || cur != null) @(posedge clk);
+    while (sent.size() != 0 || cur != null || save_results.size() != 0) @(posedge clk);
     repeat (5) @(posedge clk);
   endtask
 
@@ -785,6 +961,7 @@ module tb_lz_match;
     hash_inj      = '0;
     src_stall_pct = 0;
     out_stall_pct = 0;
+    ctx_stall_pct = 0;
 
     // Drop rst_n before the first clock edge, so that flops with a random initial state see a
     // falling edge
@@ -1050,6 +1227,199 @@ module tb_lz_match;
     end
     if (sums_expected.size() != 0) fail("dictionary sums missing");
 
+    // History saves of every k, short and at the limit, under backpressure on the context port
+    $display("History saves");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    ctx_stall_pct = 30;
+    for (int k = 0; k < 8; k++) begin
+      j = new_job($sformatf("save%0d", 200 + k), 200 + k);
+      fill_text(j.data, 0, j.data.size());
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h1_0000_0000 + 64'(k) * 64'h1_0000);
+      pending.push_back(j);
+      j = new_job($sformatf("save%0d_full", 20000 + k), 20000 + k);
+      fill_text(j.data, 0, j.data.size());
+      fill_random(j.data, 4000, 5000);
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h2_0000_0000 + 64'(k) * 64'h1_0000);
+      pending.push_back(j);
+      j = dict_job($sformatf("save_dict16384_%0d", 3 + k), WindowBytes, 3 + k);
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h3_0000_0000 + 64'(k) * 64'h1_0000);
+      pending.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+
+    $display("History saves at the edges");
+    foreach (save_sizes[k]) begin
+      j = new_job($sformatf("save_edge%0d", save_sizes[k]), save_sizes[k]);
+      fill_random(j.data, 0, j.data.size());
+      j.save      = 1;
+      j.ctx_addr  = addr_t'(64'h4_0000_0000 + 64'(k) * 64'h1_0000);
+      j.zero_last = (k % 2 == 1);
+      pending.push_back(j);
+    end
+    j = dict_job("save_dict_empty", WindowBytes, 0);
+    j.save     = 1;
+    j.ctx_addr = addr_t'(64'h5_0000_0000);
+    pending.push_back(j);
+    j = dict_job("save_dict100_empty", 100, 0);
+    j.save     = 1;
+    j.ctx_addr = addr_t'(64'h5_0001_0000);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Dictionaries of every length mod 8 start the history at every byte of a window row
+    $display("History saves at every row offset");
+    for (int k = 0; k < 64; k++) begin
+      j = dict_job($sformatf("save_phase%0d", k), 8 * $urandom_range(60) + k % 8 + 1,
+                   $urandom_range(300));
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h5_0002_0000 + 64'(k) * 64'h1_0000);
+      pending.push_back(j);
+    end
+    drive_all();
+    wait_idle();
+
+    // A stream of three jobs, each primed with the history the one before leaves, with plain and
+    // dictionary jobs right behind saves
+    $display("Stream of saved and primed jobs");
+    ctx_stall_pct = 60;
+    begin
+      lz_job first;
+      lz_job second;
+      lz_job third;
+      first = new_job("stream0", 9000);
+      fill_text(first.data, 0, first.data.size());
+      fill_random(first.data, 0, 3000);
+      first.save     = 1;
+      first.ctx_addr = addr_t'(64'h6_0000_0000);
+      pending.push_back(first);
+      j = new_job("behind_stream0", 700);
+      fill_text(j.data, 0, j.data.size());
+      pending.push_back(j);
+      drive_all();
+      wait_idle();
+
+      second      = new_job("stream1", 6000);
+      second.dict = first.save_bytes;
+      fill_random(second.data, 0, second.data.size());
+      for (int unsigned at = 0; at + 40 < second.data.size(); at += 60) begin
+        int unsigned from;
+        from = $urandom_range(second.dict.size() - 40);
+        for (int unsigned q = 0; q < 40; q++) second.data[at+q] = second.dict[from+q];
+      end
+      second.save     = 1;
+      second.ctx_addr = addr_t'(64'h6_0001_0000);
+      pending.push_back(second);
+      j = dict_job("behind_stream1", 3000, 800);
+      pending.push_back(j);
+      drive_all();
+      wait_idle();
+
+      third      = new_job("stream2", 16387);
+      third.dict = second.save_bytes;
+      fill_text(third.data, 0, third.data.size());
+      third.save     = 1;
+      third.ctx_addr = addr_t'(64'h6_0002_0000);
+      pending.push_back(third);
+      j = new_job("behind_stream2", 5);
+      fill_text(j.data, 0, j.data.size());
+      pending.push_back(j);
+      drive_all();
+      wait_idle();
+      $display("  %0d and %0d matches reach into the primed histories", second.dict_matches,
+               third.dict_matches);
+      if (second.dict_matches == 0) fail("no match reaches into a primed history");
+    end
+
+    // Saves of jobs that fail at the match finder send an empty history
+    $display("Saves of failed jobs");
+    ctx_stall_pct = 20;
+    j = new_job("save_src_err", 3000);
+    fill_text(j.data, 0, 3000);
+    j.src_err  = 1;
+    j.err_beat = 30;
+    j.save     = 1;
+    j.ctx_addr = addr_t'(64'h7_0000_0000);
+    pending.push_back(j);
+    j          = dict_job("save_dict_err", 2000, 1000);
+    j.dict_err = 1;
+    j.save     = 1;
+    j.ctx_addr = addr_t'(64'h7_0001_0000);
+    pending.push_back(j);
+    j = new_job("save_win_dbe", 4000);
+    foreach (j.data[i]) j.data[i] = 8'h5a;
+    j.win_inj   = 1;
+    j.inj_dual  = 1;
+    j.inj_group = 200;
+    j.save      = 1;
+    j.ctx_addr  = addr_t'(64'h7_0002_0000);
+    pending.push_back(j);
+    j = new_job("after_failed_saves", 1500);
+    fill_text(j.data, 0, 1500);
+    pending.push_back(j);
+    drive_all();
+    wait_idle();
+
+    // Check window words as the save reads them: a corrected word and an uncorrectable one in the
+    // history, and an uncorrectable one that shares a row with the history but lies outside it
+    $display("ECC in saved words");
+    begin
+      int unsigned corr_before;
+      int unsigned uncorr_before;
+      corr_before   = win_corr_seen;
+      uncorr_before = win_uncorr_seen;
+      j = new_job("save_sbe", 4000);
+      fill_random(j.data, 0, j.data.size());
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h8_0000_0000);
+      inject_window(0);
+      pending.push_back(j);
+      drive_all();
+      wait_idle();
+      if (win_corr_seen == corr_before) fail("no corrected event from a saved word");
+
+      j = new_job("save_dbe", 4000);
+      fill_random(j.data, 0, j.data.size());
+      j.save     = 1;
+      j.save_ecc = 1;
+      j.ctx_addr = addr_t'(64'h8_0001_0000);
+      inject_window(1);
+      pending.push_back(j);
+      drive_all();
+      wait_idle();
+      if (win_uncorr_seen == uncorr_before) fail("no uncorrectable event from a saved word");
+
+      // The one-group job takes the error, and the save job behind it wraps the window so that
+      // its first or last row holds that group's word
+      j = new_job("dbe_victim", 8);
+      fill_random(j.data, 0, j.data.size());
+      inject_window(1);
+      pending.push_back(j);
+      j = new_job("save_beside_dbe", WindowBytes - Lanes);
+      fill_random(j.data, 0, j.data.size());
+      j.save     = 1;
+      j.ctx_addr = addr_t'(64'h8_0002_0000);
+      pending.push_back(j);
+      uncorr_before = win_uncorr_seen;
+      drive_all();
+      wait_idle();
+      if (win_uncorr_seen != uncorr_before) fail("the save counted a word outside the history");
+    end
+    ctx_stall_pct = 0;
+    if (save_reqs.size() != 0 || save_results.size() != 0) fail("saves missing");
+    begin
+      int unsigned offsets;
+      offsets = 0;
+      foreach (save_offsets[o]) offsets++;
+      $display("  %0d saves, %0d of 32 history start offsets in a window row", saves_done, offsets);
+      if (offsets < 24) fail("too few history start offsets");
+    end
+
     // Match-count cut at a small threshold
     $display("Match-count block cut");
     run_cut_test(6000);
@@ -1071,6 +1441,10 @@ module tb_lz_match;
     repeat (3) @(posedge clk);
     sent.delete();
     sums_expected.delete();
+    save_reqs.delete();
+    save_results.delete();
+    save_cur    = null;
+    last_driven = null;
     cur = null;
     rst_n <= 1'b1;
     j = new_job("after_reset", 5000);
@@ -1157,5 +1531,6 @@ module tb_lz_match;
 
   int unsigned int_sizes[12] = '{0, 1, 3, 4, 7, 8, 9, 31, 32, 33, 64, 100};
   int unsigned dict_sizes[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 4096, 16383, 16384, 40};
+  int unsigned save_sizes[12] = '{0, 1, 8, 31, 32, 33, 16376, 16383, 16384, 16385, 16387, 16392};
 
 endmodule
