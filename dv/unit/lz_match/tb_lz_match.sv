@@ -1497,6 +1497,21 @@ module tb_lz_match;
                cycles, cycles / 4);
       if (cycles > 4 * (WindowBytes + 4096) / Lanes + 100)
         fail("priming takes more than one cycle a dictionary group");
+
+      // The same jobs saving their full histories, the stream case
+      for (int k = 0; k < 4; k++) begin
+        j = dict_job($sformatf("rate_save%0d", k), WindowBytes, 4096);
+        j.save     = 1;
+        j.ctx_addr = addr_t'(64'h9_0000_0000 + 64'(k) * 64'h1_0000);
+        pending.push_back(j);
+      end
+      start = cycle;
+      drive_all();
+      wait_idle();
+      $display("  the same jobs saving 16,384-byte histories: %0d cycles, %0d more per job",
+               cycle - start - 5, (cycle - start - 5 - cycles) / 4);
+      if ((cycle - start - 5 - cycles) / 4 > WindowBytes / BeatBytes + 40)
+        fail("a full save takes more than one cycle a row and its fixed cost");
     end
 
     // Coverage summary
