@@ -294,6 +294,9 @@ Memories and latency
      - 40 groups in a RAM FIFO with a three-group output stage, and 32 pending
        lengths in flops
      - none
+   * - History save queue
+     - 3 rows of 32 bytes in flops
+     - none
 
 Group ``k`` of the window holds the bytes of one group, and its bank is ``k mod 4``, so the three
 words that hold 16 bytes from any offset always lie in three different banks. Each job starts at
@@ -365,6 +368,97 @@ The lane takes ``WindowSize`` from the window and its position in the group as `
    * - ``corrected_o``, ``uncorrectable_o``
      - out
      - ECC result of a word that holds a compared byte
+   * - ``save_sel_i``, ``save_row_i``
+     - in
+     - Read row ``save_row_i`` of all four banks in place of the candidate, on each advance.
+       Only lane 0 is given it, and only while no group is in the compare stages
+   * - ``save_data_o``, ``save_corrected_o``, ``save_uncorrectable_o``
+     - out
+     - The four words of the row read, and the ECC flags of each
+
+Streams
+~~~~~~~
+
+A job of a stream needs the match finder in two ways (see the interface specification, section
+Streams across jobs). A cont job brings the history of the jobs before it as its dictionary, so
+it is primed by the rules of `Dictionary groups`_ and nothing in the match finder tells it apart
+from a dictionary job. Its history is always in force. A job with ``stream.save`` set (every more
+job) leaves its history for the next job: the match finder reads the last bytes of the job from
+its window copies and sends them to the write engine on the context port.
+
+The saved history is the last ``hist_len'`` bytes of the job's dictionary and data, with
+
+.. code-block:: text
+
+   hist_len' = min(16376 + k, D + n)
+
+where ``D`` is the dictionary or history length primed, ``n`` the job's source length and ``k``
+the number of bytes in the job's last group (``n mod 8``, or 8 when ``n`` is a non-zero multiple
+of 8, or 0 when ``n`` is 0). The cap is below 16,384 because the window is written in whole
+groups. The last group's empty lanes overwrite the oldest slot, so only its ``k`` bytes and the
+2,047 slots before it still hold the stream. A 16,387-byte job, for example, has ``k = 3`` and
+saves 16,379 bytes. A job with an empty source saves at most 16,376 bytes, because its empty
+last group takes a slot as well.
+
+The save starts once the job's last group has passed selection, when the job's outcome is
+known. From the cycle in which that group enters the pipeline, no group of the next job is taken,
+whether it is a dictionary group or a data group, and the stages behind the last group run on
+empty. The next job's source beats still fill the unpacker's two slots. The save then runs in this
+order:
+
+1. The length and the window address of the history are computed (two cycles).
+2. One request ``ctx_req_t {tag, ctx_addr, hist_len'}`` is sent on ``ctx_req``.
+3. The copy of lane 0 is read one row at a time. A row is four words from the four banks, 32
+   bytes, so one row comes back on every pipeline advance while the row queue (three rows) has
+   room. The reads may start before the request is taken.
+4. The rows are joined into 32-byte beats that start at the history's first byte, full except
+   the last, with ``last`` on the final beat. No beat is sent before the request is taken.
+5. The Adler-32 of the beats is computed at 32 bytes a cycle as they leave.
+6. The length, the Adler-32 and the ECC flag of the save are queued for the job's result, and the
+   next job's first group may enter.
+
+A job that failed at the match finder (a source or dictionary read error, or an uncorrectable
+window word in a compare) sends a request with length 0 and one beat with no bytes and ``last``,
+so every save job gives exactly one request. Its result carries length 0 and Adler-32
+0x00000001. The ECC result of a save read counts only for the words that hold saved bytes, as for
+a compare. A corrected word pulses ``win_ecc_evt_o.corrected``. An uncorrectable word pulses
+``win_ecc_evt_o.uncorrectable``, its bytes are still sent so that the request's length holds, and
+the save's result is flagged. The job's result then carries ``ErrEccUncorr`` unless it already
+has an error, and because a failed job writes no state block, the next job of the stream is
+rejected with CTX by its sequence check.
+
+A save costs about ``ceil((o + hist_len') / 32) + 14`` front-end cycles, where ``o`` (0 to 31) is
+the offset of the history's first byte in its window row. A full 16,384-byte save costs 526
+cycles over the same job without it, measured with four 4 KiB jobs with 16 KiB histories back to
+back. Backpressure on ``ctx`` or at the match finder's output slows the reads and holds the next
+job for as long. A job without ``stream.save`` takes no cycle and no token from this section, and
+its output and timing are those of the rules above.
+
+The compressor top (``abz_deflate``) completes each job's result with these stream fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``done_o``
+     - Value
+   * - ``crc32``, ``adler32``
+     - Running checksums of the stream, started from ``stream.crc32`` and ``stream.adler32`` for a
+       cont job and from 0x00000000 and 0x00000001 otherwise
+   * - ``stream.total_len``
+     - ``stream.total_len`` of a cont job (0 otherwise) plus the job's source bytes
+   * - ``stream.hist_len``, ``stream.hist_adler32``
+     - The save's length and Adler-32, or 0 and 0x00000001 for a job that does not save
+   * - ``stream.ended``, ``stream.bit_count``, ``stream.bits``
+     - 0
+   * - ``err``
+     - ``ErrEccUncorr`` for a save that met an uncorrectable word, when the job has no other
+       error
+
+The top also compares the dictionary Adler-32 of a cont job with ``stream.hist_adler32``
+(0x00000001 stands for an empty history) and passes the result to the encoder as ``ctx_bad`` in
+the job's head. A cont job whose history read failed is never marked, so that its DICT_READ is
+not replaced by CTX. No ``job_ready_o`` depends on a field of the job.
 
 Errors and ECC
 ~~~~~~~~~~~~~~
@@ -402,6 +496,9 @@ are taken from the pipeline, and no window word is checked for them.
    * - Corrected word or row
      - The data is corrected and ``win_ecc_evt_o.corrected`` or ``hash_ecc_evt_o.corrected``
        pulses
+   * - Uncorrectable word in a history save
+     - The bytes are sent as read, ``win_ecc_evt_o.uncorrectable`` pulses and the save result is
+       flagged (see `Streams`_)
 
 An event output pulses for one cycle per group that has at least one event of its kind. A pulse
 on ``win_ecc_inj_i`` arms an injection that flips one bit (``single``) or two bits (``dual``) of
@@ -420,8 +517,9 @@ Ports
      - Function
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
-     - Compress job (``cjob_t``). Only the tag and ``dict.len`` are used; the source stream
-       gives the length
+     - Compress job (``cjob_t``). Only the tag, ``dict.len``, ``stream.save`` and
+       ``stream.ctx_addr`` are used, and the source stream gives the length. At most four save jobs
+       wait between this port and their save
    * - ``src_valid_i``, ``src_ready_o``, ``src_i``
      - in
      - Bytes (``beat_t``) in job order: the dictionary stream of a job that has one, then its
@@ -429,11 +527,22 @@ Ports
    * - ``grp_valid_o``, ``grp_ready_i``, ``grp_o``
      - out
      - Groups (``lz_group_t``)
-   * - ``dict_sum_valid_o``, ``dict_sum_used_o``, ``dict_sum_o``
+   * - ``dict_sum_valid_o``, ``dict_sum_used_o``, ``dict_sum_fail_o``, ``dict_sum_o``
      - out
      - One pulse per job, in job order, three cycles after the job's first data group (or its
        ``ErrDictRead`` error group) enters. ``used`` is set when the job has a dictionary, and
-       ``dict_sum_o`` is then the dictionary's Adler-32
+       ``dict_sum_o`` is then the dictionary's Adler-32. ``fail`` is set when the dictionary read
+       failed
+   * - ``ctx_req_valid_o``, ``ctx_req_ready_i``, ``ctx_req_o``
+     - out
+     - One history save request (``ctx_req_t``) per save job, in job order
+   * - ``ctx_valid_o``, ``ctx_ready_i``, ``ctx_o``
+     - out
+     - The history bytes of each request (``beat_t``)
+   * - ``save_valid_o``, ``save_ready_i``, ``save_o``
+     - out
+     - One save result (``save_res_t``: length, Adler-32, ECC flag) per save job, in job order,
+       from a four-entry queue
    * - ``win_ecc_inj_i``, ``hash_ecc_inj_i``
      - in
      - ECC injection requests
