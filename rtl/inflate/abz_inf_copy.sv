@@ -416,7 +416,7 @@ module abz_inf_copy
   always_comb begin
     chunk.err = b_q.err;
     if (b_err_q != ErrNone) chunk.err = b_err_q;
-    else if (b_q.err == ErrNone && save_q && save_uncorr) chunk.err = ErrEccUncorr;
+    else if (b_q.job_end && b_q.err == ErrNone && save_q && save_uncorr) chunk.err = ErrEccUncorr;
   end
   assign chunk.consumed = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
                                  PosW'(7) >> 3);

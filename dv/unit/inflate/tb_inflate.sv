@@ -336,6 +336,7 @@ module tb_inflate #(
     int unsigned  exp_adler;
     stream_end_t  exp_end;
     byte unsigned exp_hist   [];
+    bit           save_damaged;
     // zlib's verdict
     int           z_rc;
     byte unsigned z_out      [];
@@ -358,6 +359,7 @@ module tb_inflate #(
       this.stream     = '0;
       this.stream.adler32 = 32'd1;
       this.is_stream  = 1'b0;
+      this.save_damaged = 1'b0;
       this.exp_err    = ErrNone;
     endfunction
   endclass

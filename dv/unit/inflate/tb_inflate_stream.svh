@@ -105,7 +105,6 @@
         bit_count: 3'(bits1),
         bits: (bits1 == 0) ? 7'd0 : 7'(s[in1-1] >> (8 - bits1))
     };
-    if (exp_err != ErrNone) c.exp_hist = new[0];
     cases.push_back(c);
   endfunction
 
@@ -246,6 +245,12 @@
     report(c, d, ok, why);
   endfunction
 
+  // Bytes a save must send: none once the job has failed, except when the save itself fails
+  function automatic int save_want(int k);
+    if (cases[k].exp_err == ErrNone || cases[k].save_damaged) return int'(cases[k].exp_end.hist_len);
+    return 0;
+  endfunction
+
   // Saves: each request is checked against the jobs with save in order, and its bytes against
   // the model's history
   int ctx_pos;
@@ -268,7 +273,7 @@
         $display("FAIL save request for tag %0d with no save job", ctx_req.tag);
       end else begin
         k    = ctx_expect.pop_front();
-        want = (cases[k].exp_err == ErrNone) ? int'(cases[k].exp_end.hist_len) : 0;
+        want = save_want(k);
         if (ctx_req.tag != tag_t'(k) || ctx_req.addr != cases[k].stream.ctx_addr ||
             int'(ctx_req.len) != want) begin
           fails++;
@@ -285,7 +290,7 @@
       end else begin
         int k;
         k = ctx_open[0];
-        for (int i = 0; i < int'(ctx_beat.nbytes); i++) begin
+        for (int i = 0; i < int'(ctx_beat.nbytes) && cases[k].exp_err == ErrNone; i++) begin
           if (ctx_pos + i >= cases[k].exp_hist.size() ||
               ctx_beat.data[8*i+:8] != cases[k].exp_hist[ctx_pos+i]) begin
             fails++;
@@ -301,10 +306,10 @@
         ctx_pos = ctx_pos + int'(ctx_beat.nbytes);
         ctx_bytes += int'(ctx_beat.nbytes);
         if (ctx_beat.last) begin
-          if (ctx_pos != cases[k].exp_hist.size()) begin
+          if (ctx_pos != save_want(k)) begin
             fails++;
             $display("FAIL save of %s: %0d bytes, expected %0d", cases[k].name, ctx_pos,
-                     cases[k].exp_hist.size());
+                     save_want(k));
           end
           ctx_pos = 0;
           void'(ctx_open.pop_front());
@@ -408,6 +413,19 @@
     text_data(3000, dict);
     dict_data(dict, 12000, d);
     stream_from("blocks_dict_zlib", 1, 6, 2500, ZBlock, d, dict, 0, s, cuts, full);
+
+    // An empty job between two cuts passes the leftover bits and the history on unchanged
+    text_data(8000, d);
+    void'(deflate_flush(1, 6, 1200, ZBlock, d, none, s));
+    void'(scan_stream(1, s, s.size(), none, full, consumed));
+    read_cuts(cuts);
+    for (int i = 1; i < cuts.size(); i++) begin
+      if (cuts[i].bits != 0) begin
+        cuts.insert(i, cuts[i]);
+        break;
+      end
+    end
+    add_stream("empty_job", 1, s, none, 0, cuts, full, consumed, 0);
 
     // The last job has more and meets the final block, and a whole stream in one more job
     text_data(9000, d);
@@ -583,4 +601,28 @@
     end
     $display("distances into a dictionary not in force: %0d jobs", cases.size() - first);
     run_stream_batch(first, 0);
+
+    // History errors that only the save reads: stored blocks have no matches, and the error is
+    // injected into the first history word of the job, which is run alone
+    for (int k = 1; k <= 2; k++) begin
+      int corrected;
+      int last;
+      text_data(3000, d);
+      void'(deflate_flush(0, 0, 1000, ZSyncFlush, d, none, s));
+      read_cuts(cuts);
+      void'(scan_stream(0, s, s.size(), none, full, consumed));
+      last  = cuts.size() - 1;
+      first = cases.size();
+      add_stream_job((k == 1) ? "save_ecc_single" : "save_ecc_double", 0, s, none, 0, full, 1, 1,
+                     0, cuts[last].in, 0, 0, 0, cuts[last].out, cuts[last].in, 0,
+                     (k == 1) ? ErrNone : ErrEccUncorr);
+      cases[first].inject       = k;
+      cases[first].save_damaged = (k == 2);
+      corrected                 = ecc_corrected;
+      run_stream_batch(first, 0);
+      if (k == 1 && ecc_corrected == corrected) begin
+        fails++;
+        $display("FAIL the save read a corrected word without an event");
+      end
+    end
   endtask
