@@ -37,9 +37,10 @@ asynchronous and active low.
      - in
      - ``djob_t``
      - One job: tag, framing, source length, destination length, dictionary
-       (``dict.len`` 0 when the job has none) and stream fields. The job is
-       taken into a register, so ``job_ready_o`` depends on no field of
-       ``job_i``
+       (``dict.len`` 0 when the job has none) and stream fields. A job is
+       taken only while the decoder is idle and waits in a register when the
+       decoder cannot start it at once, so ``job_ready_o`` depends on no field
+       of ``job_i``
    * - ``dict_req_valid_o``, ``dict_req_ready_i``, ``dict_req_o``
      - out
      - ``dict_ref_t``
@@ -232,10 +233,11 @@ Streams
 One DEFLATE stream can be carried by several jobs in turn. A job with
 ``stream.cont`` continues the stream of the job before it, and a job with
 ``stream.more`` leaves it open for the next one. The decompressor keeps nothing
-between the two jobs. What the next job needs (the history, the running
-checksums and length, and the bits left in the last byte) comes back to it in
-``job_i`` from the context that the command processor loads. A job with neither
-flag is a whole stream, and all the rules above apply to it unchanged.
+between the two jobs, so you can run other jobs between them. What the next job
+needs (the history, the running checksums and length, and the bits left in the
+last byte) comes back to it in ``job_i`` from the context that the command
+processor loads. A job with neither flag is a whole stream, and all the rules
+above apply to it unchanged.
 
 A cont job brings the stream's history as its dictionary, ``hist_len`` bytes
 that end with the last byte the stream produced, and the copier loads it as
@@ -271,12 +273,11 @@ far in the job, and in every case when it exceeds 32,768.
 End of a job
 ~~~~~~~~~~~~
 
-A job with more normally ends at a block boundary. The decoder of a more job
-reads a block header only when it holds at least 8 bits or the source has more
-bytes to come. When the source has ended and fewer than 8 bits are left where a
-block header would start (after a block, after the framing header, or at the
-start of a cont job), the job completes with ``ErrNone`` and bytes consumed
-equal to ``src_len``. No trailer is read. The 0 to 7 bits left are reported in
+A job with more normally ends at a block boundary. Its decoder waits for at
+least 8 bits before it reads a block header. When the source ends with fewer
+than 8 bits left where a block header would start (after a block, after the
+framing header, or at the start of a cont job), the job completes with
+``ErrNone`` and bytes consumed equal to ``src_len``. No trailer is read. The 0 to 7 bits left are reported in
 ``done_o.stream`` for the next job. A more job whose input ends anywhere else
 fails with ``ErrTruncated``, as any job does.
 

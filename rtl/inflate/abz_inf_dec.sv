@@ -15,6 +15,7 @@ module abz_inf_dec
     input  logic   job_valid_i,
     output logic   job_ready_o,
     input  djob_t  job_i,
+    output logic   idle_o,
     input  logic   dict_busy_i,
     input  logic   src_valid_i,
     output logic   src_ready_o,
@@ -719,6 +720,8 @@ module abz_inf_dec
       if (hdr_clear) ll_started_q <= 1'b0;
     end
   end
+
+  assign idle_o = state_q == DecIdle;
 
   // Leftover bits of a cont job, clean above their count
   assign lead_count = job_i.stream.cont ? job_i.stream.bit_count : 3'd0;

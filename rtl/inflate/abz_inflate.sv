@@ -56,12 +56,16 @@ module abz_inflate
     addr_t       ctx_addr;
   } seed_t;
 
-  // Hold the offered job in a register, so that job_ready_o depends on no field of job_i
+  // Take a job only while the decoder is idle, which keeps the rule that a job's whole source is
+  // taken before the next job is, and hold it in a register when the decoder cannot start it at
+  // once. job_ready_o then depends on no field of job_i.
   logic                            held_q;
   djob_t                           held_job_q;
+  djob_t                           dec_job;
   logic                            dec_valid;
   logic                            dec_ready;
   logic                            dec_take;
+  logic                            dec_idle;
   seed_t                           seed_in;
   seed_t                           seed;
   logic                            seed_room;
@@ -69,15 +73,16 @@ module abz_inflate
   logic                            seed_pop;
   logic  [$clog2(SeedDepth+1)-1:0] seed_count;
 
-  assign job_ready_o = !held_q;
-  assign dec_valid   = held_q && seed_room;
+  assign job_ready_o = !held_q && dec_idle;
+  assign dec_job     = held_q ? held_job_q : job_i;
+  assign dec_valid   = (held_q || job_valid_i) && seed_room;
   assign dec_take    = dec_valid && dec_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q     <= 1'b0;
       held_job_q <= '0;
-    end else if (job_valid_i && job_ready_o) begin
+    end else if (job_valid_i && job_ready_o && !dec_take) begin
       held_q     <= 1'b1;
       held_job_q <= job_i;
     end else if (dec_take) begin
@@ -91,12 +96,12 @@ module abz_inflate
         crc32: 32'd0,
         adler32: 32'd1,
         total_len: 64'd0,
-        ctx_addr: held_job_q.stream.ctx_addr
+        ctx_addr: dec_job.stream.ctx_addr
     };
-    if (held_job_q.stream.cont) begin
-      seed_in.crc32     = held_job_q.stream.crc32;
-      seed_in.adler32   = held_job_q.stream.adler32;
-      seed_in.total_len = held_job_q.stream.total_len;
+    if (dec_job.stream.cont) begin
+      seed_in.crc32     = dec_job.stream.crc32;
+      seed_in.adler32   = dec_job.stream.adler32;
+      seed_in.total_len = dec_job.stream.total_len;
     end
   end
 
@@ -129,7 +134,7 @@ module abz_inflate
   logic      dict_busy_q;
   logic      dict_take;
 
-  assign dict_take = dec_take && held_job_q.dict.len != '0;
+  assign dict_take = dec_take && dec_job.dict.len != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +144,7 @@ module abz_inflate
     end else begin
       if (dict_take) begin
         dict_req_valid_q <= 1'b1;
-        dict_req_q       <= held_job_q.dict;
+        dict_req_q       <= dec_job.dict;
         dict_busy_q      <= 1'b1;
       end else if (dict_req_ready_i) begin
         dict_req_valid_q <= 1'b0;
@@ -160,7 +165,8 @@ module abz_inflate
       .rst_ni       (rst_ni),
       .job_valid_i  (dec_valid),
       .job_ready_o  (dec_ready),
-      .job_i        (held_job_q),
+      .job_i        (dec_job),
+      .idle_o       (dec_idle),
       .dict_busy_i  (dict_busy_q),
       .src_valid_i  (src_valid_i),
       .src_ready_o  (src_ready_o),
