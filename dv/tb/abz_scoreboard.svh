@@ -359,7 +359,16 @@ class abz_scoreboard;
       abz_job::ExpectErr, abz_job::ExpectAnyErr: want_ok = 0;
       abz_job::ExpectOkOrErr: want_ok = cqe.err == ErrNone;
       default: begin
+        // A piece of a stream is judged by the stream model, which asks zlib from the context
+`ifndef ABZ_TB_NO_MODEL
+        if (stream_job) begin
+          zlib_rc = (step.err == ErrNone && !step.err_any) ? step.out.size() : abz_zlib_dpi_pkg::ZlibDataError;
+        end else begin
+          zlib_rc = zlib_inflate_job(job, job.src, job.dst_buf.len, zlib_out, zlib_consumed);
+        end
+`else
         zlib_rc = zlib_inflate_job(job, job.src, job.dst_buf.len, zlib_out, zlib_consumed);
+`endif
         want_ok = zlib_rc >= 0;
         verdict_total++;
         if (want_ok != (cqe.err == ErrNone)) begin
