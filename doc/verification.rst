@@ -133,7 +133,9 @@ so a test can predict a job from a context that it planted as easily as from the
        context without advancing
 
 A cont job whose state block fails a check is predicted as CTX without entering a datapath, and
-one whose history does not give ``hist_adler32`` as CTX in the datapath.
+one whose history does not give ``hist_adler32`` as CTX in the datapath. The model also predicts
+DESC_FIELD for the descriptor rules it can see: a dictionary on a cont job, on a gzip job or
+over the limit of the direction. The address rules are left to the test.
 
 A compress job comes from ``abz_deflate_model.compress_stream()``. A cont job is primed with the
 history exactly as a dictionary and writes no header. A more job clears BFINAL on its last block

@@ -279,6 +279,15 @@ class abz_stream_model;
     job.counts_known    = 1;
     job.enters_datapath = 1;
 
+    // Descriptor checks the model can see: a dictionary beside cont, with gzip, or too long
+    if (dict.size() != 0 && (job.cont || framing == FrameGzip || dict.size() > ((opcode ==
+        OpCompress) ? CompDictMax : DecompDictMax))) begin
+      job.err             = ErrDescField;
+      job.reason          = "dictionary not allowed on this job";
+      job.enters_datapath = 0;
+      return job;
+    end
+
     // Check the loaded state block, then its history
     if (job.cont) begin
       job.err = ctx_in.load_check(opcode, framing, stream_seq, reason);

@@ -381,6 +381,25 @@
       if (framing == 2 && to_hex(job.out) != "03000000000000000000")
         fail($sformatf("empty last gzip job: %s", to_hex(job.out)));
     end
+
+    // Dictionaries the descriptor check refuses
+    begin
+      byte unsigned dict[];
+      byte unsigned big [];
+      abz_ctx       fresh = new(OpCompress, FrameZlib);
+      dict = '{8'h41, 8'h42};
+      big  = new[CompDictMax + 1];
+      streams = new(OpCompress, FrameGzip, model);
+      if (streams.predict(null, 0, none, 1, dict).err != ErrDescField)
+        fail("gzip stream with a dictionary not refused");
+      streams = new(OpCompress, FrameZlib, model);
+      fresh.state.seq = 1;
+      fresh.seal();
+      if (streams.predict(fresh, 1, none, 1, dict).err != ErrDescField)
+        fail("cont job with a dictionary not refused");
+      if (streams.predict(null, 0, none, 1, big).err != ErrDescField)
+        fail("dictionary over 16,384 bytes not refused");
+    end
     $display("empty stream jobs checked");
   endtask
 
