@@ -150,18 +150,17 @@ last group (0 for an empty job, 8 for a full group).
 
 zlib is the reference for a decompress job. The first job of a stream is inflated by
 ``abz_zlib_pieces`` in its framing and with its dictionary, and a cont job by
-``inflate_from_context`` with its history and leftover bits. The model then checks the trailer of
-a cont job that meets BFINAL against the running checksums (CHECKSUM, and ISIZE against the total
-length for gzip). Both calls stop after every block and after the framing header with
-``Z_BLOCK``, and each stop gives the bit position of a block end (bit 7 and the low three bits of
-``data_type``). A more job succeeds when its input ends at most 7 bits after the last block end,
-even if those bits already hold the header of the next block. Those bits are the leftover bits,
-taken from the top of the job's last byte. A more job that meets BFINAL saves a context marked
-ended, with no leftover bits. Any other
-end of the input is TRUNCATED, and data that zlib rejects is predicted as an error without a
-named code. The saved history is the last ``min(32768, in_force + bytes_produced)`` bytes of the
-history in force and the output. The history in force is the loaded history of a cont job, and
-the dictionary of a first job only in raw framing or when a zlib header sets FDICT.
+``inflate_from_context`` with its history and leftover bits. The model then checks the trailer of a
+cont job that meets BFINAL against the running checksums (CHECKSUM, and ISIZE against the total
+length for gzip). Both calls stop after every block and after the framing header with ``Z_BLOCK``,
+and each stop gives the bit position of a block end (bit 7 and the low three bits of ``data_type``).
+A more job succeeds when its input ends at most 7 bits after the last block end, even if those bits
+already hold the header of the next block. Those bits are the leftover bits, taken from the top of
+the job's last byte. A more job that meets BFINAL saves a context marked ended, with no leftover
+bits. Any other end of the input is TRUNCATED, and data that zlib rejects is predicted as an error
+without a named code. The saved history is the last ``min(32768, in_force + bytes_produced)`` bytes
+of the history in force and the output. The history in force is the loaded history of a cont job,
+and the dictionary of a first job only in raw framing or when a zlib header sets FDICT.
 
 A more job with empty input completes at once. A cont job then keeps the leftover bits it loaded,
 and a raw first job saves none. A zlib or gzip first job with empty input is TRUNCATED.
@@ -612,10 +611,10 @@ therefore belongs to the oldest job naming the buffer whose record has not yet
 been written to its queue's CQ, which is the job in flight, since a stream job
 runs alone in its queue. A context write after that record ends the test. The
 model counts the state block and history bytes of each save and keeps the
-lowest history address written. A
-cont job may read the state block and, through its direction's dictionary
-client, the history area of the buffer it loads. ``guard()`` names memory that
-no client may write, such as the bytes on both sides of a context buffer.
+lowest history address written. A cont job may read the state block and,
+through its direction's dictionary client, the history area of the buffer it
+loads. ``guard()`` names memory that no client may write, such as the bytes on
+both sides of a context buffer.
 
 A test can inject SLVERR or DECERR on the first read beat, or on the response
 of the first write burst, that touches a chosen address range. A write beat
