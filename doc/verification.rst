@@ -1181,9 +1181,10 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        context with the model's, and every stream is inflated whole by zlib
        after each of its jobs
    * - ``stream_decompress``
-     - zlib level 6 streams of text made with a sync flush every 4 KiB and
-       every 64 KiB of input in all three framings, with a 32 KiB dictionary
-       in raw and zlib framing, decompressed as one job per piece. Raw and zlib
+     - zlib level 6 streams of text made with a sync flush every 4 KiB of
+       input in all three framings (with a 32 KiB dictionary in raw and zlib
+       framing) and every 64 KiB in zlib framing, decompressed as one job per
+       piece. Raw and zlib
        streams without flushes cut just after each block end, so that the next
        job starts with the leftover bits. A more job of the zlib header alone.
        A more job that meets the final block, which must save an ended
@@ -1207,9 +1208,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        without FDICT given a 1 KiB dictionary, whose next job reaches into the
        dictionary (``DIST_TOO_FAR``) or to the first byte produced (passes)
    * - ``stream_verify``
-     - Verified compress streams of four jobs over 16 KiB and a short last
-       job in each framing on queues 0 to 2, while decompress jobs of up to
-       64 KiB keep queues 4 to 7 busy. Streams started on the buffers of a
+     - Verified compress streams in each framing on queues 0 to 2, whose
+       first job fills the window so that the two middle jobs load and save
+       full histories, while decompress jobs keep queues 4 to 7 busy. Streams started on the buffers of a
        verified stream right behind its last job in the same queue, one
        compress and one decompress
    * - ``stream_reset``
@@ -1334,10 +1335,15 @@ target of their own.
        history, the load cost (a cont job less a plain job of the same data)
        and the save cost (a cont and more job less a cont job), and the bytes
        per cycle of one stream of 16 jobs of 4 KiB and of 4 jobs of 64 KiB
-       (all reported). Plain jobs on queues 0 to 3 beside streams of 4 KiB
-       jobs of their own direction on queues 4 to 7 (reported). The
-       compressor's input bytes per cycle over 32 jobs of 64 KiB on queues 0
-       to 3 beside a decompress stream of 4 KiB jobs on queue 4
+       (all reported)
+     - None
+   * - ``perf_stream_load``
+     - Plain jobs on queues 0 to 3 (8 compress jobs of 64 KiB, 16 decompress
+       jobs of 4 KiB) beside streams of 4 KiB jobs of their own direction on
+       queues 4 to 7 (reported). The compressor's input bytes per cycle over
+       32 jobs of 64 KiB on queues 0 to 3 beside a decompress stream of 4 KiB
+       jobs on queue 4. The figures are split from ``perf_stream`` to keep
+       each run short
      - At least 7 for the last figure
 
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make

@@ -450,7 +450,7 @@ function automatic abz_test abz_make_test(string name);
     "stream_errors": begin stream_errors = new(); return stream_errors; end
     "stream_verify": begin stream_verify = new(); return stream_verify; end
     "stream_reset": begin stream_reset = new(); return stream_reset; end
-    "perf_stream": begin perf_stream = new(); return perf_stream; end
+    "perf_stream", "perf_stream_load": begin perf_stream = new(name); return perf_stream; end
     default: return null;
   endcase
 endfunction

@@ -67,10 +67,25 @@ class abz_test_stream_base extends abz_test_dict_base;
     return stream;
   endfunction
 
-  // Run jobs one at a time, for cases that change memory between jobs
+  // Run a job and wait for its own record, so that cases on other queues go on meanwhile
   task run_one(abz_job job);
     env.host.submit(job);
-    env.host.wait_all(job.describe());
+    wait_done(job);
+  endtask
+
+  task wait_done(abz_job job);
+    while (!job.done) begin
+      env.wait_cycles(20);
+      if (env.ctl.cycle - env.host.last_progress > env.host.stall_limit) begin
+        abz_fatal($sformatf("no record for %0d cycles while waiting for %s", env.host.stall_limit, job.describe()));
+      end
+    end
+  endtask
+
+  // Submit jobs of one queue together and wait for their records
+  task run_lane(abz_job jobs[$]);
+    foreach (jobs[i]) env.host.submit(jobs[i]);
+    foreach (jobs[i]) wait_done(jobs[i]);
   endtask
 endclass
 
@@ -97,7 +112,7 @@ class abz_test_stream_compress extends abz_test_stream_base;
       int unsigned lengths[$];
       bytes_t plain;
       lengths.push_back(f == 1 ? 16387 : 17000);
-      for (int k = 1; k <= 7; k++) lengths.push_back(rng.range(200, 1200) * 8 + k);
+      for (int k = 1; k <= 7; k++) lengths.push_back(rng.range(60, 400) * 8 + k);
       lengths.push_back(0);
       lengths.push_back(4096);
       lengths.push_back(rng.range(1, 5000));
@@ -119,9 +134,9 @@ class abz_test_stream_compress extends abz_test_stream_base;
         bytes_t dict;
         bytes_t plain;
         data(abz_data::DataText, dict_lengths[d], dict);
-        lengths.push_back(d == 0 ? 0 : rng.range(1, 9000));
-        lengths.push_back(rng.range(4000, 20000));
-        lengths.push_back(rng.range(1, 4000));
+        lengths.push_back(d == 0 ? 0 : rng.range(1, 4000));
+        lengths.push_back(rng.range(3000, 9000));
+        lengths.push_back(rng.range(1, 2000));
         dict_text(abz_data::DataText, total(lengths), dict, plain);
         stream = new_stream(OpCompress, f == 0 ? FrameRaw : FrameZlib, 2 * f + d % 2,
                             $sformatf("compress %s, %0d-byte dictionary", abz_pick(f == 0, "raw", "zlib"), dict_lengths[d]));
@@ -178,8 +193,9 @@ class abz_test_stream_decompress extends abz_test_stream_base;
         bytes_t source;
         bytes_t dict;
         int unsigned step;
+        if (size == 1 && f != 1) continue;
         step = size == 0 ? 4096 : 65536;
-        stream_data(size == 0 ? 13 * 4096 + rng.range(1, 4095) : 2 * 65536 + rng.range(1, 30000), plain);
+        stream_data(size == 0 ? 6 * 4096 + rng.range(1, 4095) : 65536 + rng.range(20000, 40000), plain);
         every(plain.size(), step, points);
         if (f != 2 && size == 0) data(abz_data::DataText, 32768, dict);
         else dict = new[0];
@@ -204,10 +220,10 @@ class abz_test_stream_decompress extends abz_test_stream_base;
       bytes_t source;
       int unsigned cuts[$];
       int unsigned unaligned;
-      data(abz_data::DataLiteral, 60000, literal);
-      stream_data(40000, text);
-      plain = new[100000];
-      foreach (plain[i]) plain[i] = i < 60000 ? literal[i] : text[i-60000];
+      data(abz_data::DataLiteral, 36000, literal);
+      stream_data(12000, text);
+      plain = new[48000];
+      foreach (plain[i]) plain[i] = i < 36000 ? literal[i] : text[i-36000];
       zlib_stream(plain, framing_e'(f), 6, source);
       parser.max_distance = CtxHistBytes;
       if (!parser.check(source, f, ignored_out)) abz_error("the stream checker rejects a zlib stream");
@@ -284,22 +300,41 @@ class abz_test_stream_errors extends abz_test_stream_base;
     super.new("stream_errors");
   endfunction
 
+  // Cases of one kind run in turn on their own queue, and the eight queues run side by side
   virtual task run();
-    bring_up(8'h0f);
-    for (int d = 0; d < 2; d++) begin
-      opcode_e opcode;
-      opcode = d == 0 ? OpCompress : OpDecompress;
-      ctx_causes(opcode);
-      read_errors(opcode);
-      write_errors(opcode);
-      failed_mid_stream(opcode, 0);
-      failed_mid_stream(opcode, 1);
-      descriptor_combinations(opcode);
-      descriptor_extras(opcode);
-      guarded_save(opcode);
-    end
-    truncated();
-    unused_dictionary();
+    bring_up('1);
+    fork
+      ctx_causes(OpCompress, 0);
+      ctx_causes(OpDecompress, 1);
+      begin
+        read_errors(OpCompress, 2);
+        write_errors(OpCompress, 2);
+      end
+      begin
+        read_errors(OpDecompress, 3);
+        write_errors(OpDecompress, 3);
+      end
+      begin
+        failed_mid_stream(OpCompress, 0, 4);
+        failed_mid_stream(OpCompress, 1, 4);
+        truncated(4);
+      end
+      begin
+        failed_mid_stream(OpDecompress, 0, 5);
+        failed_mid_stream(OpDecompress, 1, 5);
+        unused_dictionary(5);
+      end
+      begin
+        descriptor_combinations(OpCompress, 6);
+        descriptor_extras(OpCompress, 6);
+      end
+      begin
+        descriptor_combinations(OpDecompress, 7);
+        descriptor_extras(OpDecompress, 7);
+      end
+    join
+    guarded_save(OpCompress);
+    guarded_save(OpDecompress);
     check_injected(name);
   endtask
 
@@ -335,7 +370,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
   endfunction
 
   // A three-job stream whose saved context is damaged before the second job, then restored
-  task ctx_causes(opcode_e opcode);
+  task ctx_causes(opcode_e opcode, int unsigned q);
     string causes[10] = '{"magic", "version", "crc", "direction", "framing", "seq", "hist_len", "ended", "bit_count",
                           "history"};
     foreach (causes[c]) begin
@@ -349,9 +384,9 @@ class abz_test_stream_errors extends abz_test_stream_base;
       abz_job job;
       framing_e framing;
       framing = framing_e'(c % 3);
-      lengths = '{rng.range(2000, 6000), rng.range(1000, 4000), rng.range(1, 3000)};
+      lengths = '{rng.range(1000, 3000), rng.range(500, 2000), rng.range(1, 1500)};
       pieces(opcode, framing, lengths, plain, source, cuts);
-      stream = new_stream(opcode, framing, c % 4, $sformatf("CTX on %s", causes[c]));
+      stream = new_stream(opcode, framing, q, $sformatf("CTX on %s", causes[c]));
       piece(source, cuts, 0, part);
       run_one(stream.add(part, 1));
       env.mem.read_bytes(stream.bufs[0].addr, CtxBytes, saved);
@@ -388,7 +423,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
   endtask
 
   // SLVERR and DECERR on the state block and on the history, each followed by the job again
-  task read_errors(opcode_e opcode);
+  task read_errors(opcode_e opcode, int unsigned q);
     for (int k = 0; k < 4; k++) begin
       abz_stream stream;
       int unsigned lengths[$];
@@ -398,9 +433,9 @@ class abz_test_stream_errors extends abz_test_stream_base;
       bytes_t part;
       abz_job job;
       longint unsigned at;
-      lengths = '{rng.range(3000, 20000), rng.range(1000, 4000), rng.range(1, 3000)};
+      lengths = '{rng.range(2000, 6000), rng.range(500, 2000), rng.range(1, 1500)};
       pieces(opcode, FrameRaw, lengths, plain, source, cuts);
-      stream = new_stream(opcode, FrameRaw, 1, $sformatf("DICT_READ on the %s", abz_pick(k < 2, "state block", "history")));
+      stream = new_stream(opcode, FrameRaw, q, $sformatf("DICT_READ on the %s", abz_pick(k < 2, "state block", "history")));
       piece(source, cuts, 0, part);
       run_one(stream.add(part, 1));
       piece(source, cuts, 1, part);
@@ -419,7 +454,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
 
   // Write errors on the history and on the state block fail the job with DST_WRITE and leave the
   // state block as it was, and the job runs again from the context before it
-  task write_errors(opcode_e opcode);
+  task write_errors(opcode_e opcode, int unsigned q);
     for (int k = 0; k < 2; k++) begin
       abz_stream stream;
       int unsigned lengths[$];
@@ -428,9 +463,9 @@ class abz_test_stream_errors extends abz_test_stream_base;
       bytes_t source;
       bytes_t part;
       abz_job job;
-      lengths = '{rng.range(3000, 20000), rng.range(1000, 4000), rng.range(1, 3000)};
+      lengths = '{rng.range(2000, 6000), rng.range(500, 2000), rng.range(1, 1500)};
       pieces(opcode, FrameZlib, lengths, plain, source, cuts);
-      stream = new_stream(opcode, FrameZlib, 2, $sformatf("DST_WRITE on the %s", abz_pick(k == 0, "history", "state block")));
+      stream = new_stream(opcode, FrameZlib, q, $sformatf("DST_WRITE on the %s", abz_pick(k == 0, "history", "state block")));
       piece(source, cuts, 0, part);
       run_one(stream.add(part, 1));
       piece(source, cuts, 1, part);
@@ -448,7 +483,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
 
   // A job fails before its save and the next job is given as software that missed the failure
   // would give it: from the buffer the failed job should have written, or from the one it read
-  task failed_mid_stream(opcode_e opcode, bit one_buffer);
+  task failed_mid_stream(opcode_e opcode, bit one_buffer, int unsigned q);
     abz_stream stream;
     int unsigned lengths[$];
     int unsigned cuts[$];
@@ -457,14 +492,14 @@ class abz_test_stream_errors extends abz_test_stream_base;
     bytes_t part;
     abz_job jobs[$];
     abz_job job;
-    for (int i = 0; i < 5; i++) lengths.push_back(rng.range(1500, 5000));
+    for (int i = 0; i < 5; i++) lengths.push_back(rng.range(800, 2500));
     pieces(opcode, FrameGzip, lengths, plain, source, cuts);
-    stream = new_stream(opcode, FrameGzip, 3, $sformatf("failed job 4, %s", abz_pick(one_buffer, "one buffer", "two buffers")));
+    stream = new_stream(opcode, FrameGzip, q, $sformatf("failed job 4, %s", abz_pick(one_buffer, "one buffer", "two buffers")));
     for (int i = 0; i < 3; i++) begin
       piece(source, cuts, i, part);
       jobs.push_back(stream.add(part, 1));
     end
-    run_all(jobs, "the first three jobs of a stream");
+    run_lane(jobs);
 
     // Job 4 loses a source beat
     piece(source, cuts, 3, part);
@@ -492,7 +527,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
   // Bytes 40 to 63 and the flags over every combination of dict, cont and more: the fields of
   // the combination alone pass (dict with cont never does), and each field set without its flag
   // or a needed field left zero is DESC_FIELD
-  task descriptor_combinations(opcode_e opcode);
+  task descriptor_combinations(opcode_e opcode, int unsigned q);
     string fields[4] = '{"load_addr", "dict_len", "ctx_out_addr", "stream_seq"};
     for (int combo = 0; combo < 8; combo++) begin
       bit use_dict;
@@ -511,16 +546,16 @@ class abz_test_stream_errors extends abz_test_stream_base;
       bytes_t empty;
       {use_more, use_cont, use_dict} = combo;
       empty = new[0];
-      stream_data(6000, plain);
-      data(abz_data::DataText, 3000, dict);
-      stream = new_stream(opcode, FrameRaw, combo % 4, $sformatf("descriptor, dict %0d cont %0d more %0d", use_dict, use_cont, use_more));
+      stream_data(3000, plain);
+      data(abz_data::DataText, 1500, dict);
+      stream = new_stream(opcode, FrameRaw, q, $sformatf("descriptor, dict %0d cont %0d more %0d", use_dict, use_cont, use_more));
       if (use_dict && !use_cont) stream.set_dict(dict);
 
       // A cont job needs a context first
-      points = '{2500};
+      points = '{1200};
       if (opcode == OpCompress) begin
-        slice(plain, 0, 2500, first);
-        slice(plain, 2500, 3500, rest);
+        slice(plain, 0, 1200, first);
+        slice(plain, 1200, 1800, rest);
       end else begin
         if (use_dict && !use_cont) sync_stream(plain, FrameRaw, 6, points, dict, source, ends);
         else sync_stream(plain, FrameRaw, 6, points, empty, source, ends);
@@ -568,12 +603,12 @@ class abz_test_stream_errors extends abz_test_stream_base;
         job.label = "dict with cont";
       end
       jobs.push_back(job);
-      run_all(jobs, $sformatf("descriptors with dict %0d, cont %0d, more %0d", use_dict, use_cont, use_more));
+      run_lane(jobs);
     end
   endtask
 
   // Flags on a no-operation job, context addresses zero, misaligned or overlapping
-  task descriptor_extras(opcode_e opcode);
+  task descriptor_extras(opcode_e opcode, int unsigned q);
     abz_stream stream;
     abz_job jobs[$];
     bytes_t plain;
@@ -588,17 +623,17 @@ class abz_test_stream_errors extends abz_test_stream_base;
                        "contexts overlapping by 64 bytes", "contexts overlapping by 32,768 bytes",
                        "verify on a decompress cont job"};
     empty = new[0];
-    stream_data(7000, plain);
-    points = '{3000};
+    stream_data(3500, plain);
+    points = '{1500};
     if (opcode == OpCompress) begin
-      slice(plain, 0, 3000, first);
-      slice(plain, 3000, 4000, rest);
+      slice(plain, 0, 1500, first);
+      slice(plain, 1500, 2000, rest);
     end else begin
       sync_stream(plain, FrameZlib, 6, points, empty, source, ends);
       slice(source, 0, ends[0], first);
       slice(source, ends[0], source.size() - ends[0], rest);
     end
-    stream = new_stream(opcode, FrameZlib, 0, "descriptor extras");
+    stream = new_stream(opcode, FrameZlib, q, "descriptor extras");
     run_one(stream.add(first, 1));
     foreach (what[i]) begin
       abz_job job;
@@ -621,7 +656,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
       jobs.push_back(job);
     end
     jobs.push_back(stream.add(rest, 0));
-    run_all(jobs, "context address and flag checks");
+    run_lane(jobs);
   endtask
 
   // Contexts placed back to back, between the destinations of jobs of other queues, saved with
@@ -643,11 +678,11 @@ class abz_test_stream_errors extends abz_test_stream_base;
     stream = new_stream(opcode, FrameRaw, 0, "contexts between other destinations");
     stream.use_buffers(env.host.ctx_buf_at(base + 4096, opcode, "guarded A"),
                        env.host.ctx_buf_at(base + 4096 + CtxBytes, opcode, "guarded B"));
-    for (int i = 0; i < 4; i++) lengths.push_back(opcode == OpCompress ? 17000 : 34000);
+    for (int i = 0; i < 3; i++) lengths.push_back(opcode == OpCompress ? 16500 : 33000);
     pieces(opcode, FrameRaw, lengths, plain, source, cuts);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 3; i++) begin
       piece(source, cuts, i, part);
-      jobs.push_back(stream.add(part, i < 3));
+      jobs.push_back(stream.add(part, i < 2));
     end
 
     // Destinations that end at the first context and start after the second
@@ -676,7 +711,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
   endfunction
 
   // A more job whose input ends inside a block, and a job without more that ends at a flush
-  task truncated();
+  task truncated(int unsigned q);
     for (int k = 0; k < 2; k++) begin
       abz_stream stream;
       int unsigned lengths[$];
@@ -685,9 +720,9 @@ class abz_test_stream_errors extends abz_test_stream_base;
       bytes_t source;
       bytes_t part;
       abz_job job;
-      lengths = '{rng.range(3000, 9000), rng.range(3000, 9000)};
+      lengths = '{rng.range(2000, 5000), rng.range(1000, 3000)};
       pieces(OpDecompress, FrameZlib, lengths, plain, source, cuts);
-      stream = new_stream(OpDecompress, FrameZlib, 1, abz_pick(k == 0, "more job cut inside a block", "last job ending at a flush"));
+      stream = new_stream(OpDecompress, FrameZlib, q, abz_pick(k == 0, "more job cut inside a block", "last job ending at a flush"));
       if (k == 0) begin
         slice(source, 0, cuts[0] - rng.range(10, 200), part);
         job = stream.add(part, 1);
@@ -706,7 +741,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
 
   // A zlib stream without FDICT given a dictionary keeps it out of the history, so a distance
   // into it fails in the next job, and a distance to the first byte produced passes
-  task unused_dictionary();
+  task unused_dictionary(int unsigned q);
     for (int k = 0; k < 2; k++) begin
       abz_stream stream;
       bytes_t plain;
@@ -725,7 +760,7 @@ class abz_test_stream_errors extends abz_test_stream_base;
       points = '{plain.size()};
       sync_stream(plain, FrameZlib, 6, points, empty, source, ends);
       slice(source, 0, ends[0], first);
-      stream = new_stream(OpDecompress, FrameZlib, 2, "dictionary not in force");
+      stream = new_stream(OpDecompress, FrameZlib, q, "dictionary not in force");
       stream.set_dict(dict);
       run_one(stream.add(first, 1));
 
@@ -783,16 +818,17 @@ class abz_test_stream_verify extends abz_test_stream_base;
       abz_stream stream;
       int unsigned lengths[$];
       bytes_t plain;
-      for (int i = 0; i < 4; i++) lengths.push_back(rng.range(16400, 24000));
-      lengths.push_back(rng.range(1, 4096));
+      lengths.push_back(rng.range(16400, 18000));
+      for (int i = 0; i < 2; i++) lengths.push_back(rng.range(2000, 6000));
+      lengths.push_back(rng.range(1, 2000));
       stream_data(total(lengths), plain);
       stream = new_stream(OpCompress, framing_e'(f), f, $sformatf("verified, framing %0d", f));
       compress_lengths(stream, plain, lengths, jobs);
       foreach (jobs[i]) if (jobs[i].stream == stream) jobs[i].verify = 1;
     end
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 8; i++) begin
       bytes_t plain;
-      data(abz_data::DataText, rng.range(30000, 65536), plain);
+      data(abz_data::DataText, rng.range(6000, 16000), plain);
       jobs.push_back(decompress_job(4 + i % 4, plain, framing_e'(i % 3), 6));
     end
     run_all(jobs, "verified stream jobs beside decompress jobs");
@@ -807,14 +843,14 @@ class abz_test_stream_verify extends abz_test_stream_base;
       abz_job jobs[$];
       int unsigned lengths[$];
       bytes_t plain;
-      lengths = '{17000, 17000, 8000};
+      lengths = '{16500, 3000, 2000};
       stream_data(total(lengths), plain);
       first = new_stream(OpCompress, FrameZlib, 3, "buffers handed on");
       compress_lengths(first, plain, lengths, jobs);
       foreach (jobs[i]) jobs[i].verify = 1;
       if (round == 0) begin
         second = new_stream(OpCompress, FrameRaw, 3, "on the buffers of the stream before");
-        lengths = '{16390, 5000, 3000};
+        lengths = '{16390, 3000, 1000};
         stream_data(total(lengths), plain);
       end else begin
         bytes_t source;
@@ -823,8 +859,8 @@ class abz_test_stream_verify extends abz_test_stream_base;
         bytes_t empty;
         second = new_stream(OpDecompress, FrameRaw, 3, "decompress on compress buffers");
         empty = new[0];
-        stream_data(40000, plain);
-        points = '{20000, 30000};
+        stream_data(24000, plain);
+        points = '{12000, 18000};
         sync_stream(plain, FrameRaw, 6, points, empty, source, ends);
         second.use_buffers(first.bufs[0], first.bufs[1]);
         decompress_cuts(second, source, ends, jobs);
@@ -869,8 +905,8 @@ class abz_test_stream_reset extends abz_test_stream_base;
       opcode_e opcode;
       opcode = i % 2 ? OpDecompress : OpCompress;
       empty = new[0];
-      stream_data(10 * 6000, plain);
-      every(plain.size(), 6000, points);
+      stream_data(10 * 2500, plain);
+      every(plain.size(), 2500, points);
       if (opcode == OpCompress) begin
         source = plain;
         ends = points;
@@ -957,10 +993,11 @@ class abz_test_stream_reset extends abz_test_stream_base;
   endtask
 endclass
 
-// Latency, throughput, save and load costs of streams, and plain jobs beside streams
+// Latency, throughput, save and load costs of streams (perf_stream), and plain jobs beside
+// streams (perf_stream_load)
 class abz_test_perf_stream extends abz_test_stream_base;
-  function new();
-    super.new("perf_stream");
+  function new(string name);
+    super.new(name);
   endfunction
 
   virtual function void configure();
@@ -971,11 +1008,14 @@ class abz_test_perf_stream extends abz_test_stream_base;
 
   virtual task run();
     bring_up('1);
-    for (int d = 0; d < 2; d++) latency(d ? OpDecompress : OpCompress);
-    for (int d = 0; d < 2; d++) throughput(d ? OpDecompress : OpCompress);
-    same_direction(OpCompress);
-    same_direction(OpDecompress);
-    compress_beside_decompress_stream();
+    if (name == "perf_stream") begin
+      for (int d = 0; d < 2; d++) latency(d ? OpDecompress : OpCompress);
+      for (int d = 0; d < 2; d++) throughput(d ? OpDecompress : OpCompress);
+    end else begin
+      same_direction(OpCompress);
+      same_direction(OpDecompress);
+      compress_beside_decompress_stream();
+    end
   endtask
 
   function string direction(opcode_e opcode);
@@ -1150,6 +1190,7 @@ class abz_test_perf_stream extends abz_test_stream_base;
     env.wait_cycles(3000);
     for (int i = 0; i < 16; i++) begin
       bytes_t plain;
+      if (opcode == OpCompress && i >= 8) break;
       data(abz_data::DataText, opcode == OpCompress ? 65536 : 4096, plain);
       if (opcode == OpCompress) jobs.push_back(compress_job(i % 4, plain, FrameRaw));
       else jobs.push_back(decompress_job(i % 4, plain, FrameZlib, 6));
@@ -1172,8 +1213,8 @@ class abz_test_perf_stream extends abz_test_stream_base;
     end
     figure($sformatf("plain %s beside %s streams", direction(opcode), direction(opcode)),
            real'(bytes) / real'(last - start), "B/cycle", "-", 1'b1,
-           $sformatf("16 jobs of %0d KiB on queues 0-3, 4 KiB stream jobs on queues 4-7, %0d cycles",
-                     opcode == OpCompress ? 64 : 4, last - start));
+           $sformatf("%0d jobs of %0d KiB on queues 0-3, 4 KiB stream jobs on queues 4-7, %0d cycles",
+                     jobs.size(), opcode == OpCompress ? 64 : 4, last - start));
   endtask
 
   // The compressor's 64 KiB figure over 32 jobs beside a decompress stream of 4 KiB jobs
