@@ -83,6 +83,9 @@ class abz_stream;
     model = new(opcode, framing);
     parser = new();
     all.push_back(this);
+    abz_info($sformatf("%s: %s, framing %0d, queue %0d, contexts at 0x%0h and 0x%0h", this.name,
+                       abz_pick(opcode == OpCompress, "compress", "decompress"), framing, qid, bufs[0].addr,
+                       bufs[1].addr));
   endfunction
 
   // Use buffers that the test placed itself
@@ -90,6 +93,7 @@ class abz_stream;
     bufs[0] = first;
     bufs[1] = second;
     foreach (bufs[i]) mem.read_bytes(bufs[i].addr, CtxStateBytes, buf_state[i]);
+    abz_info($sformatf("%s: contexts moved to 0x%0h and 0x%0h", name, first.addr, second.addr));
   endfunction
 
   // Preset dictionary of the first job
