@@ -738,19 +738,16 @@ from zlib's while both accept the stream is an error in every test.
 
 The stream driver hands each stream job to the scoreboard with the model's
 prediction (``expect_stream``), so the record, the output and the saved context
-are checked there. It adds two checks of its own. A job that fails must leave
-the state block at ``ctx_out_addr`` as it was. After every successful compress
-more job, the stream so far, closed with an empty final block and the trailer,
-must inflate with zlib to the data so far and pass the stream checker (up to
-200,000 bytes of data, because the cost grows with the square of the length).
-Once a job of a stream ends otherwise than predicted, the first of these checks
-is dropped for the rest of that stream, so that one fault is reported once.
-
-A stream job that a test judges by zlib's verdict alone (``fuzz``) is checked
-by its ``abz_stream`` in full instead. A disagreement with zlib's verdict is
-counted as a miss, and when both reject the job no code is compared. At the
-end of a test the testbench prints how many streams, stream jobs and contexts
-it checked.
+are checked there, and a ``fuzz`` piece is judged by the verdict that the model
+takes from zlib. The driver adds two checks of its own. A job that fails must
+leave the state block at ``ctx_out_addr`` as it was. After every successful
+compress more job, the stream so far, closed with an empty final block and the
+trailer, must inflate with zlib to the data so far and pass the stream checker
+(up to 200,000 bytes of data, because the cost grows with the square of the
+length). Once a job of a stream ends otherwise than predicted, the first of
+these checks is dropped for the rest of that stream, so that one fault is
+reported once. At the end of a test the testbench prints how many streams,
+stream jobs and contexts it checked.
 
 When the testbench is built without the reference model (define
 ``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the

@@ -279,18 +279,17 @@ class abz_stream;
 
   // Record checks
 
-  // Hand a job to the scoreboard with the model's prediction, or for a job judged by zlib's
-  // verdict only open its context buffers, since the checks below are then its own
+  // Hand a job to the scoreboard with the model's prediction
   function void register(abz_job job);
     abz_stream_step step;
     step = steps[job.uid];
     if (step.zlib_verdict) begin
-      sb.allow_stream(job);
-      return;
-    end
-    if (step.forced != ErrNone) begin
+      job.expect_kind = abz_job::ExpectZlib;
+      job.soft_verdict = 1;
+    end else if (step.forced != ErrNone) begin
       job.expect_kind = abz_job::ExpectErr;
       job.expect_err = step.forced;
+      if (step.forced_no_datapath) step.predicted.enters_datapath = 0;
     end else if (step.predicted.err_any) begin
       job.expect_kind = abz_job::ExpectAnyErr;
     end else if (step.predicted.err != ErrNone) begin
@@ -321,15 +320,12 @@ class abz_stream;
 
   function void complete(abz_job job, cqe_t cqe);
     abz_stream_step step;
-    if (steps.exists(job.uid) && !steps[job.uid].zlib_verdict) begin
-      step = steps[job.uid];
-      steps.delete(job.uid);
-      jobs_done++;
-      sb.complete(job, cqe);
-      after_record(step, cqe);
-      return;
-    end
-    judge(job, cqe);
+    sb.complete(job, cqe);
+    if (!steps.exists(job.uid)) return;
+    step = steps[job.uid];
+    steps.delete(job.uid);
+    jobs_done++;
+    after_record(step, cqe);
   endfunction
 
   // What the scoreboard leaves to the stream: the buffer a failed job must not touch, and the
@@ -345,107 +341,8 @@ class abz_stream;
       if (step.job.more) check_kept_state(step);
       return;
     end
-    if (want_ok && opcode == OpCompress) inflate_so_far(step, 0);
+    if (want_ok && opcode == OpCompress) check_prefix(step);
     if (want_ok && step.job.more) contexts_checked++;
-  endfunction
-
-  // A job judged by zlib's verdict alone, checked here in full
-  function void judge(abz_job job, cqe_t cqe);
-    abz_stream_step step;
-    abz_model_job predicted;
-    bit want_ok;
-    job.records++;
-    job.cqe = cqe;
-    job.done = 1;
-    job.passed = 1;
-    if (job.records > 1) begin
-      fail(job, "second completion record");
-      return;
-    end
-    if (!steps.exists(job.uid)) begin
-      fail(job, "record for a stream job that was not expected");
-      return;
-    end
-    step = steps[job.uid];
-    predicted = step.predicted;
-    steps.delete(job.uid);
-    jobs_done++;
-    sb.jobs_checked++;
-
-    // Identity fields
-    if (cqe.job_id != job.job_id) fail(job, $sformatf("job_id 0x%08h, expected 0x%08h", cqe.job_id, job.job_id));
-    if (cqe.opcode != job.desc.opcode) fail(job, $sformatf("opcode 0x%02h, expected 0x%02h", cqe.opcode, job.desc.opcode));
-    if (cqe.qid != job.qid) fail(job, $sformatf("qid %0d, expected %0d", cqe.qid, job.qid));
-    if (cqe.reserved_st != 0 || cqe.reserved_mid != 0 || cqe.reserved_hi != 0) fail(job, "reserved record bits set");
-    if (cqe.sq_head != job.sq_next) fail(job, $sformatf("sq_head %0d, expected %0d", cqe.sq_head, job.sq_next));
-
-    // Verdict
-    want_ok = step.forced == ErrNone && predicted.err == ErrNone && !predicted.err_any;
-    if (step.zlib_verdict) begin
-      sb.verdict_total++;
-      if (want_ok != (cqe.err == ErrNone)) begin
-        string line;
-        sb.verdict_miss++;
-        line = $sformatf("%s, %s: zlib %s, engine %s", name, job.describe(), abz_pick(want_ok, "accepts", "rejects"),
-                         abz_err_name(cqe.err));
-        sb.verdict_misses.push_back(line);
-        $display("VERDICT MISS: %s", line);
-        diverged = 1;
-        return;
-      end
-
-      // Both reject: zlib names no code to compare with
-      if (!want_ok) begin
-        if (job.more) check_kept_state(step);
-        return;
-      end
-    end
-    if (want_ok && cqe.err != ErrNone) begin
-      fail(job, $sformatf("failed with %s", abz_err_name(cqe.err)));
-      check_kept_state(step);
-      diverged = 1;
-      return;
-    end
-    if (!want_ok && cqe.err == ErrNone) diverged = 1;
-    if (!want_ok) begin
-      check_failed(step, cqe);
-      return;
-    end
-    check_good(step, cqe);
-  endfunction
-
-  // A failed job writes no state block, and one that never entered a datapath writes nothing
-  function void check_failed(abz_stream_step step, cqe_t cqe);
-    abz_job job;
-    abz_model_job predicted;
-    err_e code;
-    bit no_datapath;
-    job = step.job;
-    predicted = step.predicted;
-    code = step.forced != ErrNone ? step.forced : predicted.err;
-    no_datapath = step.forced != ErrNone ? step.forced_no_datapath : !predicted.enters_datapath;
-    if (cqe.err == ErrNone) begin
-      fail(job, $sformatf("succeeded, expected %s (%s)", abz_pick(predicted.err_any && step.forced == ErrNone, "an error",
-                                                                abz_err_name(code)), predicted.reason));
-    end else if (!(predicted.err_any && step.forced == ErrNone) && cqe.err != code) begin
-      fail(job, $sformatf("error %s, expected %s%s", abz_err_name(cqe.err), abz_err_name(code),
-                          step.forced == ErrNone ? {" (", predicted.reason, ")"} : ""));
-    end
-    if (cqe.err == ErrNone) return;
-    if (no_datapath || cqe.err == ErrDescField || cqe.err == ErrDescOpcode) begin
-      if (mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job that never ran", mem.bytes_of(job.uid)));
-    end
-    if (cqe.err == ErrDescField || cqe.err == ErrDescOpcode || (cqe.err == code && no_datapath)) begin
-      if (cqe.bytes_consumed != 0 || cqe.bytes_produced != 0 || cqe.crc32 != 0 || cqe.adler32 != 0) begin
-        fail(job, "record of a job that never ran has non-zero counts or checksums");
-      end
-    end
-    if (cqe.err == ErrCtx && mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job failing CTX", mem.bytes_of(job.uid)));
-    if (cqe.err == ErrDictRead && job.opcode == OpDecompress && mem.bytes_of(job.uid) != 0) begin
-      fail(job, $sformatf("%0d output bytes written by a decompress job failing DICT_READ", mem.bytes_of(job.uid)));
-    end
-    if (cqe.bytes_produced > job.desc.dst_len) fail(job, $sformatf("bytes_produced %0d past dst_len %0d", cqe.bytes_produced, job.desc.dst_len));
-    if (job.more) check_kept_state(step);
   endfunction
 
   function void check_kept_state(abz_stream_step step);
@@ -457,61 +354,10 @@ class abz_stream;
     if (diff >= 0) fail(step.job, $sformatf("state block of %s changed at byte %0d by a failed job", step.job.ctx_out.describe(), diff));
   endfunction
 
-  function void check_good(abz_stream_step step, cqe_t cqe);
-    abz_job job;
-    abz_model_job predicted;
-    longint diff;
-    bytes_t expected;
-    job = step.job;
-    predicted = step.predicted;
-    if (mem.bytes_of(job.uid) != cqe.bytes_produced) begin
-      fail(job, $sformatf("%0d bytes written to the destination, bytes_produced %0d", mem.bytes_of(job.uid), cqe.bytes_produced));
-    end
-    if (cqe.bytes_produced > job.dst_buf.len) begin
-      fail(job, $sformatf("bytes_produced %0d past dst_len %0d", cqe.bytes_produced, job.dst_buf.len));
-      return;
-    end
-    if (cqe.bytes_consumed != predicted.bytes_consumed) fail(job, $sformatf("bytes_consumed %0d, expected %0d", cqe.bytes_consumed, predicted.bytes_consumed));
-    if (cqe.crc32 != predicted.crc32) fail(job, $sformatf("running crc32 0x%08h, expected 0x%08h", cqe.crc32, predicted.crc32));
-    if (cqe.adler32 != predicted.adler32) fail(job, $sformatf("running adler32 0x%08h, expected 0x%08h", cqe.adler32, predicted.adler32));
-    job.dst_buf.get(mem, cqe.bytes_produced, job.out);
-`ifdef ABZ_TB_NO_MODEL
-    if (opcode == OpCompress) begin
-      sb.model_not_run++;
-      return;
-    end
-`endif
-    expected = predicted.out;
-    diff = abz_first_diff(job.out, expected);
-    if (opcode == OpCompress) sb.model_compared++;
-    else sb.inflate_checked++;
-    if (diff >= 0) begin
-      dump(step);
-      fail(job, $sformatf("output differs from the %s at byte %0d (engine %0d, expected %0d bytes)",
-                          abz_pick(opcode == OpCompress, "reference model", "zlib"), diff, job.out.size(), expected.size()));
-    end
-    if (opcode == OpCompress) inflate_so_far(step, 1);
-    if (job.more) check_context(step);
-  endfunction
-
-  function void dump(abz_stream_step step);
-    string dir;
-    abz_job job;
-    bytes_t expected;
-    job = step.job;
-    if (!$value$plusargs("DUMP_DIR=%s", dir)) return;
-    expected = step.predicted.out;
-    sb.write_file($sformatf("%s/job%0d_src.bin", dir, job.uid), job.src);
-    sb.write_file($sformatf("%s/job%0d_out.bin", dir, job.uid), job.out);
-    sb.write_file($sformatf("%s/job%0d_expected.bin", dir, job.uid), expected);
-    expected = step.predicted.history;
-    sb.write_file($sformatf("%s/job%0d_history.bin", dir, job.uid), expected);
-    $display("  source, output, expected output and history dumped to %s/job%0d_*.bin", dir, job.uid);
-  endfunction
-
-  // The compressed stream so far, closed with an empty final block and the trailer where the job
-  // leaves it open, must inflate with zlib to the data so far and pass the stream checker
-  function void inflate_so_far(abz_stream_step step, bit last_too);
+  // The compressed stream up to a more job, closed with an empty final block and the trailer,
+  // must inflate with zlib to the data so far and pass the stream checker. The scoreboard
+  // inflates the whole stream after its last job.
+  function void check_prefix(abz_stream_step step);
     abz_job job;
     bytes_t whole;
     bytes_t plain;
@@ -519,24 +365,22 @@ class abz_stream;
     byte_q_t checked;
     int rc;
     int consumed;
+    int unsigned n;
     longint diff;
     job = step.job;
     foreach (job.out[i]) stream_out.push_back(job.out[i]);
     foreach (job.src[i]) data.push_back(job.src[i]);
-    if (job.more) begin
-      int unsigned n;
-      n = job.out.size();
-      if (n < 4 || job.out[n-4] != 8'h00 || job.out[n-3] != 8'h00 || job.out[n-2] != 8'hff || job.out[n-1] != 8'hff) begin
-        fail(job, "the output of a more job does not end with an empty stored block");
-      end
+    if (!job.more) return;
+    n = job.out.size();
+    if (n < 4 || job.out[n-4] != 8'h00 || job.out[n-3] != 8'h00 || job.out[n-2] != 8'hff || job.out[n-1] != 8'hff) begin
+      fail(job, "the output of a more job does not end with an empty stored block");
     end
-    // Inflating the whole stream after every job costs time that grows with the square of its
-    // length, so a long stream is inflated only after its last job
-    if (job.more && data.size() > WholeCheckBytes) return;
-    if (!job.more && !last_too) return;
+
+    // Skip long streams, because inflating after every job costs the square of the length
+    if (data.size() > WholeCheckBytes) return;
     plain = new[data.size()];
     foreach (plain[i]) plain[i] = data[i];
-    close_stream(plain, job.more, whole);
+    close_stream(plain, whole);
     if (dict.size() != 0) rc = abz_zlib_dpi_pkg::inflate_bytes_dict(int'(framing), dict, whole, plain.size() + 64, inflated, consumed);
     else rc = abz_zlib_dpi_pkg::inflate_bytes(int'(framing), whole, plain.size() + 64, inflated, consumed);
     prefixes_inflated++;
@@ -554,57 +398,24 @@ class abz_stream;
     sb.streams_checked++;
   endfunction
 
-  // Output so far, with an empty final fixed block and the trailer appended when it is open
-  function void close_stream(const ref bytes_t plain, input bit open, ref bytes_t whole);
+  // Output so far with an empty final fixed block and the trailer
+  function void close_stream(const ref bytes_t plain, ref bytes_t whole);
     byte_q_t bytes;
+    int unsigned check;
     bytes = stream_out;
-    if (open) begin
-      int unsigned check;
-      bytes.push_back(8'h03);
-      bytes.push_back(8'h00);
-      if (framing == FrameZlib) begin
-        check = abz_adler32(plain);
-        for (int i = 3; i >= 0; i--) bytes.push_back(check[8*i+:8]);
-      end else if (framing == FrameGzip) begin
-        check = abz_crc32(plain);
-        for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
-        check = plain.size();
-        for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
-      end
+    bytes.push_back(8'h03);
+    bytes.push_back(8'h00);
+    if (framing == FrameZlib) begin
+      check = abz_adler32(plain);
+      for (int i = 3; i >= 0; i--) bytes.push_back(check[8*i+:8]);
+    end else if (framing == FrameGzip) begin
+      check = abz_crc32(plain);
+      for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
+      check = plain.size();
+      for (int i = 0; i < 4; i++) bytes.push_back(check[8*i+:8]);
     end
     whole = new[bytes.size()];
     foreach (whole[i]) whole[i] = bytes[i];
-  endfunction
-
-  // Saved context against the model's
-  function void check_context(abz_stream_step step);
-    abz_job job;
-    abz_model_ctx seen;
-    bytes_t area;
-    string diff;
-    int unsigned len;
-    job = step.job;
-    contexts_checked++;
-    if (step.predicted.ctx_out == null) begin
-      fail(job, "the model saves no context for a more job");
-      return;
-    end
-    mem.read_bytes(job.ctx_out.addr, CtxBytes, area);
-    seen = new(opcode, framing);
-    seen.from_area(area);
-    len = step.predicted.ctx_out.history.size();
-    diff = seen.diff(step.predicted.ctx_out);
-    if (diff != "") begin
-      fail(job, $sformatf("saved context at %s: %s", job.ctx_out.describe(), diff));
-      $display("  seen:     %s", seen.describe());
-      $display("  expected: %s", step.predicted.ctx_out.describe());
-    end
-    if (mem.ctx_history_bytes(job.uid) != len) begin
-      fail(job, $sformatf("%0d history bytes written, expected %0d", mem.ctx_history_bytes(job.uid), len));
-    end
-    if (mem.ctx_state_bytes(job.uid) != CtxStateBytes) begin
-      fail(job, $sformatf("%0d state block bytes written, expected 64", mem.ctx_state_bytes(job.uid)));
-    end
   endfunction
 
   static function void report();
@@ -619,7 +430,6 @@ class abz_stream;
       jobs += all[i].jobs_done;
       contexts += all[i].contexts_checked;
       prefixes += all[i].prefixes_inflated;
-      foreach (all[i].steps[uid]) abz_error($sformatf("%s, %s: no completion record", all[i].name, all[i].steps[uid].job.describe()));
     end
     abz_info($sformatf("streams: %0d streams, %0d jobs checked, %0d contexts compared, %0d compressed prefixes inflated",
                        all.size(), jobs, contexts, prefixes));
