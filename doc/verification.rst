@@ -837,8 +837,8 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (``fuzz_wide`` reads ``+FUZZ_ONLY`` only)
    * - ``+STREAM_MIX=<n>``
      - Number of streams mixed into ``random`` (3 by default) or of split
-       streams in ``fuzz`` (30 by default). 0 runs those tests as they were
-       before streams
+       streams in ``fuzz`` (30 by default) and in each slice of ``fuzz_wide``
+       (25 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 
@@ -1069,7 +1069,8 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        trailer, a dictionary changed or shortened, FDICT without a
        dictionary, a zlib stream without FDICT given a dictionary, the
        dynamic header, a block header and a cut at a structure boundary. The
-       stream checker must accept every undamaged stream with its dictionary
+       stream checker must accept every undamaged stream with its dictionary. 25 split
+       streams follow in each slice, made and damaged as in ``fuzz``
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while
        two verify jobs (raw and zlib) run alone. Both must complete with

@@ -279,6 +279,75 @@ class abz_test;
     end
   endfunction
 
+  // A stream with sync flushes, split at them, then damaged: bits flipped in one piece, a piece
+  // cut short, or one boundary moved a byte before or after its flush
+  function void split_stream(abz_rng fixed, int unsigned index, ref abz_job jobs[$]);
+    bytes_t plain;
+    bytes_t source;
+    bytes_t empty;
+    int unsigned points[$];
+    int unsigned cuts[$];
+    framing_e framing;
+    abz_stream stream;
+    int unsigned pieces;
+    int unsigned k;
+    int unsigned from;
+    int unsigned to;
+    string how;
+    framing = framing_e'(fixed.range(0, 2));
+    abz_data::make(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.range(64, 12000), plain);
+    pieces = fixed.range(2, 4);
+    for (int i = 1; i < pieces; i++) points.push_back(plain.size() * i / pieces);
+    empty = new[0];
+    sync_stream(plain, framing, int'(fixed.range(1, 9)), points, empty, source, cuts);
+    k = fixed.range(0, pieces - 1);
+    from = k == 0 ? 0 : cuts[k-1];
+    to = k < pieces - 1 ? cuts[k] : source.size();
+    case (index % 4)
+      0: begin
+        int unsigned flips;
+        flips = fixed.range(1, 3);
+        how = $sformatf("piece %0d flipped", k);
+        for (int f = 0; f < flips; f++) begin
+          int unsigned bit_index;
+          bit_index = fixed.range(from * 8, to * 8 - 1);
+          source[bit_index/8] ^= 8'(1 << (bit_index % 8));
+          how = $sformatf("%s %0d", how, bit_index);
+        end
+      end
+      1: begin
+        int unsigned keep;
+        bytes_t shorter;
+        keep = fixed.range(from, to - 1);
+        shorter = new[source.size() - (to - keep)];
+        foreach (shorter[i]) shorter[i] = i < keep ? source[i] : source[i+to-keep];
+        source = shorter;
+        for (int i = k; i < cuts.size(); i++) cuts[i] -= to - keep;
+        how = $sformatf("piece %0d cut to %0d bytes", k, keep - from);
+      end
+      default: begin
+        if (k == pieces - 1) k--;
+        if (index % 4 == 2) cuts[k]--;
+        else cuts[k]++;
+        how = $sformatf("boundary %0d a byte %s its flush", k, abz_pick(index % 4 == 2, "before", "after"));
+      end
+    endcase
+    stream = new(env.host, OpDecompress, framing, index % 4, $sformatf("fuzz %0d", index));
+    for (int i = 0; i < pieces; i++) begin
+      bytes_t piece;
+      abz_job job;
+      from = i == 0 ? 0 : cuts[i-1];
+      to = i < pieces - 1 ? cuts[i] : source.size();
+      if (to < from) to = from;
+      piece = new[to - from];
+      foreach (piece[b]) piece[b] = source[from+b];
+      job = stream.add(piece, i < pieces - 1);
+      stream.step_of(job).zlib_verdict = 1;
+      job.label = $sformatf("fuzz %0d piece %0d, %s", index, i, how);
+      jobs.push_back(job);
+    end
+  endfunction
+
   function void data(abz_data::kind_e kind, int unsigned len, ref bytes_t out);
     abz_data::make(kind, rng, len, out);
   endfunction

@@ -33,6 +33,8 @@ class abz_test_fuzz_wide extends abz_test;
     int only;
     real rate;
     damage_e kind;
+    int unsigned split_count;
+    abz_rng fixed_split;
     count = 250;
     only = -1;
     void'($value$plusargs("FUZZ_COUNT=%d", count));
@@ -61,6 +63,16 @@ class abz_test_fuzz_wide extends abz_test;
       abz_job job;
       job = make_dict_stream(i);
       if (only < 0 || i == only) jobs.push_back(job);
+    end
+
+    // Streams split at their sync flushes, from a generator of their own again
+    split_count = count / 10;
+    void'($value$plusargs("STREAM_MIX=%d", split_count));
+    fixed_split = new(64'h5eed_5100 + env.seed);
+    for (int i = count + count / 4; i < count + count / 4 + split_count; i++) begin
+      abz_job split[$];
+      split_stream(fixed_split, i, split);
+      if (only < 0 || i == only) foreach (split[k]) jobs.push_back(split[k]);
     end
     run_jobs(jobs, "damaged streams");
 
