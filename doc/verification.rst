@@ -657,11 +657,9 @@ leaves the plan where it was, so the next job given is the failed one again.
 You can submit every job of a stream at once, because the engine dispatches a
 stream job only when its queue has nothing in flight.
 
-The 256 bytes on either side of a context buffer are guarded in the memory
-model, so a write there ends the test. The context of a more job is opened as
-a second destination when the job is submitted, and the buffer of a cont job
-as a readable state block and history, as the scoreboard's ``allow_stream``
-does for every stream job.
+When a job is submitted, the scoreboard's ``allow_stream`` opens the context of
+a more job in the memory model as a second destination, and the buffer of a
+cont job as a readable state block and history.
 
 The expected result of every stream job comes from ``abz_stream_model`` in the
 reference model, which keeps the stream's context and predicts each job's
