@@ -658,11 +658,9 @@ leaves the plan where it was, so the next job given is the failed one again.
 You can submit every job of a stream at once, because the engine dispatches a
 stream job only when its queue has nothing in flight.
 
-The 256 bytes on either side of a context buffer are guarded in the memory
-model, so a write there ends the test. The context of a more job is opened as
-a second destination when the job is submitted, and the buffer of a cont job
-as a readable state block and history, as the scoreboard's ``allow_stream``
-does for every stream job.
+When a job is submitted, the scoreboard's ``allow_stream`` opens the context of
+a more job in the memory model as a second destination, and the buffer of a
+cont job as a readable state block and history.
 
 The expected result of every stream job comes from ``abz_stream_model`` in the
 reference model, which keeps the stream's context and predicts each job's
@@ -739,19 +737,16 @@ from zlib's while both accept the stream is an error in every test.
 
 The stream driver hands each stream job to the scoreboard with the model's
 prediction (``expect_stream``), so the record, the output and the saved context
-are checked there. It adds two checks of its own. A job that fails must leave
-the state block at ``ctx_out_addr`` as it was. After every successful compress
-more job, the stream so far, closed with an empty final block and the trailer,
-must inflate with zlib to the data so far and pass the stream checker (up to
-200,000 bytes of data, because the cost grows with the square of the length).
-Once a job of a stream ends otherwise than predicted, the first of these checks
-is dropped for the rest of that stream, so that one fault is reported once.
-
-A stream job that a test judges by zlib's verdict alone (``fuzz``) is checked
-by its ``abz_stream`` in full instead. A disagreement with zlib's verdict is
-counted as a miss, and when both reject the job no code is compared. At the
-end of a test the testbench prints how many streams, stream jobs and contexts
-it checked.
+are checked there, and a ``fuzz`` piece is judged by the verdict that the model
+takes from zlib. The driver adds two checks of its own. A job that fails must
+leave the state block at ``ctx_out_addr`` as it was. After every successful
+compress more job, the stream so far, closed with an empty final block and the
+trailer, must inflate with zlib to the data so far and pass the stream checker
+(up to 200,000 bytes of data, because the cost grows with the square of the
+length). Once a job of a stream ends otherwise than predicted, the first of
+these checks is dropped for the rest of that stream, so that one fault is
+reported once. At the end of a test the testbench prints how many streams,
+stream jobs and contexts it checked.
 
 When the testbench is built without the reference model (define
 ``ABZ_TB_NO_MODEL``), each compress job counts as a comparison not run and the
@@ -841,8 +836,8 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (``fuzz_wide`` reads ``+FUZZ_ONLY`` only)
    * - ``+STREAM_MIX=<n>``
      - Number of streams mixed into ``random`` (3 by default) or of split
-       streams in ``fuzz`` (30 by default). 0 runs those tests as they were
-       before streams
+       streams in ``fuzz`` (30 by default) and in each slice of ``fuzz_wide``
+       (25 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 
@@ -1073,7 +1068,8 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        trailer, a dictionary changed or shortened, FDICT without a
        dictionary, a zlib stream without FDICT given a dictionary, the
        dynamic header, a block header and a cut at a structure boundary. The
-       stream checker must accept every undamaged stream with its dictionary
+       stream checker must accept every undamaged stream with its dictionary. 25 split
+       streams follow in each slice, made and damaged as in ``fuzz``
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while
        two verify jobs (raw and zlib) run alone. Both must complete with
@@ -1187,9 +1183,10 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        context with the model's, and every stream is inflated whole by zlib
        after each of its jobs
    * - ``stream_decompress``
-     - zlib level 6 streams of text made with a sync flush every 4 KiB and
-       every 64 KiB of input in all three framings, with a 32 KiB dictionary
-       in raw and zlib framing, decompressed as one job per piece. Raw and zlib
+     - zlib level 6 streams of text made with a sync flush every 4 KiB of
+       input in all three framings (with a 32 KiB dictionary in raw and zlib
+       framing) and every 64 KiB in zlib framing, decompressed as one job per
+       piece. Raw and zlib
        streams without flushes cut just after each block end, so that the next
        job starts with the leftover bits. A more job of the zlib header alone.
        A more job that meets the final block, which must save an ended
@@ -1213,9 +1210,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        without FDICT given a 1 KiB dictionary, whose next job reaches into the
        dictionary (``DIST_TOO_FAR``) or to the first byte produced (passes)
    * - ``stream_verify``
-     - Verified compress streams of four jobs over 16 KiB and a short last
-       job in each framing on queues 0 to 2, while decompress jobs of up to
-       64 KiB keep queues 4 to 7 busy. Streams started on the buffers of a
+     - Verified compress streams in each framing on queues 0 to 2, whose
+       first job fills the window so that the two middle jobs load and save
+       full histories, while decompress jobs keep queues 4 to 7 busy. Streams started on the buffers of a
        verified stream right behind its last job in the same queue, one
        compress and one decompress
    * - ``stream_reset``
@@ -1340,10 +1337,15 @@ target of their own.
        history, the load cost (a cont job less a plain job of the same data)
        and the save cost (a cont and more job less a cont job), and the bytes
        per cycle of one stream of 16 jobs of 4 KiB and of 4 jobs of 64 KiB
-       (all reported). Plain jobs on queues 0 to 3 beside streams of 4 KiB
-       jobs of their own direction on queues 4 to 7 (reported). The
-       compressor's input bytes per cycle over 32 jobs of 64 KiB on queues 0
-       to 3 beside a decompress stream of 4 KiB jobs on queue 4
+       (all reported)
+     - None
+   * - ``perf_stream_load``
+     - Plain jobs on queues 0 to 3 (8 compress jobs of 64 KiB, 16 decompress
+       jobs of 4 KiB) beside streams of 4 KiB jobs of their own direction on
+       queues 4 to 7 (reported). The compressor's input bytes per cycle over
+       32 jobs of 64 KiB on queues 0 to 3 beside a decompress stream of 4 KiB
+       jobs on queue 4. The figures are split from ``perf_stream`` to keep
+       each run short
      - At least 7 for the last figure
 
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make
