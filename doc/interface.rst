@@ -702,10 +702,13 @@ dictionary length where the dictionary is in force, else 0. The state block is
 written last, with one 64-byte write through the record client, after every
 history write of the job has its response. The record is written only after
 the state block's response. The engine writes nothing outside the 32,832 bytes
-at ``ctx_out_addr`` for the context. An SLVERR or DECERR on a history or state
-block write fails the job with ``DST_WRITE`` and leaves the state block
-unwritten, so the next job's history check rejects a history that was partly
-overwritten. A job that fails for any reason writes no state block.
+at ``ctx_out_addr`` for the context. An SLVERR or DECERR on a history write
+fails the job with ``DST_WRITE`` and the state block is not written, so the
+next job's history check rejects a history that was partly overwritten. An
+SLVERR or DECERR on the state block's own write also fails the job with
+``DST_WRITE``. What the state block then holds depends on the memory, so you
+must not continue a stream from a job that failed. A job that fails for any
+other reason writes no state block.
 
 Verify on streams
 ^^^^^^^^^^^^^^^^^
