@@ -621,14 +621,20 @@ Dispatch and load
 
 A job with ``cont`` or ``more`` is dispatched only when its queue has no job
 in flight, that is, when every earlier job of the queue has its record
-written. A context written by the job before is therefore in memory before the
-next job reads it. Only that queue waits. The weighted round-robin passes it
-over, and other queues and the other datapath go on. The jobs of one stream
-must be in one queue.
+written or discarded. This holds for such a descriptor even when it fails its
+descriptor checks. A context written by the job before is therefore in memory
+before the next job reads it. Only that queue waits. The weighted round-robin
+passes it over, and other queues and the other datapath go on. The jobs of one
+stream must be in one queue.
 
-When a cont job is the head of its queue and the queue has no job in flight,
-the engine reads its state block with one 64-byte read through the descriptor
-client and checks it. The job fails with ``CTX`` (0x16) without entering a
+When a cont job is the head of its queue and could be dispatched apart from
+its load, the engine reads its state block with one 64-byte read through the
+descriptor client (``RdIdSqe``), ahead of any descriptor read, and checks it.
+At most one state block read is in flight, and one loaded state block is held
+for each direction until its job is dispatched. A loaded block is dropped when
+its job stops being dispatchable (the queue is disabled or enters its error
+state, or ``CTRL.ENABLE`` is cleared) and is read again when the job can be
+dispatched again, so one job can read its state block more than once. The job fails with ``CTX`` (0x16) without entering a
 datapath, like a descriptor error, when any of these holds:
 
 * ``magic``, ``version`` or ``crc`` is wrong,
@@ -706,9 +712,15 @@ at ``ctx_out_addr`` for the context. An SLVERR or DECERR on a history write
 fails the job with ``DST_WRITE`` and the state block is not written, so the
 next job's history check rejects a history that was partly overwritten. An
 SLVERR or DECERR on the state block's own write also fails the job with
-``DST_WRITE``. What the state block then holds depends on the memory, so you
-must not continue a stream from a job that failed. A job that fails for any
-other reason writes no state block.
+``DST_WRITE``. What the state block then holds depends on the memory (the old
+block, the new one, or a mix that fails its CRC), so you must not continue a
+stream from a job that failed. A job that fails for any other reason writes no
+state block. The record of a save job carries the first of these that
+applies: the datapath's code, the output write code, ``DST_WRITE`` for the
+history, ``DST_WRITE`` for the state block. The state block shares its
+record's fate in the queue. It is held with the record while the queue is in
+its error state and written just before it after ``Q_ERR_CLEAR``, and it is
+not written when the queue is disabled before it was chosen for writing.
 
 Verify on streams
 ^^^^^^^^^^^^^^^^^
