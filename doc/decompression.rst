@@ -743,6 +743,11 @@ wrong history Adler-32 (``ErrCtx``, and ``ErrDictRead`` when the history read
 fails too), wrong seeds (``ErrChecksum``, ``ErrIsize``), a length seed beyond
 2\ :sup:`32`, and a zlib stream without FDICT whose dictionary is not saved, so
 that a later distance into it fails with ``ErrDistTooFar`` as zlib fails it.
+An empty job between two cuts must pass the bits and the history on unchanged,
+and cont jobs with a full history take distances of exactly 32,768. Single-bit
+and double-bit errors are injected into a history word that only the save
+reads. The first must be corrected and counted, the second must fail the job
+with ``ErrEccUncorr``.
 The save rate is measured on the 64 KiB streams and must be at least 15.9
 bytes a cycle, which is 16 bytes a cycle with the pipeline fill of each save.
 
@@ -768,8 +773,14 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - Result
      - Target
    * - Verdicts matching zlib (directed, zlib-made and bit-flipped streams)
-     - 297 of 297
+     - 551 of 551
      - every stream
+   * - Stream jobs matching the model and zlib
+     - 193 of 193, 163 saves of 1,722,068 bytes
+     - every job
+   * - History save rate, 32 KiB saves with no backpressure
+     - 15.97 bytes per cycle
+     - 16 once the pipeline is full
    * - Corpus whole files, level 6, bytes per cycle over all bytes
      - 3.65 (26 files)
      - at least 2.5
@@ -783,14 +794,17 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 192 cycles on average, 290 at most (269 blocks)
+     - 162 cycles on average, 290 at most (693 blocks)
      - at most 300
    * - Waiting code-length symbols dropped and decoded again
-     - 2,891 times, 2,837 of them in the last batch and 124 after a refill
+     - 2,789 times, 2,781 of them in the last batch and 125 after a refill
      - at least once after a refill
 
-The header figure was 191 on average and 289 at most before the code-length
-symbols were registered. The figures below come from the RTL before that change.
+The corpus figures are the same as before streams were added, cycle for cycle.
+The header figures include the many short blocks of the stream tests, so they
+differ from earlier runs. The header figure was 191 on average and 289 at most
+before the code-length symbols were registered. The figures below come from the
+RTL before that change.
 The same testbench built with ``-GTabLanes=2 -GSortLanes=2 -GClLanes=1``
 (the make target has no switch for this, so it was built by hand with the flags
 of ``make test-inflate``) matched zlib on 273 of 273 streams, and header

@@ -136,6 +136,33 @@
     end
   endfunction
 
+  // A cont job of a raw stream that follows hist, against zlib with hist as its dictionary
+  function automatic void add_cont_raw(string name, byte unsigned hist[], byte unsigned raw[]);
+    byte unsigned out [];
+    byte unsigned all [];
+    inf_case      c;
+    int           consumed;
+    if (inflate_dict(0, raw, hist, 70000, out, consumed) < 0) $fatal(1, "zlib refuses %s", name);
+    all = new[hist.size() + out.size()];
+    foreach (hist[i]) all[i] = hist[i];
+    foreach (out[i]) all[hist.size()+i] = out[i];
+    c = new(name, 0, raw, out.size() + 64, ErrNone);
+    stream_serial++;
+    c.is_stream           = 1'b1;
+    c.dict                = hist;
+    c.stream.cont         = 1'b1;
+    c.stream.crc32        = crc32_bytes(hist);
+    c.stream.adler32      = adler32_bytes(hist);
+    c.stream.total_len    = 64'(hist.size());
+    c.stream.hist_adler32 = adler32_bytes(hist);
+    c.exp_out             = out;
+    c.exp_consumed        = consumed;
+    c.exp_crc             = crc32_bytes(all);
+    c.exp_adler           = adler32_bytes(all);
+    c.exp_end.total_len   = 64'(all.size());
+    cases.push_back(c);
+  endfunction
+
   // Make a stream with zlib, flushing every `every` bytes, and split it at the flush points
   // (sync flush) or at every block zlib's inflate finds (block flush)
   function automatic void stream_from(string name, int framing, int level, int every, int flush,
@@ -600,6 +627,15 @@
                      (k == 0) ? ErrDistTooFar : ErrNone);
     end
     $display("distances into a dictionary not in force: %0d jobs", cases.size() - first);
+    run_stream_batch(first, 0);
+
+    // Distances of exactly 32,768 into a full history
+    first = cases.size();
+    random_data(32768, dict);
+    reach_stream(0, 258, 32768, part);
+    add_cont_raw("cont_reach_first", dict, part);
+    reach_stream(100, 258, 32768, part);
+    add_cont_raw("cont_reach_full", dict, part);
     run_stream_batch(first, 0);
 
     // History errors that only the save reads: stored blocks have no matches, and the error is
