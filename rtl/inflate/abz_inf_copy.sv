@@ -406,18 +406,16 @@ module abz_inf_copy
   // that fails ECC waits as well, so that neither the downstream ready nor the SECDED result
   // reaches tok_ready_o or the history read address. Dictionary bytes go to the history alone.
   // The end of a job that saves its history waits for the save.
-  assign b_quiet      = !b_q.job_end && (b_drop_q || b_q.nbytes == '0 || b_q.dict);
-  assign b_fire       = b_valid_q && (out_room || b_quiet) && !save_hold;
-  assign out_push     = b_fire && needs_out;
+  assign b_quiet = !b_q.job_end && (b_drop_q || b_q.nbytes == '0 || b_q.dict);
+  assign b_fire = b_valid_q && (out_room || b_quiet) && !save_hold;
+  assign out_push = b_fire && needs_out;
 
-  assign chunk.data   = emit_data;
+  assign chunk.data = emit_data;
   assign chunk.nbytes = b_q.job_end ? 4'd0 : emit_n;
-  assign chunk.last   = b_q.job_end;
-  always_comb begin
-    chunk.err = b_q.err;
-    if (b_err_q != ErrNone) chunk.err = b_err_q;
-    else if (b_q.job_end && b_q.err == ErrNone && save_q && save_uncorr) chunk.err = ErrEccUncorr;
-  end
+  assign chunk.last = b_q.job_end;
+  assign chunk.err = (b_err_q != ErrNone) ? b_err_q :
+                     (b_q.job_end && b_q.err == ErrNone && save_q && save_uncorr) ? ErrEccUncorr :
+                     b_q.err;
   assign chunk.consumed = len_t'(((b_err_q != ErrNone) ? b_err_pos_q : b_q.pos_bits) +
                                  PosW'(7) >> 3);
   assign chunk.check = b_q.check;

@@ -59,6 +59,7 @@ module abz_inf_dec
   logic       [                   6:0]               rest_bits_d;
   logic       [                   2:0]               lead_count;
   logic       [                   6:0]               lead_bits;
+  logic       [                  63:0]               start_word;
 
   // Bit window
   logic       [           WinBits-1:0]               win_q;
@@ -330,20 +331,18 @@ module abz_inf_dec
       DecIdle: begin
         job_ready_o = take_ok;
         if (job_valid_i && take_ok) begin
-          src_start = 1'b1;
-          emit = 1'b1;
+          src_start     = 1'b1;
+          emit          = 1'b1;
           emit_tok.kind = TokStart;
-          emit_tok.data = 64'({
-            job_i.stream.save, job_i.dict.len, job_i.framing, job_i.tag, job_i.dst_len
-          });
-          err_d = ErrNone;
-          trunc_d = 1'b0;
-          bfinal_d = 1'b0;
-          check_d = '0;
-          isize_d = '0;
-          open_d = 1'b0;
-          rest_count_d = '0;
-          rest_bits_d = '0;
+          emit_tok.data = start_word;
+          err_d         = ErrNone;
+          trunc_d       = 1'b0;
+          bfinal_d      = 1'b0;
+          check_d       = '0;
+          isize_d       = '0;
+          open_d        = 1'b0;
+          rest_count_d  = '0;
+          rest_bits_d   = '0;
           unique case (job_i.framing)
             FrameRaw: state_d = DecBlkHdr;
             FrameZlib, FrameGzip: state_d = DecFrame;
@@ -721,11 +720,14 @@ module abz_inf_dec
     end
   end
 
-  assign idle_o = state_q == DecIdle;
+  // Start token
+  assign start_word = 64'({
+    job_i.stream.save, job_i.dict.len, job_i.framing, job_i.tag, job_i.dst_len
+  });
 
   // Leftover bits of a cont job, clean above their count
   assign lead_count = job_i.stream.cont ? job_i.stream.bit_count : 3'd0;
-  assign lead_bits  = job_i.stream.bits & ~(7'h7f << lead_count);
+  assign lead_bits = job_i.stream.bits & ~(7'h7f << lead_count);
 
   // Token FIFO
   token_t push_tok;
@@ -759,6 +761,8 @@ module abz_inf_dec
   assign frame_abort = (state_q == DecFrame) && !frame_done && src_exhausted && frame_wait;
   assign hdr_abort = (state_q == DecDynHdr) &&
       (hdr_err != ErrNone || hdr_done || (src_exhausted && hdr_stall));
+
+  assign idle_o = state_q == DecIdle;
 
   // Checks
   `ABZ_ASSERT_HANDSHAKE(DecJobHold_A, job_valid_i, job_ready_o, job_i)
