@@ -702,7 +702,9 @@ stream whose first job it saw, the scoreboard joins the outputs, and zlib and
 the stream checker must take the whole stream. A failed stream job must have
 written no state block, a job failing CTX no output, and a job whose state
 block failed its checks nothing at all and a record with zero counts and
-checksums. A stream job without a prediction fails.
+checksums. A cont job that fails with DICT_READ after an injected error on a
+beat of its state block must have written nothing. A stream job without a
+prediction fails.
 
 A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs

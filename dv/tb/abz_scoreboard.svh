@@ -199,6 +199,16 @@ class abz_scoreboard;
   endfunction
 `endif
 
+  // Whether a read beat of the job's state block drew an injected error while the job was queued
+  function bit state_read_failed(abz_job job);
+    longint unsigned first;
+    first = job.desc.load_addr & ~64'h1f;
+    for (longint unsigned beat = first; beat < first + CtxStateBytes; beat += 32) begin
+      if (mem.failed_beat_cycle.exists(beat) && mem.failed_beat_cycle[beat] >= job.submit_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Context traffic of a stream job that failed or did not run
   function void check_stream_failure(abz_job job, cqe_t cqe, bit no_datapath);
     if (mem.ctx_state_bytes(job.uid) != 0) fail(job, $sformatf("%0d state block bytes written by a job that failed with %s", mem.ctx_state_bytes(job.uid), abz_err_name(cqe.err)));
@@ -345,6 +355,9 @@ class abz_scoreboard;
     no_datapath = 0;
 `endif
     if (job.desc.flags.cont || job.desc.flags.more) stream_jobs++;
+
+    // A failed read of the state block stops a cont job before its datapath
+    if (job.desc.flags.cont && cqe.err == ErrDictRead && state_read_failed(job)) no_datapath = 1;
 
     // Identity fields
     if (cqe.job_id != job.job_id) fail(job, $sformatf("job_id 0x%08h, expected 0x%08h", cqe.job_id, job.job_id));
