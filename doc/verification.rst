@@ -690,21 +690,22 @@ checksums.
 At the end of every test that injects no ECC or parity error, the test reads
 the six ``ECC_COUNT`` registers, and each must read exactly 0.
 
-A job of a stream is checked against the prediction of the stream model,
-which the test gives with ``expect_stream()`` before it submits the job. The
+A job of a stream is checked against the prediction of the stream model, which
+the test gives with ``expect_stream()`` before it submits the job. The
 expected error code comes from the prediction unless the test sets it later.
 On success the record must carry the model's counts and running checksums, the
 output must equal the model's byte for byte, and for a more job the context
 buffer must hold exactly the predicted state block and history. The save must
-have written 64 state block bytes and exactly ``hist_len'`` history bytes, from
-``ctx_out_addr + 32832 - hist_len'`` on. After the last job of a compress
+have written 64 state block bytes and exactly ``hist_len'`` history bytes,
+from ``ctx_out_addr + 32832 - hist_len'`` on. After the last job of a compress
 stream whose first job it saw, the scoreboard joins the outputs, and zlib and
 the stream checker must take the whole stream. A failed stream job must have
-written no state block, a job failing CTX no output, and a job whose state
-block failed its checks nothing at all and a record with zero counts and
-checksums. A cont job that fails with DICT_READ after an injected error on a
-beat of its state block must have written nothing. A stream job without a
-prediction fails.
+written no state block, unless it failed with DST_WRITE on the response to
+that state block write. A job failing CTX must have written no output. A job
+whose state block failed its checks must have written nothing at all, and its
+record must have zero counts and checksums. A cont job that fails with DICT_READ after an injected
+error on a beat of its state block must have written nothing. A stream job
+without a prediction fails.
 
 A test that damages streams on purpose counts a disagreement with zlib's
 verdict as a miss instead of an error, and prints it. An output that differs

@@ -59,6 +59,7 @@ class abz_mem_model;
     longint unsigned history_low;
     bit              state_open;
     bit              state_done;
+    bit              state_failed;
     longint unsigned state_bytes;
     bit              active;
     bit              finished;
@@ -245,6 +246,7 @@ class abz_mem_model;
     save.history_low = addr + CtxBytes;
     save.state_open = 0;
     save.state_done = 0;
+    save.state_failed = 0;
     save.state_bytes = 0;
     save.active = 0;
     save.finished = 0;
@@ -500,12 +502,18 @@ class abz_mem_model;
   endfunction
 
   // Close the save bookkeeping of a burst once its response is taken
-  function void save_response(int owner, int part);
+  function void save_response(int owner, int part, bit [1:0] resp);
     if (part == PartHistory && saves[owner].history_open != 0) saves[owner].history_open--;
     if (part == PartState) begin
       saves[owner].state_open = 0;
       saves[owner].state_done = 1;
+      if (resp != RespOkay) saves[owner].state_failed = 1;
     end
+  endfunction
+
+  // Whether the state block write of a save drew an error response
+  function bit ctx_state_failed(int owner);
+    return saves.exists(owner) && saves[owner].state_failed;
   endfunction
 
   function longint unsigned bytes_of(int owner);
@@ -798,7 +806,7 @@ class abz_mem_model;
       return;
     end
     if (vif.bresp != RespOkay) failed_resp_cycle.push_back(now());
-    if (b_q[b_id][0].ctx_part != PartBuffer) save_response(b_q[b_id][0].ctx_owner, b_q[b_id][0].ctx_part);
+    if (b_q[b_id][0].ctx_part != PartBuffer) save_response(b_q[b_id][0].ctx_owner, b_q[b_id][0].ctx_part, b_q[b_id][0].resp);
     void'(b_q[b_id].pop_front());
     b_busy = 0;
   endfunction

@@ -211,7 +211,11 @@ class abz_scoreboard;
 
   // Context traffic of a stream job that failed or did not run
   function void check_stream_failure(abz_job job, cqe_t cqe, bit no_datapath);
-    if (mem.ctx_state_bytes(job.uid) != 0) fail(job, $sformatf("%0d state block bytes written by a job that failed with %s", mem.ctx_state_bytes(job.uid), abz_err_name(cqe.err)));
+    // Only a state block write that itself drew an error may leave a failed job's state block
+    // written, and the job then fails with DST_WRITE
+    if (mem.ctx_state_bytes(job.uid) != 0 && !(cqe.err == ErrDstWrite && mem.ctx_state_failed(job.uid))) begin
+      fail(job, $sformatf("%0d state block bytes written by a job that failed with %s", mem.ctx_state_bytes(job.uid), abz_err_name(cqe.err)));
+    end
     if (cqe.err == ErrCtx && mem.bytes_of(job.uid) != 0) fail(job, $sformatf("%0d output bytes written by a job that failed with CTX", mem.bytes_of(job.uid)));
     if (no_datapath || cqe.err == ErrDescField || cqe.err == ErrDescOpcode) begin
       if (mem.ctx_history_bytes(job.uid) != 0) fail(job, $sformatf("%0d history bytes written by a job that did not enter its datapath", mem.ctx_history_bytes(job.uid)));
