@@ -265,6 +265,7 @@ class abz_stream_model;
                                   input int unsigned dst_cap = DefaultCap);
     abz_stream_job job = new();
     string         reason;
+    int unsigned   dict_max = (opcode == OpCompress) ? CompDictMax : DecompDictMax;
     job.stream_id       = stream_id;
     job.opcode          = opcode;
     job.framing         = framing;
@@ -280,8 +281,7 @@ class abz_stream_model;
     job.enters_datapath = 1;
 
     // Descriptor checks the model can see: a dictionary beside cont, with gzip, or too long
-    if (dict.size() != 0 && (job.cont || framing == FrameGzip || dict.size() > ((opcode ==
-        OpCompress) ? CompDictMax : DecompDictMax))) begin
+    if (dict.size() != 0 && (job.cont || framing == FrameGzip || dict.size() > dict_max)) begin
       job.err             = ErrDescField;
       job.reason          = "dictionary not allowed on this job";
       job.enters_datapath = 0;
@@ -392,7 +392,6 @@ class abz_stream_model;
     zlib_piece_t     result;
     byte unsigned    inflated[];
     byte unsigned    kept   [];
-    bit              in_force;
     int unsigned     crc32_seed;
     int unsigned     adler32_seed;
     longint unsigned total_seed;
@@ -402,9 +401,9 @@ class abz_stream_model;
     if (job.cont) begin
       result = inflate_from_context(job.history, int'(job.ctx_in.state.bit_count),
                                     int'(job.ctx_in.state.bits), job.src, job.dst_cap, inflated);
-      in_force = 1;
     end else begin
       abz_zlib_pieces pieces = new(int'(framing), job.dict);
+      bit             in_force;
       result = pieces.feed(job.src, job.dst_cap, inflated);
       pieces.close();
 
