@@ -1068,7 +1068,7 @@ class abz_test_perf_stream extends abz_test_stream_base;
     longint unsigned both_cycles;
     abz_job job;
     history = opcode == OpCompress ? CompDictMax : DecompDictMax;
-    stream_pieces(opcode, FrameZlib, history + 3 * 4096, 4096, source, cuts);
+    stream_pieces(opcode, FrameZlib, history + 2 * 4096, 4096, source, cuts);
     stream = new_stream(opcode, FrameZlib, 0, "latency");
     for (int i = 0; i < history / 4096; i++) begin
       cut(source, cuts, i, part);
