@@ -15,8 +15,10 @@ class abz_stream_step;
   // Judged by zlib's verdict in a test that damages streams on purpose
   bit           zlib_verdict;
 
-  // Expected state block of ctx_out when the job does not save
+  // Expected state block of ctx_out when the job does not save. A write error on the state
+  // block itself leaves it open, because its content then depends on the memory.
   bytes_t       kept_state;
+  bit           state_open;
 
   // The model's plan moves on only when the job is expected to succeed
   bit           advances;
@@ -348,7 +350,7 @@ class abz_stream;
   function void check_kept_state(abz_stream_step step);
     bytes_t block;
     longint diff;
-    if (step.job.ctx_out == null || diverged) return;
+    if (step.job.ctx_out == null || diverged || step.state_open) return;
     mem.read_bytes(step.job.ctx_out.addr, CtxStateBytes, block);
     diff = abz_first_diff(block, step.kept_state);
     if (diff >= 0) fail(step.job, $sformatf("state block of %s changed at byte %0d by a failed job", step.job.ctx_out.describe(), diff));

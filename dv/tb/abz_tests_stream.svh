@@ -471,7 +471,10 @@ class abz_test_stream_errors extends abz_test_stream_base;
       piece(source, cuts, 1, part);
       job = stream.add(part, 1, ErrDstWrite);
       if (k == 0) env.mem.inject(1, stream.bufs[1].addr + CtxStateBytes, CtxHistBytes, RespSlvErr);
-      else env.mem.inject(1, stream.bufs[1].addr, CtxStateBytes, RespDecErr);
+      else begin
+        env.mem.inject(1, stream.bufs[1].addr, CtxStateBytes, RespDecErr);
+        stream.step_of(job).state_open = 1;
+      end
       planned++;
       job.label = $sformatf("write error on the %s", abz_pick(k == 0, "history", "state block"));
       run_one(job);
