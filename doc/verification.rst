@@ -738,7 +738,8 @@ The stream driver hands each stream job to the scoreboard with the model's
 prediction (``expect_stream``), so the record, the output and the saved context
 are checked there, and a ``fuzz`` piece is judged by the verdict that the model
 takes from zlib. The driver adds two checks of its own. A job that fails must
-leave the state block at ``ctx_out_addr`` as it was. After every successful
+leave the state block at ``ctx_out_addr`` as it was, unless the write of that
+state block itself drew the error. After every successful
 compress more job, the stream so far, closed with an empty final block and the
 trailer, must inflate with zlib to the data so far and pass the stream checker
 (up to 200,000 bytes of data, because the cost grows with the square of the
