@@ -64,8 +64,8 @@ module abz_cmd_formal
 
   // State block that a cont job of either direction accepts, with seq 1 and an empty history
   function automatic logic [2*AxiDataW-1:0] good_state(opcode_e direction);
-    ctx_state_t block;
-    logic [31:0] crc;
+    ctx_state_t        block;
+    logic       [31:0] crc;
     block              = '0;
     block.magic        = CtxMagic;
     block.version      = CtxVersion;
@@ -189,82 +189,82 @@ module abz_cmd_formal
   logic      [NumQueues-1:0] irq;
 
   abz_cmd u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s_axil_awvalid_i(reg_valid_i),
-      .s_axil_awready_o(awready),
-      .s_axil_awaddr_i (reg_addr),
-      .s_axil_wvalid_i (reg_valid_i),
-      .s_axil_wready_o (wready),
-      .s_axil_wdata_i  (reg_data),
-      .s_axil_wstrb_i  (4'hf),
-      .s_axil_bvalid_o (bvalid),
-      .s_axil_bready_i (1'b1),
-      .s_axil_bresp_o  (bresp),
-      .s_axil_arvalid_i(1'b0),
-      .s_axil_arready_o(arready),
-      .s_axil_araddr_i ('0),
-      .s_axil_rvalid_o (rvalid),
-      .s_axil_rready_i (1'b1),
-      .s_axil_rdata_o  (rdata),
-      .s_axil_rresp_o  (rresp),
-      .sqe_req_valid_o (sqe_req_valid),
-      .sqe_req_ready_i (sqe_req_ready_i),
-      .sqe_req_o       (sqe_req),
-      .sqe_valid_i     (sqe_valid_q),
-      .sqe_ready_o     (sqe_ready),
-      .sqe_i           (sqe_beat_q),
-      .cjob_valid_o    (cjob_valid),
-      .cjob_ready_i    (cjob_ready_i),
-      .cjob_o          (cjob),
-      .csrc_req_valid_o(csrc_req_valid),
-      .csrc_req_ready_i(csrc_req_ready_i),
-      .csrc_req_o      (csrc_req),
-      .cdst_req_valid_o(cdst_req_valid),
-      .cdst_req_ready_i(cdst_req_ready_i),
-      .cdst_req_o      (cdst_req),
-      .cdone_valid_i   (cdone_valid),
-      .cdone_ready_o   (cdone_ready),
-      .cdone_i         (cdone),
-      .cwr_done_valid_i(cwr_done_valid),
-      .cwr_done_ready_o(cwr_done_ready),
-      .cwr_done_i      (cwr_done),
-      .djob_valid_o    (djob_valid),
-      .djob_ready_i    (djob_ready_i),
-      .djob_o          (djob),
-      .dsrc_req_valid_o(dsrc_req_valid),
-      .dsrc_req_ready_i(dsrc_req_ready_i),
-      .dsrc_req_o      (dsrc_req),
-      .ddst_req_valid_o(ddst_req_valid),
-      .ddst_req_ready_i(ddst_req_ready_i),
-      .ddst_req_o      (ddst_req),
-      .ddone_valid_i   (ddone_valid),
-      .ddone_ready_o   (ddone_ready),
-      .ddone_i         (ddone),
-      .dwr_done_valid_i(dwr_done_valid),
-      .dwr_done_ready_o(dwr_done_ready),
-      .dwr_done_i      (dwr_done),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_axil_awvalid_i (reg_valid_i),
+      .s_axil_awready_o (awready),
+      .s_axil_awaddr_i  (reg_addr),
+      .s_axil_wvalid_i  (reg_valid_i),
+      .s_axil_wready_o  (wready),
+      .s_axil_wdata_i   (reg_data),
+      .s_axil_wstrb_i   (4'hf),
+      .s_axil_bvalid_o  (bvalid),
+      .s_axil_bready_i  (1'b1),
+      .s_axil_bresp_o   (bresp),
+      .s_axil_arvalid_i (1'b0),
+      .s_axil_arready_o (arready),
+      .s_axil_araddr_i  ('0),
+      .s_axil_rvalid_o  (rvalid),
+      .s_axil_rready_i  (1'b1),
+      .s_axil_rdata_o   (rdata),
+      .s_axil_rresp_o   (rresp),
+      .sqe_req_valid_o  (sqe_req_valid),
+      .sqe_req_ready_i  (sqe_req_ready_i),
+      .sqe_req_o        (sqe_req),
+      .sqe_valid_i      (sqe_valid_q),
+      .sqe_ready_o      (sqe_ready),
+      .sqe_i            (sqe_beat_q),
+      .cjob_valid_o     (cjob_valid),
+      .cjob_ready_i     (cjob_ready_i),
+      .cjob_o           (cjob),
+      .csrc_req_valid_o (csrc_req_valid),
+      .csrc_req_ready_i (csrc_req_ready_i),
+      .csrc_req_o       (csrc_req),
+      .cdst_req_valid_o (cdst_req_valid),
+      .cdst_req_ready_i (cdst_req_ready_i),
+      .cdst_req_o       (cdst_req),
+      .cdone_valid_i    (cdone_valid),
+      .cdone_ready_o    (cdone_ready),
+      .cdone_i          (cdone),
+      .cwr_done_valid_i (cwr_done_valid),
+      .cwr_done_ready_o (cwr_done_ready),
+      .cwr_done_i       (cwr_done),
+      .djob_valid_o     (djob_valid),
+      .djob_ready_i     (djob_ready_i),
+      .djob_o           (djob),
+      .dsrc_req_valid_o (dsrc_req_valid),
+      .dsrc_req_ready_i (dsrc_req_ready_i),
+      .dsrc_req_o       (dsrc_req),
+      .ddst_req_valid_o (ddst_req_valid),
+      .ddst_req_ready_i (ddst_req_ready_i),
+      .ddst_req_o       (ddst_req),
+      .ddone_valid_i    (ddone_valid),
+      .ddone_ready_o    (ddone_ready),
+      .ddone_i          (ddone),
+      .dwr_done_valid_i (dwr_done_valid),
+      .dwr_done_ready_o (dwr_done_ready),
+      .dwr_done_i       (dwr_done),
       .cctx_done_valid_i(cctx_done_valid),
       .cctx_done_ready_o(cctx_done_ready),
-      .cctx_done_i     (cctx_done),
+      .cctx_done_i      (cctx_done),
       .dctx_done_valid_i(dctx_done_valid),
       .dctx_done_ready_o(dctx_done_ready),
-      .dctx_done_i     (dctx_done),
-      .rec_req_valid_o (rec_req_valid),
-      .rec_req_ready_i (rec_req_ready_i),
-      .rec_req_o       (rec_req),
-      .rec_valid_o     (rec_valid),
-      .rec_ready_i     (rec_ready),
-      .rec_o           (rec_beat),
-      .rec_done_valid_i(rec_done_valid),
-      .rec_done_ready_o(rec_done_ready),
-      .rec_done_i      (rec_done),
-      .ecc_inj_arm_o   (ecc_arm),
-      .ecc_inj_dual_o  (ecc_dual),
-      .ecc_corr_cnt_i  ('0),
-      .ecc_uncorr_cnt_i('0),
-      .axi_idle_i      (1'b1),
-      .irq_o           (irq)
+      .dctx_done_i      (dctx_done),
+      .rec_req_valid_o  (rec_req_valid),
+      .rec_req_ready_i  (rec_req_ready_i),
+      .rec_req_o        (rec_req),
+      .rec_valid_o      (rec_valid),
+      .rec_ready_i      (rec_ready),
+      .rec_o            (rec_beat),
+      .rec_done_valid_i (rec_done_valid),
+      .rec_done_ready_o (rec_done_ready),
+      .rec_done_i       (rec_done),
+      .ecc_inj_arm_o    (ecc_arm),
+      .ecc_inj_dual_o   (ecc_dual),
+      .ecc_corr_cnt_i   ('0),
+      .ecc_uncorr_cnt_i ('0),
+      .axi_idle_i       (1'b1),
+      .irq_o            (irq)
   );
 
   // Register writes waiting for their response
@@ -315,20 +315,20 @@ module abz_cmd_formal
   // read has the state bit set in its address, and the queue bit says whose context it is.
   localparam int unsigned ReadDepth = 3;
 
-  logic        sqe_take;
-  logic        beat_take;
-  logic  [1:0] fetch_q_q     [ReadDepth];
-  logic  [1:0] fetch_count_q;
-  logic        beat_second_q;
-  logic        fetch_queue;
-  logic        fetch_state;
-  logic        req_state;
-  seq_t        fetch_seq_q   [  NumUsed];
-  desc_t       desc;
-  logic  [7:0] desc_opcode;
+  logic                   sqe_take;
+  logic                   beat_take;
+  logic  [           1:0] fetch_q_q     [ReadDepth];
+  logic  [           1:0] fetch_count_q;
+  logic                   beat_second_q;
+  logic                   fetch_queue;
+  logic                   fetch_state;
+  logic                   req_state;
+  seq_t                   fetch_seq_q   [  NumUsed];
+  desc_t                  desc;
+  logic  [           7:0] desc_opcode;
   logic  [2*AxiDataW-1:0] state_block;
   logic  [2*AxiDataW-1:0] read_data;
-  logic  [1:0] desc_reads;
+  logic  [           1:0] desc_reads;
 
   assign sqe_take    = sqe_req_valid && sqe_req_ready_i;
   assign beat_take   = sqe_valid_q && sqe_ready;
@@ -392,8 +392,9 @@ module abz_cmd_formal
         end
       end
       if (sqe_take) begin
-        fetch_q_q[fetch_count_q-2'((beat_take && sqe_beat_q.last) ? 1 : 0)] <=
-            {req_state, req_state ? sqe_req.addr[QueueBit] : sqe_req.addr[12]};
+        fetch_q_q[fetch_count_q-2'((beat_take&&sqe_beat_q.last)?1 : 0)] <= {
+          req_state, req_state ? sqe_req.addr[QueueBit] : sqe_req.addr[12]
+        };
       end
       fetch_count_q <= fetch_count_q + 2'(sqe_take) - 2'(beat_take && sqe_beat_q.last);
 
@@ -726,6 +727,16 @@ module abz_cmd_formal
     end
   end
 
+`ifdef FORMAL_STREAM
+  // Reach a second job of a queue sooner: queue 1 alone, never disabled, and no failures
+  always_comb begin
+    assume (!reg_valid_i || reg_queue_i || (reg_sel_i == SelCtrl));
+    assume (!reg_valid_i || (reg_sel_i != SelQCtrl) || reg_value_i[0]);
+    assume (!reg_valid_i || (reg_sel_i != SelErrClear));
+    assume (!sqe_fail_i && !fail_i && !rec_fail_i);
+  end
+`endif
+
 `ifdef FORMAL_RECORD
   // Check that each queue has at most one descriptor read in flight, beside one state block read
   always_comb begin
@@ -773,47 +784,57 @@ module abz_cmd_formal
   end
 
   // Check that a job with cont or more leaves its queue only when every earlier job of the
-  // queue has its record written: at its dispatch, at its state block read and on its datapath
-  logic   comp_seen_q;
-  logic   decomp_seen_q;
-  logic   dp_queue;
-  seq_t   dp_seq;
+  // queue has its record written: at its dispatch, at its state block read and on its datapath.
+  // The jobs in flight are counted from dispatch to a written record, since the last enable.
+  logic [2:0] in_flight_q   [NumUsed];
+  logic       comp_seen_q;
+  logic       decomp_seen_q;
+  logic       dp_queue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_seen_q   <= 1'b0;
-      decomp_seen_q <= 1'b0;
+      in_flight_q[0] <= '0;
+      in_flight_q[1] <= '0;
+      comp_seen_q    <= 1'b0;
+      decomp_seen_q  <= 1'b0;
     end else begin
       comp_seen_q   <= cjob_valid && !cjob_ready_i;
       decomp_seen_q <= djob_valid && !djob_ready_i;
+      for (int q = 0; q < NumUsed; q++) begin
+        logic written;
+        written = rec_done_take && !rec_done_state && !rec_done_fail && (rec_done_queue == q)
+            && (in_flight_q[q] != '0);
+        in_flight_q[q] <= in_flight_q[q] + 3'(u_dut.dispatch[q]) - 3'(written);
+        if (b_okay && (b_sel == SelQCtrl) && b_value && !enabled_q[b_queue] && (b_queue == q)) begin
+          in_flight_q[q] <= '0;
+        end
+      end
     end
   end
 
   always_comb begin
     dp_queue = csrc_req.src.addr[8+SeqW];
-    dp_seq   = csrc_req.src.addr[8+:SeqW];
     if (djob_valid && !decomp_seen_q) begin
       dp_queue = dsrc_req.addr[8+SeqW];
-      dp_seq   = dsrc_req.addr[8+:SeqW];
     end
   end
 
   always_comb begin
     for (int q = 0; q < NumUsed; q++) begin
       if (rst_ni && u_dut.dispatch[q] && u_dut.head[q].wait_idle) begin
-        assert (rec_next_q[q] == fetch_seq_q[q] - 1'b1);
+        assert (in_flight_q[q] == '0);
       end
     end
     if (rst_ni && sqe_take && req_state) begin
-      assert (rec_next_q[sqe_req.addr[QueueBit]] == fetch_seq_q[sqe_req.addr[QueueBit]] - 1'b1);
+      assert (in_flight_q[sqe_req.addr[QueueBit]] == '0);
     end
     if (rst_ni && cjob_valid && !comp_seen_q && (cjob.stream.cont || cjob.stream.more)) begin
       assert (csrc_req_valid);
-      assert (rec_next_q[dp_queue] == dp_seq);
+      assert (in_flight_q[dp_queue] == 3'd1);
     end
     if (rst_ni && djob_valid && !decomp_seen_q && (djob.stream.cont || djob.stream.more)) begin
       assert (dsrc_req_valid);
-      assert (rec_next_q[dp_queue] == dp_seq);
+      assert (in_flight_q[dp_queue] == 3'd1);
     end
   end
 `endif

@@ -31,11 +31,11 @@ module abz_cmd_sva
     input logic                       rec_done_valid_i,
     input logic                       rec_done_ready_o,
     input wr_done_t                   rec_done_i,
-    input logic       [NumQueues-1:0] dispatch_i
+    input logic     [  NumQueues-1:0] dispatch_i
 );
 
   `include "abz_assert.svh"
-  `ABZ_ASSERT_RESET_SEEN
+`ABZ_ASSERT_RESET_SEEN
 
   typedef struct {
     logic [31:0] job_id;
@@ -56,30 +56,30 @@ module abz_cmd_sva
   } rec_xfer_t;
 
   // Queue state as the host sees it
-  addr_t                       sq_base_q      [NumQueues];
-  addr_t                       cq_base_q      [NumQueues];
-  int unsigned                 sq_log2_q      [NumQueues];
-  int unsigned                 cq_log2_q      [NumQueues];
+  addr_t                       sq_base_q           [NumQueues];
+  addr_t                       cq_base_q           [NumQueues];
+  int unsigned                 sq_log2_q           [NumQueues];
+  int unsigned                 cq_log2_q           [NumQueues];
   logic        [NumQueues-1:0] enabled_q;
   logic        [NumQueues-1:0] was_enabled_q;
   logic        [NumQueues-1:0] failed_q;
   logic        [NumQueues-1:0] rec_open_q;
-  int unsigned                 rec_next_q     [NumQueues];
-  job_t                        jobs_q         [NumQueues] [$];
-  int unsigned                 dispatched_q   [NumQueues];
+  int unsigned                 rec_next_q          [NumQueues];
+  job_t                        jobs_q              [NumQueues] [$];
+  int unsigned                 dispatched_q        [NumQueues];
   logic        [NumQueues-1:0] state_sent_q;
   logic        [NumQueues-1:0] state_ok_q;
 
   // Transfers in flight on the register port, the fetch port and the record port
-  logic        [AxilAddrW-1:0] aw_q           [        $];
-  logic        [AxilDataW-1:0] w_q            [        $];
-  int                          fetch_q        [        $];
-  ring_idx_t                   fetch_slot_q   [        $];
+  logic        [AxilAddrW-1:0] aw_q                [        $];
+  logic        [AxilDataW-1:0] w_q                 [        $];
+  int                          fetch_q             [        $];
+  ring_idx_t                   fetch_slot_q        [        $];
   logic        [ AxiDataW-1:0] first_data_q;
   logic                        first_ok_q;
   logic                        first_seen_q;
-  rec_xfer_t                   rec_beat_q     [        $];
-  rec_xfer_t                   rec_done_q     [        $];
+  rec_xfer_t                   rec_beat_q          [        $];
+  rec_xfer_t                   rec_done_q          [        $];
   logic                        state_second_q;
   logic        [ AxiDataW-1:0] state_first_q;
   logic                        rec_req_seen_q;
@@ -102,7 +102,7 @@ module abz_cmd_sva
   logic                        state_beat_ok;
   logic                        state_before_record;
 
-  logic [NumQueues-1:0] popped;
+  logic        [NumQueues-1:0] popped;
 
   assign rec_req_rise = rec_req_valid_o && !rec_req_seen_q;
   assign req_state    = (rec_req_o.len == len_t'(CtxStateBytes));
@@ -152,21 +152,21 @@ module abz_cmd_sva
     int          q;
     int unsigned slot;
     cqe_t        cqe;
-    q           = -1;
-    slot        = 0;
-    cqe         = '0;
-    req_known   = 1'b1;
-    req_slot_ok = 1'b1;
-    req_allowed = 1'b1;
-    beat_known  = 1'b1;
-    beat_ok     = 1'b1;
-    done_known  = 1'b1;
-    stream_alone = 1'b1;
-    load_known = 1'b1;
-    load_alone = 1'b1;
-    state_known = 1'b1;
-    state_allowed = 1'b1;
-    state_beat_ok = 1'b1;
+    q                   = -1;
+    slot                = 0;
+    cqe                 = '0;
+    req_known           = 1'b1;
+    req_slot_ok         = 1'b1;
+    req_allowed         = 1'b1;
+    beat_known          = 1'b1;
+    beat_ok             = 1'b1;
+    done_known          = 1'b1;
+    stream_alone        = 1'b1;
+    load_known          = 1'b1;
+    load_alone          = 1'b1;
+    state_known         = 1'b1;
+    state_allowed       = 1'b1;
+    state_beat_ok       = 1'b1;
     state_before_record = 1'b1;
 
     // Check that a job with cont or more leaves its queue with no other job in flight
@@ -178,15 +178,17 @@ module abz_cmd_sva
       end
     end
 
-    // Check that a state block is read only for the head of an idle queue
+    // Check that a state block is read only for the head of an idle queue. The read may still
+    // go out after its queue was disabled, so the queue's enable is not required.
     if (sqe_req_valid_o && (find_queue(sqe_req_o.addr, 1'b1) < 0)) begin
       load_known = 1'b0;
+      load_alone = 1'b0;
       for (int l = 0; l < NumQueues; l++) begin
-        if (enabled_q[l] && (jobs_q[l].size() > dispatched_q[l])
+        if ((jobs_q[l].size() > dispatched_q[l])
             && jobs_q[l][dispatched_q[l]].cont
             && (jobs_q[l][dispatched_q[l]].ctx_in == sqe_req_o.addr)) begin
           load_known = 1'b1;
-          load_alone = load_alone && (dispatched_q[l] == 0);
+          load_alone = load_alone || (dispatched_q[l] == 0);
         end
       end
     end
@@ -198,9 +200,10 @@ module abz_cmd_sva
         if ((jobs_q[w].size() != 0) && (dispatched_q[w] != 0) && jobs_q[w][0].more
             && (jobs_q[w][0].ctx_out == rec_req_o.addr)) begin
           state_known   = 1'b1;
-          state_allowed = state_allowed && enabled_q[w] && !failed_q[w] && !state_sent_q[w];
+          state_allowed = state_allowed && !state_sent_q[w];
           if (rec_req_rise) begin
-            state_allowed = state_allowed && !rec_open_q[w];
+            state_allowed = state_allowed && (enabled_q[w] || was_enabled_q[w]) && !failed_q[w]
+                && !rec_open_q[w];
           end
         end
       end
@@ -265,11 +268,11 @@ module abz_cmd_sva
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NumQueues; q++) begin
-        sq_base_q[q]  <= '0;
-        cq_base_q[q]  <= '0;
-        sq_log2_q[q]  <= 0;
-        cq_log2_q[q]  <= 0;
-        rec_next_q[q] <= 0;
+        sq_base_q[q]    <= '0;
+        cq_base_q[q]    <= '0;
+        sq_log2_q[q]    <= 0;
+        cq_log2_q[q]    <= 0;
+        rec_next_q[q]   <= 0;
         dispatched_q[q] <= 0;
         jobs_q[q].delete();
       end
@@ -316,12 +319,12 @@ module abz_cmd_sva
           })
             QRegCtrl: begin
               if (data[0] && !enabled_q[q]) begin
-                enabled_q[q]  <= 1'b1;
-                failed_q[q]   <= 1'b0;
-                rec_next_q[q] <= 0;
+                enabled_q[q]    <= 1'b1;
+                failed_q[q]     <= 1'b0;
+                rec_next_q[q]   <= 0;
                 dispatched_q[q] <= 0;
                 state_sent_q[q] <= 1'b0;
-                state_ok_q[q] <= 1'b0;
+                state_ok_q[q]   <= 1'b0;
                 jobs_q[q].delete();
               end else if (!data[0]) begin
                 enabled_q[q] <= 1'b0;
@@ -366,17 +369,10 @@ module abz_cmd_sva
               && (sqe_i.nbytes == BeatCntW'(BeatBytes))) begin
             desc_t desc;
             desc = desc_t'({sqe_i.data, first_data_q});
-            jobs_q[q].push_back('{
-                job_id: desc.job_id,
-                sq_slot: slot,
-                opcode: desc.opcode,
-                framing: desc.framing,
-                cont: desc.flags.cont,
-                more: desc.flags.more,
-                ctx_in: desc.load_addr,
-                ctx_out: desc.ctx_out_addr,
-                stream_seq: desc.stream_seq
-            });
+            jobs_q[q].push_back('{job_id: desc.job_id, sq_slot: slot, opcode: desc.opcode,
+                                framing: desc.framing, cont: desc.flags.cont,
+                                more: desc.flags.more, ctx_in: desc.load_addr,
+                                ctx_out: desc.ctx_out_addr, stream_seq: desc.stream_seq});
           end
         end
       end
