@@ -726,16 +726,17 @@ a few at a time. The testbench fails if no waiting code-length symbol was
 dropped and decoded again, or if none was decoded again after a refill.
 
 Stream jobs are checked against the testbench's own model of the context. zlib
-makes streams of text and binary data with a sync flush every 4 KiB and every
-64 KiB in all three framings, and streams flushed with ``Z_BLOCK`` at levels 0
-to 9, whose blocks end inside a byte. zlib's inflate, stopping after every
-block, gives the cuts, and the streams are split there into cont and more jobs.
-The first job of a zlib or gzip stream then ends right after its header. For
-each job the model takes the history from the end of zlib's output (with the
-first job's dictionary where it is in force), the seeds from zlib's checksums
-of the output so far, and the leftover bits from the byte before the cut. It
-checks the output, bytes consumed, the running checksums, every field of
-``done_o.stream``, and every saved byte on ``ctx_o`` against the same model.
+makes streams of text and binary data with a sync flush every 4 KiB and every 64
+KiB in all three framings, and streams flushed with ``Z_BLOCK`` at levels 0 to
+9, whose blocks end inside a byte. zlib's inflate, stopping after every block,
+gives the cuts, and the streams are split there into cont and more jobs. The
+first job of a zlib or gzip stream then ends right after its header. For each
+job the model takes the history from the end of zlib's output (with the first
+job's dictionary where it is in force), the seeds from zlib's checksums of the
+output so far, and the leftover bits from the byte before the cut. It checks the
+output, bytes consumed, the running checksums, every field of ``done_o.stream``,
+and every saved byte on ``ctx_o`` against the same model.
+
 The other stream cases are a more job that meets the final block (with and
 without bytes after the stream), cuts moved a byte off a block end and a cut in
 the middle of a block (``ErrTruncated``, confirmed by zlib on the prefix), a
@@ -743,13 +744,17 @@ wrong history Adler-32 (``ErrCtx``, and ``ErrDictRead`` when the history read
 fails too), wrong seeds (``ErrChecksum``, ``ErrIsize``), a length seed beyond
 2\ :sup:`32`, and a zlib stream without FDICT whose dictionary is not saved, so
 that a later distance into it fails with ``ErrDistTooFar`` as zlib fails it.
-An empty job between two cuts must pass the bits and the history on unchanged,
-and cont jobs with a full history take distances of exactly 32,768. Single-bit
-and double-bit errors are injected into a history word that only the save
-reads. The first must be corrected and counted, the second must fail the job
-with ``ErrEccUncorr``.
-The save rate is measured on the 64 KiB streams and must be at least 15.9
-bytes a cycle, which is 16 bytes a cycle with the pipeline fill of each save.
+
+One to three bits are flipped in one job of a sync-flushed stream, and zlib's
+verdict on the stream up to the end of that job (a clean cut, a cut inside a
+block, the end of the stream or a damaged stream) decides what the job must
+give. An empty job between two cuts must pass the bits and the history on
+unchanged, and cont jobs with a full history take distances of exactly 32,768.
+Single-bit and double-bit errors are injected into a history word that only the
+save reads. The first must be corrected and counted, the second must fail the
+job with ``ErrEccUncorr``. The save rate is measured on the 64 KiB streams and
+must be at least 15.9 bytes a cycle, which is 16 bytes a cycle with the pipeline
+fill of each save.
 
 With ``+corpus=<dir>`` it also measures output bytes per cycle on the corpus
 (made by the corpus script in ``dv/tests/cases``), compressed by zlib at
@@ -776,7 +781,7 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 551 of 551
      - every stream
    * - Stream jobs matching the model and zlib
-     - 193 of 193, 163 saves of 1,722,068 bytes
+     - 374 of 374, 344 saves of 2,426,776 bytes
      - every job
    * - History save rate, 32 KiB saves with no backpressure
      - 15.97 bytes per cycle
@@ -794,15 +799,15 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 162 cycles on average, 290 at most (693 blocks)
+     - 164 cycles on average, 300 at most (879 blocks)
      - at most 300
    * - Waiting code-length symbols dropped and decoded again
-     - 2,789 times, 2,781 of them in the last batch and 125 after a refill
+     - 2,644 times, 2,630 of them in the last batch and 118 after a refill
      - at least once after a refill
 
 The corpus figures are the same as before streams were added, cycle for cycle.
-The header figures include the many short blocks of the stream tests, so they
-differ from earlier runs. The header figure was 191 on average and 289 at most
+The header figures include the many short blocks of the stream tests and the
+damaged headers of their bit flips, so they differ from earlier runs. The header figure was 191 on average and 289 at most
 before the code-length symbols were registered. The figures below come from the
 RTL before that change.
 The same testbench built with ``-GTabLanes=2 -GSortLanes=2 -GClLanes=1``

@@ -2653,6 +2653,7 @@ module tb_inflate #(
         run_stream_flush();
         run_stream_blocks();
         run_stream_errors();
+        run_stream_flips(60);
         $display("single-bit error in an unused history word");
         run_unused_word();
         $display("unused distance code with a full token FIFO");

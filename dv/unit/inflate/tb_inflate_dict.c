@@ -356,16 +356,19 @@ int tb_dict_scan(int framing, int len, int *produced, int *consumed) {
   *produced = (int)strm.total_out;
   *consumed = (int)(len - strm.avail_in);
   tb_bufs[2].len = strm.total_out;
-  if (rc != Z_OK && rc != Z_STREAM_END) {
-    inflateEnd(&strm);
+  inflateEnd(&strm);
+  /* Input that ends at a cut ends cleanly, whatever zlib made of the bits left after it, as
+     those belong to the next job */
+  if (state == 1) {
+    return 1;
+  }
+  if (tb_ncuts != 0 && tb_cuts[tb_ncuts - 1].in == len) {
+    return 0;
+  }
+  if (rc != Z_OK) {
     return rc < -1 ? rc : Z_DATA_ERROR;
   }
-  if (state != 1) {
-    state = (tb_ncuts != 0 && tb_cuts[tb_ncuts - 1].in == len && strm.avail_in == 0 &&
-             (strm.data_type & 128) && !(strm.data_type & 64)) ? 0 : -1;
-  }
-  inflateEnd(&strm);
-  return state;
+  return -1;
 }
 
 int tb_dict_cuts(void) { return tb_ncuts; }

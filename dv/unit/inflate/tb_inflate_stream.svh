@@ -194,6 +194,7 @@
                ctx_open.size());
       ctx_expect.delete();
       ctx_open.delete();
+      ctx_lens.delete();
     end
   endtask
 
@@ -210,7 +211,10 @@
       ok  = 0;
       why = $sformatf(" tag %0d", d.tag);
     end
-    if (d.err != err_e'(c.exp_err)) begin
+    if (c.exp_err == AnyError && !is_stream_err(d.err)) begin
+      ok  = 0;
+      why = {why, $sformatf(" err %s, expected a stream error", d.err.name())};
+    end else if (c.exp_err != AnyError && d.err != err_e'(c.exp_err)) begin
       ok  = 0;
       why = {why, $sformatf(" err %s, expected %s", d.err.name(), err_e'(c.exp_err))};
     end
@@ -218,7 +222,9 @@
       ok  = 0;
       why = {why, $sformatf(" produced %0d but %0d bytes sent", d.bytes_produced, c.out.size())};
     end
-    if (c.out.size() > c.exp_out.size()) begin
+    if (c.exp_err == AnyError) begin
+      // zlib's output before a damaged element need not match the design's
+    end else if (c.out.size() > c.exp_out.size()) begin
       ok  = 0;
       why = {why, $sformatf(" %0d bytes out, zlib %0d", c.out.size(), c.exp_out.size())};
     end else begin
@@ -272,8 +278,10 @@
     report(c, d, ok, why);
   endfunction
 
-  // Bytes a save must send: none once the job has failed, except when the save itself fails
+  // Bytes a save must send: none once the job has failed, except when the save itself fails.
+  // A damaged stream may fail before or after the save, so its length is not known (-1).
   function automatic int save_want(int k);
+    if (cases[k].exp_err == AnyError) return -1;
     if (cases[k].exp_err == ErrNone || cases[k].save_damaged) return int'(cases[k].exp_end.hist_len);
     return 0;
   endfunction
@@ -281,6 +289,7 @@
   // Saves: each request is checked against the jobs with save in order, and its bytes against
   // the model's history
   int ctx_pos;
+  int ctx_lens[$];
   int ctx_requests;
   int ctx_bytes;
   longint save_cycles;
@@ -302,12 +311,13 @@
         k    = ctx_expect.pop_front();
         want = save_want(k);
         if (ctx_req.tag != tag_t'(k) || ctx_req.addr != cases[k].stream.ctx_addr ||
-            int'(ctx_req.len) != want) begin
+            (want >= 0 && int'(ctx_req.len) != want)) begin
           fails++;
           $display("FAIL save request of %s: tag %0d addr %h len %0d, expected %0d bytes",
                    cases[k].name, ctx_req.tag, ctx_req.addr, ctx_req.len, want);
         end
         ctx_open.push_back(k);
+        ctx_lens.push_back(int'(ctx_req.len));
       end
     end
     if (rst_ni && ctx_valid && ctx_ready) begin
@@ -333,13 +343,14 @@
         ctx_pos = ctx_pos + int'(ctx_beat.nbytes);
         ctx_bytes += int'(ctx_beat.nbytes);
         if (ctx_beat.last) begin
-          if (ctx_pos != save_want(k)) begin
+          if (ctx_pos != ctx_lens[0]) begin
             fails++;
-            $display("FAIL save of %s: %0d bytes, expected %0d", cases[k].name, ctx_pos,
-                     save_want(k));
+            $display("FAIL save of %s: %0d bytes, %0d requested", cases[k].name, ctx_pos,
+                     ctx_lens[0]);
           end
           ctx_pos = 0;
           void'(ctx_open.pop_front());
+          void'(ctx_lens.pop_front());
         end
       end
     end
@@ -482,6 +493,70 @@
     run_stream_batch(first, 20);
   endtask
 
+  // Bit flips in one job of a sync-flushed stream, against zlib's verdict on the stream up to
+  // the job's end: a clean cut, a cut inside a block, the end of the stream or a damaged one
+  task automatic run_stream_flips(int count);
+    byte unsigned d    [];
+    byte unsigned none [];
+    byte unsigned s    [];
+    byte unsigned bad  [];
+    byte unsigned full [];
+    byte unsigned part [];
+    cut_t         cuts [$];
+    cut_t         after[$];
+    int           first;
+    int           consumed;
+    int           state;
+    int           verdicts[4];
+
+    first = cases.size();
+    for (int k = 0; k < count; k++) begin
+      int framing;
+      int j;
+      int in0;
+      int in1;
+      int exp_err;
+      framing = k % 3;
+      text_data($urandom_range(6000, 14000), d);
+      void'(deflate_flush(framing, $urandom_range(1, 9), 2048, ZSyncFlush, d, none, s));
+      read_cuts(cuts);
+      void'(scan_stream(framing, s, s.size(), none, full, consumed));
+      j   = $urandom_range(1, cuts.size() - 1);
+      in0 = cuts[j-1].in;
+      in1 = cuts[j].in;
+      bad = s;
+      for (int f = 0; f < $urandom_range(1, 3); f++) begin
+        int at;
+        at          = $urandom_range(in0 * 8, in1 * 8 - 1);
+        bad[at/8] ^= byte'(1 << (at % 8));
+      end
+      state = scan_stream(framing, bad, in1, none, part, consumed);
+      read_cuts(after);
+      for (int i = 0; i < j; i++) begin
+        add_stream_job($sformatf("flip_%0d_%0d", k, i), framing, s, none, 0, full, i == 0, 1,
+                       (i == 0) ? 0 : cuts[i-1].in, cuts[i].in, 0, 0, (i == 0) ? 0 : cuts[i-1].out,
+                       cuts[i].out, cuts[i].in - ((i == 0) ? 0 : cuts[i-1].in), 0);
+      end
+      if (state == 0) begin
+        verdicts[0]++;
+        add_stream_job($sformatf("flip_%0d_clean", k), framing, bad, none, 0, part, 0, 1, in0, in1,
+                       0, after[after.size()-1].bits, cuts[j-1].out, part.size(), in1 - in0, 0);
+      end else if (state == 1) begin
+        verdicts[1]++;
+        add_stream_job($sformatf("flip_%0d_final", k), framing, bad, none, 0, part, 0, 1, in0, in1,
+                       0, 0, cuts[j-1].out, part.size(), consumed - in0, 1);
+      end else begin
+        exp_err = (state == -1) ? ErrTruncated : AnyError;
+        verdicts[(state == -1) ? 2 : 3]++;
+        add_stream_job($sformatf("flip_%0d_bad", k), framing, bad, none, 0, part, 0, 1, in0, in1, 0,
+                       0, cuts[j-1].out, part.size(), 0, 0, exp_err);
+      end
+    end
+    $display("bit flips in stream jobs: %0d clean cuts, %0d stream ends, %0d cut in a block, %0d damaged",
+             verdicts[0], verdicts[1], verdicts[2], verdicts[3]);
+    run_stream_batch(first, 10);
+  endtask
+
   // Jobs that must fail: input ending inside a block or next to a cut, a history whose
   // Adler-32 is wrong, wrong seeds, and a distance into a dictionary that was never in force
   task automatic run_stream_errors();
@@ -550,38 +625,38 @@
     for (int k = 0; k < 3; k++) begin
       add_stream_job($sformatf("ctx_wrong_%0d", k), 1, s, none, 0, full, 0, k != 1, cuts[0].in,
                      cuts[1].in, 0, 0, cuts[0].out, cuts[1].out, 0, 0, ErrCtx);
-      cases[cases.size()-1].stream.hist_adler32 ^= 32'h0001_0000 << k;
+      cases[$].stream.hist_adler32 ^= 32'h0001_0000 << k;
     end
     add_stream_job("ctx_wrong_read_error", 1, s, none, 0, full, 0, 1, cuts[0].in, cuts[1].in, 0, 0,
                    cuts[0].out, cuts[1].out, 0, 0, ErrDictRead);
-    cases[cases.size()-1].stream.hist_adler32 ^= 32'h1;
-    cases[cases.size()-1].dict_fail = 1'b1;
+    cases[$].stream.hist_adler32 ^= 32'h1;
+    cases[$].dict_fail = 1'b1;
     add_stream_job("ctx_right_after", 1, s, none, 0, full, 0, 1, cuts[0].in, cuts[1].in, 0, 0,
                    cuts[0].out, cuts[1].out, cuts[1].in - cuts[0].in, 0);
     part = '{8'h03, 8'h00};
     add_stream_job("ctx_empty_history", 0, part, none, 0, none, 0, 0, 0, 2, 0, 0, 0, 0, 2, 0,
                    ErrCtx);
-    cases[cases.size()-1].stream.hist_adler32 = 32'h2;
+    cases[$].stream.hist_adler32 = 32'h2;
 
     // Wrong seeds fail the trailer of the last job
     add_stream_job("seed_wrong_adler", 1, s, none, 0, full, 0, 0, cuts[cuts.size()-1].in, s.size(),
                    0, 0, cuts[cuts.size()-1].out, full.size(), 0, 1, ErrChecksum);
-    cases[cases.size()-1].stream.adler32 ^= 32'h4;
+    cases[$].stream.adler32 ^= 32'h4;
     text_data(12000, d);
     void'(deflate_flush(2, 6, 4096, ZSyncFlush, d, none, s));
     read_cuts(cuts);
     void'(scan_stream(2, s, s.size(), none, full, consumed));
     add_stream_job("seed_wrong_crc", 2, s, none, 0, full, 0, 0, cuts[cuts.size()-1].in, s.size(),
                    0, 0, cuts[cuts.size()-1].out, full.size(), 0, 1, ErrChecksum);
-    cases[cases.size()-1].stream.crc32 ^= 32'h8;
+    cases[$].stream.crc32 ^= 32'h8;
     add_stream_job("seed_wrong_total", 2, s, none, 0, full, 0, 0, cuts[cuts.size()-1].in, s.size(),
                    0, 0, cuts[cuts.size()-1].out, full.size(), 0, 1, ErrIsize);
-    cases[cases.size()-1].stream.total_len += 64'h1_0000_0000 - 64'd3;
+    cases[$].stream.total_len += 64'h1_0000_0000 - 64'd3;
     add_stream_job("seed_wrap_total", 2, s, none, 0, full, 0, 0, cuts[cuts.size()-1].in, s.size(),
                    0, 0, cuts[cuts.size()-1].out, full.size(), s.size() - cuts[cuts.size()-1].in,
                    1);
-    cases[cases.size()-1].stream.total_len += 64'h3_0000_0000;
-    cases[cases.size()-1].exp_end.total_len += 64'h3_0000_0000;
+    cases[$].stream.total_len += 64'h3_0000_0000;
+    cases[$].exp_end.total_len += 64'h3_0000_0000;
     $display("history checks and seeds: %0d jobs", cases.size() - first);
     run_stream_batch(first, 10);
 
