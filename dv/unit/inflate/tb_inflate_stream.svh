@@ -661,7 +661,7 @@
     run_stream_batch(first, 10);
 
     // A zlib stream without FDICT given a dictionary: the dictionary is not history, so a later
-    // job may not reach into it (DR-25), while a distance within the output passes
+    // job may not reach into it, while a distance within the output passes
     first = cases.size();
     text_data(1024, dict);
     for (int k = 0; k < 2; k++) begin
