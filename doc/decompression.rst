@@ -749,7 +749,9 @@ One to three bits are flipped in one job of a sync-flushed stream, and zlib's
 verdict on the stream up to the end of that job (a clean cut, a cut inside a
 block, the end of the stream or a damaged stream) decides what the job must
 give. An empty job between two cuts must pass the bits and the history on
-unchanged, and cont jobs with a full history take distances of exactly 32,768.
+unchanged. Full histories end anywhere in a history word, so that the save
+wraps the ring, and cont jobs with a full history take distances of exactly
+32,768.
 Single-bit and double-bit errors are injected into a history word that only the
 save reads. The first must be corrected and counted, the second must fail the
 job with ``ErrEccUncorr``. The save rate is measured on the 64 KiB streams and
@@ -781,7 +783,7 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 551 of 551
      - every stream
    * - Stream jobs matching the model and zlib
-     - 374 of 374, 344 saves of 2,426,776 bytes
+     - 405 of 405, 374 saves of 3,007,988 bytes
      - every job
    * - History save rate, 32 KiB saves with no backpressure
      - 15.97 bytes per cycle
@@ -799,10 +801,10 @@ From the unit testbench (``make test-inflate``, Verilator, seed 1):
      - 2.37 (24 pieces)
      -
    * - Header parsing and table build per dynamic or fixed block
-     - 164 cycles on average, 300 at most (879 blocks)
+     - 165 cycles on average, 290 at most (905 blocks)
      - at most 300
    * - Waiting code-length symbols dropped and decoded again
-     - 2,644 times, 2,630 of them in the last batch and 118 after a refill
+     - 2,770 times, 2,764 of them in the last batch and 123 after a refill
      - at least once after a refill
 
 The corpus figures are the same as before streams were added, cycle for cycle.

@@ -452,6 +452,11 @@
     dict_data(dict, 12000, d);
     stream_from("blocks_dict_zlib", 1, 6, 2500, ZBlock, d, dict, 0, s, cuts, full);
 
+    // Full histories that end anywhere in a history word, so that the save wraps the ring and
+    // reads the first line twice
+    far_data(90000, d);
+    stream_from("blocks_full", 1, 6, 5003, ZBlock, d, none, 0, s, cuts, full);
+
     // An empty job between two cuts passes the leftover bits and the history on unchanged
     text_data(8000, d);
     void'(deflate_flush(1, 6, 1200, ZBlock, d, none, s));
