@@ -840,8 +840,8 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (``fuzz_wide`` reads ``+FUZZ_ONLY`` only)
    * - ``+STREAM_MIX=<n>``
      - Number of streams mixed into ``random`` (3 by default) or of split
-       streams in ``fuzz`` (30 by default) and in each slice of ``fuzz_wide``
-       (25 by default). 0 runs those tests as they were before streams
+       streams in ``fuzz`` (12 by default) and in each slice of ``fuzz_wide``
+       (10 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
 
@@ -934,7 +934,7 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        240 stay as they were. Each is made by zlib with a preset dictionary
        of 1 to 20,000 bytes (32,768 in 20%) that shares pieces with the data,
        and is then cut or flipped, or given a dictionary with one byte
-       changed or cut short. 30 decompress streams with two to four pieces
+       changed or cut short. 12 decompress streams with two to four pieces
        follow, made by zlib with a sync flush at each piece boundary. One
        piece has bits flipped, or is cut short, or one boundary is moved a
        byte before or after its flush. Every job of these streams is judged
@@ -1072,7 +1072,7 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        trailer, a dictionary changed or shortened, FDICT without a
        dictionary, a zlib stream without FDICT given a dictionary, the
        dynamic header, a block header and a cut at a structure boundary. The
-       stream checker must accept every undamaged stream with its dictionary. 25 split
+       stream checker must accept every undamaged stream with its dictionary. 10 split
        streams follow in each slice, made and damaged as in ``fuzz``
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while

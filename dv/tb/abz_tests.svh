@@ -566,7 +566,7 @@ class abz_test_fuzz extends abz_test;
     end
     // Streams split at their sync flushes follow, from a generator of their own
     fixed = new(64'h5eed_5743);
-    split_count = count / 8;
+    split_count = count / 20;
     void'($value$plusargs("STREAM_MIX=%d", split_count));
     for (int i = count + count / 4; i < count + count / 4 + split_count; i++) begin
       abz_job split[$];

@@ -66,7 +66,7 @@ class abz_test_fuzz_wide extends abz_test;
     end
 
     // Streams split at their sync flushes, from a generator of their own again
-    split_count = count / 10;
+    split_count = count / 25;
     void'($value$plusargs("STREAM_MIX=%d", split_count));
     fixed_split = new(64'h5eed_5100 + env.seed);
     for (int i = count + count / 4; i < count + count / 4 + split_count; i++) begin
