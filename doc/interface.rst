@@ -736,7 +736,10 @@ Rules for you
 Two uses of a context are undefined, and the engine does not detect them:
 naming one context in jobs of two queues at once, and reusing a buffer (as a
 source, destination or context) before the record of every job that names it
-has been written. The record of a stream job carries the stream's running
+has been written. Within one queue the dispatch rule already gives that
+order for stream jobs, so a job with ``cont`` or ``more`` may name the
+contexts of earlier jobs of its own queue without waiting for their records,
+for example to start a new stream in the buffers of the one before it. The record of a stream job carries the stream's running
 CRC-32 and Adler-32 up to the end of the job, as zlib reports them, and the
 job's own byte counts.
 
