@@ -14,5 +14,7 @@ rtl/huff_tree/abz_huff_build.sv
 rtl/huff_tree/abz_huff_pass.sv
 rtl/huff_tree/abz_huff_hdr.sv
 rtl/huff_tree/abz_huff_tree.sv
+dv/dpi/abz_zlib_dpi_pkg.sv
+dv/dpi/abz_zlib_dpi.c
 dv/model/abz_model_pkg.sv
 dv/unit/huff_tree/tb_huff_tree.sv

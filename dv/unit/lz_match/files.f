@@ -21,5 +21,7 @@ rtl/lz_match/abz_lz_save_sum.sv
 rtl/lz_match/abz_lz_save.sv
 rtl/lz_match/abz_lz_match.sv
 +incdir+dv/model
+dv/dpi/abz_zlib_dpi_pkg.sv
+dv/dpi/abz_zlib_dpi.c
 dv/model/abz_model_pkg.sv
 dv/unit/lz_match/tb_lz_match.sv
