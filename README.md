@@ -45,6 +45,11 @@ design is written in SystemVerilog for one 333 MHz clock on ASAP7.
 - Preset dictionaries of up to 16 KiB on compress jobs, primed into the match
   finder, and of up to 32 KiB on decompress jobs, loaded into the history by a
   read client of their own.
+- Streams across jobs in both directions: a job can continue the DEFLATE
+  stream of the job before it in its queue, through a context buffer in host
+  memory that holds the last 16 KiB (compress) or 32 KiB (decompress) of
+  history, the running checksums and the decoder's leftover bits. Compress
+  jobs end with a sync flush, so a stream compressed in pieces inflates whole.
 - SECDED on the window, hash, raw-ring, match-ring and history memories and parity
   on the decode table, with error injection and counters.
 
@@ -148,6 +153,32 @@ model's ratio holds for the RTL on the same data.
 | 4 KiB decompress job, doorbell to record, 4 KiB and 16 KiB dictionary | 2,022 and 3,936 cycles | reported | `make perf` (`perf_dict_latency`) |
 | 32 compress jobs of 4 KiB over 8 queues, 4 KiB and 16 KiB dictionaries | 3.34 and 1.57 B/cycle | reported | `make perf` (`perf_dict_latency`) |
 | 32 decompress jobs of 4 KiB over 8 queues, 4 KiB and 16 KiB dictionaries | 2.42 and 1.13 B/cycle | reported | `make perf` (`perf_dict_latency`) |
+
+### Streams across jobs
+
+The figures are from `make test` at 7ae2d3d, where every stream test passed.
+The RTL matched the model bit for bit on every compress stream job of the
+stream tests, and zlib inflated every compress stream whole, so the model's
+ratio holds for the RTL on the same data. A history is full at 16,384 bytes
+for compression and 32,768 bytes for decompression.
+
+| Figure | Measured | Target | Make target (test) |
+|---|---|---|---|
+| Compressed size against zlib level 1 with `Z_SYNC_FLUSH` at the same points, each corpus file as one stream of 4 KiB jobs | 1.0298 times over 27 files (worst file `syn_runs_64k` 1.496) | at most 1.10 | `make test-model` (model) |
+| Decompression of the corpus's zlib level 6 streams made with `Z_SYNC_FLUSH` every 4 KiB and every 64 KiB, split there | every file produced (407 and 37 jobs) | every file | `make test-model` (model), `make test` (`stream_decompress`) |
+| Compressor, 32 jobs of 64 KiB on queues 0 to 3 beside a decompress stream of 4 KiB jobs | 7.53 B/cycle | at least 7 | `make perf` (`perf_stream_load`) |
+| 4 KiB cont and more job with a full history, doorbell to record | compress 4,670, decompress 9,389 cycles | reported | `make perf` (`perf_stream`) |
+| Load of a full history (cont job less plain job) | compress 2,199, decompress 4,890 cycles | reported | `make perf` (`perf_stream`) |
+| Save of a full history (cont and more job less cont job) | compress 268, decompress 2,680 cycles | reported | `make perf` (`perf_stream`) |
+| One stream of 16 jobs of 4 KiB | compress 0.953, decompress 0.563 B/cycle | reported | `make perf` (`perf_stream`) |
+| One stream of 4 jobs of 64 KiB | compress 3.474, decompress 3.322 B/cycle | reported | `make perf` (`perf_stream`) |
+| Plain jobs beside streams of their own direction | compress 6.83 B/cycle (64 KiB jobs), decompress 1.99 B/cycle (4 KiB jobs) | reported | `make perf` (`perf_stream_load`) |
+
+A stream job runs one job at a time in its queue, because it is dispatched only
+when its queue is idle, so a stream of short jobs is bound by its latency.
+The compressor's save mostly overlaps the back end of the job, while the
+copier's save of 32 KiB at 16 bytes a cycle follows the job's last output
+byte.
 
 ### Synthesis
 
@@ -330,3 +361,6 @@ here as KNOWN and does not fail on it.
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
+| Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
+| Streams across jobs, checks | not complete | The command processor's stream proof (`cmd_stream.sby`, depth 34) runs on queue 1 only, with no failed transfers and no disable, and the stream rule is not reached by the two-queue proof of depth 27. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. No cover point of the test plan names the stream RTL |
+| Streams of short jobs | reported | A stream job is dispatched only when its queue is idle, so one stream of 4 KiB jobs runs one job at a time: 0.953 B/cycle compressing and 0.563 B/cycle decompressing with full histories. Plain jobs beside compress streams on other queues run at 6.83 B/cycle, below the 7 B/cycle of plain jobs alone, because priming and saving hold the match finder (a figure the specification reports, not a target) |
