@@ -4,7 +4,9 @@ foreach lib $::env(BUDGET_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(BUDGET_NETLIST)
-link_design $::env(BUDGET_MODULE)
+
+# Escape the brackets of a generate scope in the module name, as the Verilog reader stores them
+link_design [string map {[ \\[ ] \\]} $::env(BUDGET_MODULE)]
 
 # Write one line a port bit: direction, bit, and the cell pins it drives or is driven by
 set out [open $::env(BUDGET_MAP) w]
