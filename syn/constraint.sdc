@@ -63,8 +63,8 @@ dict set insertion_delay abz_lz_window_lane {510 372}
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency at 381d799
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
-# abz_rr_arb at N 7: make pnr-latency at e8d7e19
-dict set insertion_delay {abz_rr_arb N 7} {50 25}
+# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at af45930
+dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f
 dict set insertion_delay abz_tok_hist {387 266}
 set design [current_design]

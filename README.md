@@ -212,6 +212,35 @@ clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
 
 ### Layout
 
+The release table gives the layouts of the release commit f335484. Each ran
+`make pnr` at 3 ns with `CORNERS = WC BC` on its own copy of the tree named in
+the table, whose RTL is that of f335484, and the last column gives the result
+of `make pnr-check` on it. Every block takes the budgets of its port groups
+from the release commit's engine run (`make synth-budgets`, verification
+document, Sub-block budgets), unless the table gives the default budget of a
+unit, a third of the cycle on each side. The ports are timed against a virtual
+clock at the block's own clock insertion delay, one figure at WC and one at BC.
+
+The flow of each block ran under the line it had in `syn/constraint.sdc` (a
+clock tree stage figure of an earlier layout, or none), and `make pnr-latency
+LATENCY_STAGE=6_final` then measured the routed line on the finished layout.
+`make pnr-report` timed the layout again under that line, and the table gives
+that sign-off. A block that missed hold under its routed line runs once more
+with that line as its flow figure. Cells are the placed cells without fill and
+tap cells, macros included. Time and peak are those of the flow, as `make
+pnr-check` reports them.
+
+| Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
+|---|---|---:|---:|---|---|---|---|---|---|---|
+| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
+
+#### Layouts of the earlier candidate
+
+The layouts below are of the earlier release candidate 7dde25e and its
+preset-dictionary successors, under clock tree stage lines and the budgets of
+earlier engine runs. A row stays here until its block is laid out at the
+release commit.
+
 Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` under the
 `syn/config.mk` and `syn/constraint.sdc` of the tree named in the table, and
 the last column gives the result of `make pnr-check` on it. The ports of every
@@ -242,7 +271,6 @@ line as its flow figure.
 |---|---|---:|---:|---|---|---|---|---|---|
 | `abz_integrity`, whole unit | default | 1,568 | 0 | 1,580 of 1,580, 0 | +1,650.6, +1,834.8 | +84.2, +37.6 | 123, 67 | c572e05 | passes |
 | `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
-| `abz_rr_arb`, `N 7`, arbiter of `abz_dma_rd` | default | 254 | 0 | 263 of 263, 0 | +505.8, +773.0 | +94.2, +81.3 | 50, 25 | bd095d9 | passes |
 | `abz_cmd_queue`, block of `abz_cmd` | default | 2,172 | 0 | 2,273 of 2,273, 0 | +757.1, +887.5 | +90.4, +40.8 | 127, 68 | bb8fab3 | passes |
 | `abz_lz_select`, block of `abz_lz_match` | engine | 4,790 | 0 | 5,219 of 5,219, 0 | +859.5, +1,574.5 | +81.1, +36.7 | 136, 76 | ed74be6 | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine | 16,720 | 0 | 16,814 of 16,814, 0 | +1,089.3, +1,713.5 | +86.7, +38.9 | 123, 80 | bae1003 | passes |
