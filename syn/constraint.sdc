@@ -41,8 +41,8 @@ dict set insertion_delay abz_huff_hdr {148 93}
 dict set insertion_delay abz_huff_pass {239 162}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
-# abz_inf_frame: make pnr-latency at 2b4c847
-dict set insertion_delay abz_inf_frame {88 48}
+# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
+dict set insertion_delay abz_inf_frame {117 54}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
 # abz_integrity: make pnr-latency at 0186a47

@@ -233,6 +233,7 @@ pnr-check` reports them.
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | 63f8b48 | 21.7 min, 2.52 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -280,7 +281,6 @@ line as its flow figure.
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine | 4,480 | 0 | 4,728 of 4,728, 0 | +1,447.2, +1,711.3 | +103.3, +44.6 | 133, 82 | c35c2c0 | passes |
-| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,160 | 0 | 3,228 of 3,228, 0 | +502.5, +1,621.8 | +97.2, +43.3 | 88, 48 | 1a34074 | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,363 | 3 | 6,671 of 6,671, 0 | +986.6, +1,491.8 | +104.5, +13.9 | 232, 149 | 8d815a4 | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
