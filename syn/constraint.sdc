@@ -55,8 +55,8 @@ dict set insertion_delay abz_lz_outq {232 149}
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
-# abz_lz_unpack: make pnr-latency at ed74be6
-dict set insertion_delay abz_lz_unpack {155 86}
+# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at aa55175
+dict set insertion_delay abz_lz_unpack {134 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency at 7ed66ff
