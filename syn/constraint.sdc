@@ -41,7 +41,7 @@ dict set insertion_delay abz_huff_hdr {148 93}
 dict set insertion_delay abz_huff_pass {239 162}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
-# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
+# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930
 dict set insertion_delay abz_inf_frame {117 54}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
@@ -55,7 +55,7 @@ dict set insertion_delay abz_lz_outq {232 149}
 dict set insertion_delay abz_lz_select {136 76}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
-# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at aa55175
+# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at af45930
 dict set insertion_delay abz_lz_unpack {134 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}

@@ -233,8 +233,8 @@ pnr-check` reports them.
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
-| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | 63f8b48 | 21.7 min, 2.52 GB | passes |
-| `abz_lz_unpack`, block of `abz_lz_match` | engine | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | aa55175 | 34.8 min, 3.44 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | af45930 | 21.7 min, 2.52 GB | passes |
+| `abz_lz_unpack`, block of `abz_lz_match` | engine | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | af45930 | 34.8 min, 3.44 GB | passes |
 
 #### Layouts of the earlier candidate
 
