@@ -51,8 +51,8 @@ dict set insertion_delay abz_integrity {123 67}
 dict set insertion_delay abz_lz_hash {123 80}
 # abz_lz_outq: make pnr-latency at 8d815a4
 dict set insertion_delay abz_lz_outq {232 149}
-# abz_lz_select: make pnr-latency at c35c2c0
-dict set insertion_delay abz_lz_select {136 76}
+# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
+dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
 # abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at af45930
