@@ -29,8 +29,8 @@ dict set insertion_delay abz_cksum {115 75}
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: make pnr-latency at fbad627
 dict set insertion_delay abz_cmd_fetch {330 228}
-# abz_cmd_queue: make pnr-latency at 4305f70
-dict set insertion_delay abz_cmd_queue {127 68}
+# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
+dict set insertion_delay abz_cmd_queue {118 58}
 # abz_enc_ctrl: make pnr-latency at 71971bd
 dict set insertion_delay abz_enc_ctrl {215 136}
 # abz_enc_pack: make pnr-latency at 39edd83
