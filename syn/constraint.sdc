@@ -27,8 +27,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_cksum {115 75}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
-# abz_cmd_fetch: make pnr-latency at fbad627
-dict set insertion_delay abz_cmd_fetch {330 228}
+# abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
+dict set insertion_delay abz_cmd_fetch {233 141}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
 dict set insertion_delay abz_cmd_queue {118 58}
 # abz_enc_ctrl: make pnr-latency at 71971bd
