@@ -47,8 +47,8 @@ dict set insertion_delay abz_inf_frame {117 54}
 dict set insertion_delay abz_inf_src {133 82}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
 dict set insertion_delay abz_integrity {116 60}
-# abz_lz_hash: make pnr-latency at bb8fab3
-dict set insertion_delay abz_lz_hash {123 80}
+# abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
+dict set insertion_delay abz_lz_hash {113 69}
 # abz_lz_outq: make pnr-latency at 8d815a4
 dict set insertion_delay abz_lz_outq {232 149}
 # abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48

@@ -238,6 +238,7 @@ pnr-check` reports them.
 | `abz_lz_select`, block of `abz_lz_match` | engine | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
 | `abz_integrity`, whole unit | engine | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
 | `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
+| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -275,7 +276,6 @@ line as its flow figure.
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Check |
 |---|---|---:|---:|---|---|---|---|---|---|
 | `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
-| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,720 | 0 | 16,814 of 16,814, 0 | +1,089.3, +1,713.5 | +86.7, +38.9 | 123, 80 | bae1003 | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
