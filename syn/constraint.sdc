@@ -61,8 +61,8 @@ dict set insertion_delay abz_lz_unpack {134 76}
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency at 7ed66ff
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
-# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency at 381d799
-dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {102 62}
+# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
+dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
 # abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at af45930
 dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f

@@ -239,6 +239,7 @@ pnr-check` reports them.
 | `abz_integrity`, whole unit | engine | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
 | `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
+| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -285,7 +286,6 @@ line as its flow figure.
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,363 | 3 | 6,671 of 6,671, 0 | +986.6, +1,491.8 | +104.5, +13.9 | 232, 149 | 8d815a4 | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 966 | 4 | 1,078 of 1,078, 0 | +1,376.0, +1,657.4 | +134.2, +59.5 | 154, 105 | 7ed66ff | passes |
-| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 1,132 | 1 | 1,271 of 1,271, 0 | +1,347.6, +1,692.9 | +107.1, +87.4 | 102, 62 | 381d799 | passes |
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
