@@ -243,6 +243,42 @@ clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
 
 ### Layout
 
+The release table gives the layouts of the release commit f335484. Each ran
+`make pnr` at 3 ns with `CORNERS = WC BC` on its own copy of the tree named in
+the table, whose RTL is that of f335484, and the last column gives the result
+of `make pnr-check` on it. Every block takes the budgets of its port groups
+from the release commit's engine run (`make synth-budgets`, verification
+document, Sub-block budgets), unless the table gives the default budget of a
+unit, a third of the cycle on each side. The ports are timed against a virtual
+clock at the block's own clock insertion delay, one figure at WC and one at BC.
+
+The flow of each block ran under the line it had in `syn/constraint.sdc` (a
+clock tree stage figure of an earlier layout, or none), and `make pnr-latency
+LATENCY_STAGE=6_final` then measured the routed line on the finished layout.
+`make pnr-report` timed the layout again under that line, and the table gives
+that sign-off. A block that missed hold under its routed line runs once more
+with that line as its flow figure. Cells are the placed cells without fill and
+tap cells, macros included. Time and peak are those of the flow, as `make
+pnr-check` reports them.
+
+| Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
+|---|---|---:|---:|---|---|---|---|---|---|---|
+| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | af45930 | 21.7 min, 2.52 GB | passes |
+| `abz_lz_unpack`, block of `abz_lz_match` | engine | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | af45930 | 34.8 min, 3.44 GB | passes |
+| `abz_lz_select`, block of `abz_lz_match` | engine | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
+| `abz_integrity`, whole unit | engine | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
+| `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
+| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
+| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
+
+#### Layouts of the earlier candidate
+
+The layouts below are of the earlier release candidate 7dde25e and its
+preset-dictionary successors, under clock tree stage lines and the budgets of
+earlier engine runs. A row stays here until its block is laid out at the
+release commit.
+
 Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` under the
 `syn/config.mk` and `syn/constraint.sdc` of the tree named in the table, and
 the last column gives the result of `make pnr-check` on it. The ports of every
@@ -271,24 +307,16 @@ line as its flow figure.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Check |
 |---|---|---:|---:|---|---|---|---|---|---|
-| `abz_integrity`, whole unit | default | 1,568 | 0 | 1,580 of 1,580, 0 | +1,650.6, +1,834.8 | +84.2, +37.6 | 123, 67 | c572e05 | passes |
 | `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
-| `abz_rr_arb`, `N 7`, arbiter of `abz_dma_rd` | default | 254 | 0 | 263 of 263, 0 | +505.8, +773.0 | +94.2, +81.3 | 50, 25 | bd095d9 | passes |
-| `abz_cmd_queue`, block of `abz_cmd` | default | 2,172 | 0 | 2,273 of 2,273, 0 | +757.1, +887.5 | +90.4, +40.8 | 127, 68 | bb8fab3 | passes |
-| `abz_lz_select`, block of `abz_lz_match` | engine | 4,790 | 0 | 5,219 of 5,219, 0 | +859.5, +1,574.5 | +81.1, +36.7 | 136, 76 | ed74be6 | passes |
-| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,720 | 0 | 16,814 of 16,814, 0 | +1,089.3, +1,713.5 | +86.7, +38.9 | 123, 80 | bae1003 | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
-| `abz_lz_unpack`, block of `abz_lz_match` | default | 3,761 | 0 | 4,011 of 4,011, 0 | +1,098.0, +1,579.7 | +87.1, +39.4 | 155, 86 | 4305f70 | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine | 4,480 | 0 | 4,728 of 4,728, 0 | +1,447.2, +1,711.3 | +103.3, +44.6 | 133, 82 | c35c2c0 | passes |
-| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,160 | 0 | 3,228 of 3,228, 0 | +502.5, +1,621.8 | +97.2, +43.3 | 88, 48 | 1a34074 | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,363 | 3 | 6,671 of 6,671, 0 | +986.6, +1,491.8 | +104.5, +13.9 | 232, 149 | 8d815a4 | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 966 | 4 | 1,078 of 1,078, 0 | +1,376.0, +1,657.4 | +134.2, +59.5 | 154, 105 | 7ed66ff | passes |
-| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 1,132 | 1 | 1,271 of 1,271, 0 | +1,347.6, +1,692.9 | +107.1, +87.4 | 102, 62 | 381d799 | passes |
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
