@@ -697,6 +697,7 @@ module abz_cmd_cpl
   `ABZ_ASSERT(StateOnlyForGoodSave_A, state_q |-> !rec_valid_q && !rec_local_q)
   `ABZ_ASSERT(FreeOnlyFinished_A, (free_now & ~in_use_q) == '0 && (free_now & ~complete) == '0)
   `ABZ_ASSERT(FreeWrittenOrDiscarded_A, rec_done_record && done_ok |-> rec_sent_q[done_tag])
+  `ABZ_COVER(StateWriteFailed_C, rec_done_fire && done_state && !done_ok)
 
   // Record words
   `ABZ_ASSERT(LoadQueueMatches_A, load |-> qid_q[load_tag] == write_idx)

@@ -251,4 +251,43 @@ module abz_cmd_load
   `ABZ_ASSERT(CtxAddrAligned_A, req_valid_o |-> req_addr_o[$clog2(CtxStateBytes)-1:0] == '0)
   `ABZ_STATIC_ASSERT(CheckedBytesFit_A, CheckedBytes % 8 == 4)
 
+`ifndef SYNTHESIS
+  logic [9:0] cause;
+  logic       checked;
+
+  // Name each check that fails a loaded block
+  assign cause = {
+    (opcode_q == OpCompress) && (block.bit_count != '0),
+    block.bit_count > 8'd7,
+    block.flags[CtxFlagEnded],
+    block.hist_len > hist_limit,
+    block.seq != seq_q,
+    block.framing != 8'(framing_q),
+    block.direction != 8'(opcode_q),
+    block.crc != crc,
+    block.version != CtxVersion,
+    block.magic != CtxMagic
+  };
+  assign checked = keep && !read_err_q;
+
+  // Each CTX cause alone, so that no other check stands in for it
+  `ABZ_COVER(CtxMagic_C, checked && cause == 10'b00_0000_0001)
+  `ABZ_COVER(CtxVersion_C, checked && cause == 10'b00_0000_0010)
+  `ABZ_COVER(CtxCrc_C, checked && cause == 10'b00_0000_0100)
+  `ABZ_COVER(CtxDirection_C, checked && cause == 10'b00_0000_1000)
+  `ABZ_COVER(CtxFraming_C, checked && cause == 10'b00_0001_0000)
+  `ABZ_COVER(CtxSeq_C, checked && cause == 10'b00_0010_0000)
+  `ABZ_COVER(CtxHistLen_C, checked && cause == 10'b00_0100_0000)
+  `ABZ_COVER(CtxEnded_C, checked && cause == 10'b00_1000_0000)
+  `ABZ_COVER(CtxBitCount_C, checked && cause == 10'b01_0000_0000)
+  `ABZ_COVER(CtxCompressBits_C, checked && cause == 10'b10_0000_0000)
+
+  // Loads that pass with a full history, and a failed read of the block
+  `ABZ_COVER(LoadFullWindow_C,
+             checked && !block_bad && (opcode_q == OpCompress) && (block.hist_len == hist_limit))
+  `ABZ_COVER(LoadFullHistory_C,
+             checked && !block_bad && (opcode_q == OpDecompress) && (block.hist_len == hist_limit))
+  `ABZ_COVER(LoadReadFailed_C, keep && read_err_q)
+`endif
+
 endmodule

@@ -323,6 +323,9 @@ module abz_cmd_queue
   `ABZ_ASSERT(DispatchOnlyWhenOk_A, dispatch_i |-> dispatch_ok_o)
   `ABZ_ASSERT(DispatchHasCqSlot_A, dispatch_i |-> cq_space)
   `ABZ_ASSERT(StreamJobAlone_A, dispatch_i && head_wait_i |-> jobs_i == '0)
+  `ABZ_COVER(
+      StreamJobHeld_C,
+      enable_q && engine_enable_i && !in_error && head_valid_q && cq_space_q && (jobs_i < (TagW + 1)'(QueueJobLimit)) && head_wait_i && (jobs_i != '0))
   `ABZ_ASSERT(SqHeadInRing_A, enable_q |-> (sq_head_q & ~sq_mask) == '0)
   `ABZ_ASSERT(SqTailInRing_A, enable_q |-> (sq_tail_q & ~sq_mask) == '0)
   `ABZ_ASSERT(CqResvInRing_A, enable_q && !in_error |-> (cq_resv_q & ~cq_mask) == '0)

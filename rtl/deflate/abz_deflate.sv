@@ -507,6 +507,8 @@ module abz_deflate
   `ABZ_ASSERT(JobForkTogether_A, job_valid_i && job_ready_o |-> lz_job_ready && jq_in_ready)
   `ABZ_ASSERT(DictRoom_A, dict_sum_valid |-> dict_in_ready)
   `ABZ_ASSERT(DictOwed_A, dict_sum_valid |-> dict_owed_q != '0)
+  `ABZ_COVER(ContHistoryBad_C, dict_sum_valid && dict_in.ctx_bad)
+  `ABZ_COVER(ContHistoryReadFailed_C, dict_sum_valid && head.cont && dict_sum_fail)
   `ABZ_ASSERT(DictAtFlush_A, dict_ready |-> dict_valid)
   `ABZ_ASSERT(DictNeverHolds_A, job_valid_i && lz_job_ready && jq_in_ready |-> dict_room)
   `ABZ_ASSERT(HeadOwed_A, head_count == ($clog2(HeadDepth + 1))'(dict_owed_q))

@@ -135,5 +135,6 @@ module abz_dma_wr_ctx
               ext_valid_q |-> ext_q.addr + addr_t'(ext_q.len) == area_lo_q + addr_t'(CtxHistBytes))
 `endif
   `ABZ_ASSERT_HANDSHAKE(ReqHold_A, req_valid_i, req_ready_o, req_i)
+  `ABZ_COVER(HistWriteFailed_C, done_valid_o && done_ready_i && (done_o.err != ErrNone))
 
 endmodule

@@ -683,5 +683,9 @@ module abz_enc_ctrl
       SyncCrossesByte_C,
       state_q == StBlkEnd && final_blk && !blk_err_q && dict_i.more && btype_q != BtStored && (3'(bitpos_q + chosen_bits) >= 3'd6))
   `ABZ_COVER(CtxSkipsBlock_C, state_q == StBlkEnd && !final_blk && blk_err_q && dict_i.ctx_bad)
+  `ABZ_COVER(ContSkipsHeader_C,
+             state_q == StIdle && cb_full_i[bank_q] && dict_valid_i && !job_failed && !job_open_q
+             && dict_i.cont && (next_framing != FrameRaw))
+  `ABZ_COVER(ContTrailer_C, state_q == StTrailer && issue && dict_i.cont)
 
 endmodule

@@ -655,6 +655,11 @@ module abz_inf_copy
   `ABZ_ASSERT(CopyDictOnlyInPreload_A, dict_ready_o |-> pre_q)
   `ABZ_ASSERT_HANDSHAKE(CopyDictHold_A, dict_valid_i, dict_ready_o, dict_i)
   `ABZ_COVER(DictDiscarded_C, pre_q && discard && dict_valid_i)
+  `ABZ_COVER(
+      ContHistoryBad_C,
+      !pre_q && tok_valid_i && tok_i.kind == TokDict && !drop_a_q && tok_i.data[DictFdictBit] && settle_q == '0 && tok_i.data[DictCtxBit] && tok_i.data[31:0] != dict_sum_q)
+  `ABZ_COVER(SaveHoldsNextJob_C, b_valid_q && save_hold && tok_valid_i)
+  `ABZ_COVER(SaveFailedJob_C, save_start && (b_err_q != ErrNone || b_q.err != ErrNone))
   `ABZ_ASSERT(CopyAsmClean_A,
               (asm_q >> {b_q.dst_addr[2:0], 3'd0}) == '0 || !b_valid_q || b_q.job_end || b_drop_q)
   `ABZ_ASSERT(CopyOneWrite_A, !(hist_wr[0] && hist_wr[1]))

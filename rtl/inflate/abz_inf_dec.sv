@@ -788,4 +788,29 @@ module abz_inf_dec
               $stable(tab_nsyms))
   `ABZ_ASSERT_KNOWN(DecStateKnown_A, state_q)
 
+`ifndef SYNTHESIS
+  logic block_seen_q;
+
+  // Note whether the job has read a block header
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_seen_q <= 1'b0;
+    end else if (state_q == DecIdle) begin
+      block_seen_q <= 1'b0;
+    end else if (state_q == DecBlkHdr && consume != '0) begin
+      block_seen_q <= 1'b1;
+    end
+  end
+
+  // Ends of a more job, and a cont job that starts with leftover bits
+  `ABZ_COVER(DecOpenLeftover_C, state_q == DecBlkHdr && open_d && !open_q && rest_count_d != '0)
+  `ABZ_COVER(DecOpenOnByte_C,
+             state_q == DecBlkHdr && open_d && !open_q && rest_count_d == '0 && block_seen_q)
+  `ABZ_COVER(DecOpenAfterHeader_C, state_q == DecBlkHdr && open_d && !open_q && !block_seen_q)
+  `ABZ_COVER(DecMoreEnded_C, more_q && state_q != DecTrailer && state_d == DecTrailer)
+  `ABZ_COVER(DecMoreTruncated_C, more_q && !trunc_q && trunc_d && err_d == ErrTruncated)
+  `ABZ_COVER(DecContLeadBits_C,
+             state_q == DecIdle && state_d != DecIdle && job_i.stream.cont && lead_count != '0)
+`endif
+
 endmodule

@@ -366,5 +366,8 @@ module abz_inf_save
   `ABZ_ASSERT(SaveSettled_A, done_o |-> !s_valid_q && !c_valid_q)
   `ABZ_ASSERT(SaveAdlerBound_A, a_q < adler_t'(2 * AdlerMod) && b_q < adler_t'(2 * AdlerMod))
   `ABZ_STATIC_ASSERT(SaveLineRows_A, HistBytes >= 32 && HistBytes <= HistoryBytes)
+  `ABZ_COVER(SaveFullHistory_C, start_i && 32'(len_i) == HistBytes)
+  `ABZ_COVER(SaveWraps_C, start_i && 32'(len_i) == HistBytes && end_i != '0)
+  `ABZ_COVER(SaveEmpty_C, state_q == SaveEmpty && beat_room)
 
 endmodule

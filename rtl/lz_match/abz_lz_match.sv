@@ -321,6 +321,7 @@ module abz_lz_match
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
   `ABZ_ASSERT(SaveReadsAlone_A,
               save_sel |-> !ctl_q[StIn].valid && !ctl_q[StWrd].valid && !ctl_q[StSel].valid)
+  `ABZ_COVER(SaveHoldsNextJob_C, unp_grp_valid && save_hold)
   `ABZ_ASSERT_HANDSHAKE(JobHold_A, job_valid_i, job_ready_o, job_i)
   `ABZ_ASSERT_HANDSHAKE(SrcHold_A, src_valid_i, src_ready_o, src_i)
   `ABZ_ASSERT_KNOWN(GrpValidKnown_A, grp_valid_o)

@@ -439,4 +439,16 @@ module abz_lz_save
   `ABZ_ASSERT_HANDSHAKE(ResHold_A, res_valid_o, res_ready_i, res_o)
   `ABZ_COVER(SaveOffset_C, state_q == SaveRun && off_q != '0 && rows_q > 1)
 
+  // Saves at the window cap, through a short group or the loaded history, and a failed job's
+  `ABZ_COVER(SaveCapOpenGroup_C,
+             state_q == SaveSize && !failed_q && hist_len == HistW'(limit)
+             && last_bytes_q != (LaneW + 1)'(Lanes))
+  `ABZ_COVER(SaveCapFullGroup_C,
+             state_q == SaveSize && !failed_q && hist_len == HistW'(limit)
+             && last_bytes_q == (LaneW + 1)'(Lanes))
+  `ABZ_COVER(SaveCapFromHistory_C,
+             state_q == SaveSize && !failed_q && job_bytes_q < len_t'(WindowSize)
+             && hist_sum > (HistW + 1)'(limit))
+  `ABZ_COVER(SaveFailedJob_C, state_q == SaveSize && failed_q)
+
 endmodule

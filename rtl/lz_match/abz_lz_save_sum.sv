@@ -130,6 +130,8 @@ module abz_lz_save_sum
   assign adler32_o = {adler_final(b_q), adler_final(a_q)};
 
   `ABZ_ASSERT(NbytesRange_A, valid_i |-> nbytes_i <= BeatCntW'(BeatBytes))
+  `ABZ_COVER(SumShortBeat_C, valid_i && nbytes_i != '0 && nbytes_i < BeatCntW'(BeatBytes))
+  `ABZ_COVER(SumEmptySave_C, valid_i && nbytes_i == '0)
   `ABZ_ASSERT(SumBound_A, a_q < adler_t'(2 * AdlerMod) && b_q < adler_t'(2 * AdlerMod))
 
 endmodule
