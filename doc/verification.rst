@@ -2341,6 +2341,190 @@ The test plan now lists 26 points. Four of them belong to preset dictionaries:
 does not list. Whether the four new points are hit over the whole regression has not been
 measured yet.
 
+Stream cover points
+^^^^^^^^^^^^^^^^^^^
+
+The test plan lists 43 points in the stream RTL, which brings it to 69. Four of them were
+already in the RTL (``SaveOffset_C``, ``SyncAfterStored_C``, ``SyncCrossesByte_C`` and
+``CtxSkipsBlock_C``) and 39 were added with commit 68f6816. A point for one ``CTX`` cause of a
+state block counts only in a load in which that check is the only one to fail, because a field
+that is damaged without a new CRC would otherwise be caught by the CRC check alone. The signals
+that these points need are declared under ``ifndef SYNTHESIS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 40 22
+
+   * - Module
+     - Cover point
+     - Event
+     - Hit by
+   * - ``abz_cmd_queue``
+     - ``StreamJobHeld_C``
+     - A cont or more job at the head of its queue could be dispatched but for the jobs the
+       queue has in flight
+     - Every stream test
+   * - ``abz_cmd_load``
+     - ``CtxMagic_C``, ``CtxVersion_C``, ``CtxCrc_C``, ``CtxDirection_C``, ``CtxFraming_C``,
+       ``CtxSeq_C``, ``CtxHistLen_C``, ``CtxEnded_C``
+     - A state block fails on that check alone: magic, version, CRC, direction, framing,
+       ``seq``, ``hist_len`` over the limit of the direction, and the ended flag
+     - ``stream_errors``, and ``stream_decompress`` for ``CtxEnded_C``
+   * - ``abz_cmd_load``
+     - ``CtxBitCount_C``
+     - A decompress state block fails on a ``bit_count`` over 7 alone
+     - ``stream_errors``
+   * - ``abz_cmd_load``
+     - ``CtxCompressBits_C``
+     - A compress state block fails on a ``bit_count`` other than 0 alone
+     - ``stream_errors``
+   * - ``abz_cmd_load``
+     - ``LoadFullWindow_C``
+     - A compress state block passes with a 16,384-byte history
+     - ``stream_compress``, ``stream_verify``, ``perf_stream``
+   * - ``abz_cmd_load``
+     - ``LoadFullHistory_C``
+     - A decompress state block passes with a 32,768-byte history
+     - ``stream_decompress``, ``stream_errors``, ``perf_stream``, ``perf_stream_load``
+   * - ``abz_cmd_load``
+     - ``LoadReadFailed_C``
+     - The read of a state block fails, which gives ``DICT_READ``
+     - ``stream_errors``
+   * - ``abz_cmd_cpl``
+     - ``StateWriteFailed_C``
+     - The write of a state block gets an error response
+     - ``stream_errors``
+   * - ``abz_dma_wr_ctx``
+     - ``HistWriteFailed_C``
+     - A history save completes with a write error
+     - ``stream_errors``
+   * - ``abz_lz_match``
+     - ``SaveHoldsNextJob_C``
+     - A group of the next job waits while a compress save has the window
+     - Every stream test but ``stream_decompress`` and ``perf_stream``, unit testbench
+       ``lz_match``
+   * - ``abz_lz_save``
+     - ``SaveOffset_C``
+     - A save runs over more than one row from a history that does not start on a row
+     - ``stream_compress``, ``stream_errors``, ``stream_verify``, ``stream_reset``,
+       ``lz_match``
+   * - ``abz_lz_save``
+     - ``SaveCapOpenGroup_C``
+     - A save is cut to 16,376 + *k* bytes with *k* from 0 to 7
+     - ``stream_compress``, ``stream_errors``, ``stream_verify``, ``stream_reset``,
+       ``lz_match``
+   * - ``abz_lz_save``
+     - ``SaveCapFullGroup_C``
+     - A save is cut to 16,384 bytes after a full last group
+     - ``stream_compress``, ``stream_verify``, ``perf_stream``, ``lz_match``
+   * - ``abz_lz_save``
+     - ``SaveCapFromHistory_C``
+     - A job shorter than the window reaches the cap with the history it loaded
+     - ``stream_compress``, ``stream_verify``, ``stream_reset``, ``perf_stream``,
+       ``lz_match``
+   * - ``abz_lz_save``
+     - ``SaveFailedJob_C``
+     - A failed more job sizes its save to 0 bytes
+     - ``stream_errors``, ``lz_match``
+   * - ``abz_lz_save_sum``
+     - ``SumShortBeat_C``
+     - The last beat of a saved history holds fewer than 32 bytes
+     - ``stream_compress``, ``stream_errors``, ``stream_verify``, ``stream_reset``,
+       ``lz_match``
+   * - ``abz_lz_save_sum``
+     - ``SumEmptySave_C``
+     - A save of 0 bytes passes its one empty beat
+     - ``stream_compress``, ``stream_errors``, ``lz_match``
+   * - ``abz_deflate``
+     - ``ContHistoryBad_C``
+     - The primed history of a compress cont job differs from its state block (``CTX``)
+     - ``stream_errors``
+   * - ``abz_deflate``
+     - ``ContHistoryReadFailed_C``
+     - The history read of a compress cont job fails, so the compare is left out
+       (``DICT_READ``)
+     - ``stream_errors``
+   * - ``abz_enc_ctrl``
+     - ``ContSkipsHeader_C``
+     - A zlib or gzip cont job starts its output without a framing header
+     - Every stream test but ``stream_decompress`` and ``perf_stream_load``, unit testbench
+       ``enc``
+   * - ``abz_enc_ctrl``
+     - ``ContTrailer_C``
+     - The last job of a stream writes its trailer
+     - Every stream test but ``stream_decompress`` and ``perf_stream_load``, ``enc``
+   * - ``abz_enc_ctrl``
+     - ``SyncAfterStored_C``
+     - The sync block of a more job follows a stored block
+     - ``enc``
+   * - ``abz_enc_ctrl``
+     - ``SyncCrossesByte_C``
+     - The 3-bit header of the sync block crosses a byte boundary
+     - Every stream test but ``stream_decompress``, ``enc``
+   * - ``abz_enc_ctrl``
+     - ``CtxSkipsBlock_C``
+     - A compress cont job whose history failed its check skips a block that is not its last
+     - ``enc``
+   * - ``abz_inf_dec``
+     - ``DecOpenLeftover_C``
+     - A more job ends before a block header with 1 to 7 bits left
+     - ``stream_decompress``, unit testbench ``inflate``
+   * - ``abz_inf_dec``
+     - ``DecOpenOnByte_C``
+     - A more job ends on a byte boundary after a block
+     - Every stream test but ``stream_compress``, ``inflate``
+   * - ``abz_inf_dec``
+     - ``DecOpenAfterHeader_C``
+     - A more job ends before its first block header
+     - ``stream_decompress``, ``stream_errors``, ``inflate``
+   * - ``abz_inf_dec``
+     - ``DecMoreEnded_C``
+     - A more job meets the final block, so its context is marked ended
+     - ``stream_decompress``, ``stream_errors``, ``inflate``
+   * - ``abz_inf_dec``
+     - ``DecMoreTruncated_C``
+     - The input of a more job ends inside a block (``TRUNCATED``)
+     - ``stream_errors``, ``inflate``
+   * - ``abz_inf_dec``
+     - ``DecContLeadBits_C``
+     - A cont job starts with 1 to 7 leftover bits
+     - ``stream_decompress``, ``inflate``
+   * - ``abz_inf_copy``
+     - ``ContHistoryBad_C``
+     - The history of a decompress cont job differs from its state block (``CTX``)
+     - ``stream_errors``, ``inflate``
+   * - ``abz_inf_copy``
+     - ``SaveHoldsNextJob_C``
+     - Tokens of the next job wait behind a job end that waits for its save
+     - ``stream_decompress``, ``stream_errors``, ``stream_reset``, ``perf_stream_load``,
+       ``inflate``
+   * - ``abz_inf_copy``
+     - ``SaveFailedJob_C``
+     - A failed more job starts a save of 0 bytes
+     - ``stream_errors``, ``inflate``
+   * - ``abz_inf_save``
+     - ``SaveFullHistory_C``
+     - A save of the whole 32,768-byte history
+     - ``stream_decompress``, ``stream_errors``, ``perf_stream``, ``perf_stream_load``,
+       ``inflate``
+   * - ``abz_inf_save``
+     - ``SaveWraps_C``
+     - A save of the whole history whose extent crosses the end of the history RAM
+     - ``stream_decompress``, ``stream_errors``, ``perf_stream``, ``perf_stream_load``,
+       ``inflate``
+   * - ``abz_inf_save``
+     - ``SaveEmpty_C``
+     - A save of 0 bytes sends its one empty beat
+     - ``stream_decompress``, ``stream_errors``, ``inflate``
+
+The hits come from the seven stream entries of ``dv/tb/tests.list`` (``make test-top`` with
+``TOP_TESTS`` naming them) and the unit testbenches ``lz_match``, ``enc``, ``inflate`` and
+``dma_wr``, run at 68f6816. ``dv/coverage/run_coverage.sh`` on their data found every one of the
+43 points hit. The RTL now holds 73 points, four of them outside the plan. You can rerun the
+check the same way, but note that the script then also reports the runs that left no data and
+the points outside streams that those runs do not reach (eight in this run), so it exits
+non-zero. ``make coverage`` over the whole regression has not been run with these points.
+
 Not measured
 ~~~~~~~~~~~~
 
