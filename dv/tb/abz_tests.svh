@@ -820,6 +820,64 @@ class abz_test_ecc extends abz_test;
     exact_case(MemMatch, 1);
     history_case(1);
     history_case(0);
+    save_case(1);
+    save_case(0);
+  endtask
+
+  // A compress more job of one group, so that only its history save reads the window word that
+  // takes the injection, while queue 0 decompresses. A double-bit error must fail the job with
+  // ECC_UNCORR and leave its state block alone. The job then runs again and the stream ends.
+  task save_case(bit dual);
+    abz_job background[$];
+    abz_stream stream;
+    abz_job target;
+    abz_job job;
+    bytes_t plain;
+    bytes_t part;
+    bit [31:0] counts_before[NumMemIds];
+    bit [31:0] counts_after[NumMemIds];
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    string label;
+    for (int i = 0; i < 3; i++) begin
+      data(abz_data::DataText, 6000, plain);
+      background.push_back(decompress_job(0, plain, FrameZlib, 6));
+    end
+    data(abz_data::DataRandom, 8, part);
+    stream = new(env.host, OpCompress, FrameZlib, 1, "saved window word");
+    target = stream.add(part, 1, dual ? ErrEccUncorr : ErrNone);
+    label = $sformatf("MemWindow %s injection in a saved word", abz_pick(dual, "double-bit", "single-bit"));
+    target.label = label;
+
+    read_integrity(counts_before);
+    foreach (background[i]) env.host.submit(background[i]);
+    env.wait_cycles(50);
+    env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(MemWindow)});
+    env.host.submit(target);
+    env.host.wait_all(label);
+    read_integrity(counts_after);
+    check_deltas(label, MemWindow, dual, counts_before, counts_after, corrected, uncorrectable);
+    abz_info($sformatf("ecc: %s, job %s, %0d corrected, %0d uncorrectable", label, abz_err_name(target.cqe.err),
+                       corrected, uncorrectable));
+    if (dual && target.cqe.err != ErrEccUncorr) begin
+      abz_error($sformatf("%s: job ended with %s, expected ECC_UNCORR", label, abz_err_name(target.cqe.err)));
+    end
+    if (dual && uncorrectable == 0) abz_error($sformatf("%s: no uncorrectable error counted", label));
+    if (!dual && (corrected == 0 || uncorrectable != 0)) begin
+      abz_error($sformatf("%s: %0d corrected and %0d uncorrectable, expected at least one corrected and none uncorrectable",
+                          label, corrected, uncorrectable));
+    end
+
+    // Run the failed job again and end the stream
+    if (dual) begin
+      job = stream.add(part, 1);
+      env.host.submit(job);
+      env.host.wait_all("the failed save job again");
+    end
+    data(abz_data::DataText, 500, plain);
+    job = stream.add(plain, 0);
+    env.host.submit(job);
+    env.host.wait_all("the last job of the stream");
   endtask
 
   // A decompress job that copies its first bytes again 3,200 bytes later, so the first history
