@@ -981,7 +981,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        decompress job copies its first 200 bytes again 3,200 bytes later, so
        the first history word is read back by a match. A double-bit error
        must fail that job with ``ECC_UNCORR`` and a single-bit error must be
-       counted as corrected, while queue 0 compresses
+       counted as corrected, while queue 0 compresses. The last two cases arm
+       the window before the first job of a compress stream, a more job of
+       one group, so that only its history save reads the word. A double-bit
+       error must fail that job with ``ECC_UNCORR``, count as uncorrectable
+       and leave its state block unchanged, and the job then runs again. A
+       single-bit error must be counted as corrected. Queue 0 decompresses
+       meanwhile, and each stream ends with a cont job
    * - ``queue_errors``
      - DECERR on a descriptor read, SLVERR on a record write and a
        ``Q_SQ_TAIL`` beyond the SQ size, on three queues while a fourth keeps
@@ -2350,7 +2356,7 @@ Toggle and expression coverage are not collected. Coverage of the formal testben
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 50 deliberate one-line faults, each a test bug applied to a
+``dv/mutants/mutants.tsv`` holds 60 deliberate one-line faults, each a test bug applied to a
 copy of the tree and never a switch in the design. The first 30 rows were drawn once by
 ``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an operator, half of
 them in control logic. Ten rows were added by the same script over the command processor,
@@ -2360,7 +2366,9 @@ and the new text and the test that must fail. Later draws only add rows, and a r
 table only if it does not build or its line is gone. A row whose line has moved is applied at
 the one place its old text occurs, and four rows follow their line into a new form with the
 same operator change: M10, M14 and M37 into retimed code, and M22 into the hash line as the
-match finder's size parameters rewrote it. Draws after the first 40 rows pass over
+match finder's size parameters rewrote it. The stream RTL left the old text of M26, M30 and M33
+in more than one place in its file, so that fallback no longer applies to them, and their line
+numbers were moved to the lines that now hold them. Draws after the first 40 rows pass over
 simulation-only code (``ifndef SYNTHESIS`` blocks and assertion and cover statements). The rows
 drawn before that rule, M26 and M30 among them, stay.
 
@@ -2374,6 +2382,80 @@ encoder issue a zlib header with its DICTID while the output queue is full. It s
 ``dict_compress`` until that test gained zlib dictionary jobs writing incompressible data through
 destination lists of 160 short pieces, which fill the output queue at the next job's header.
 ``IssueOnlyWithRoom_A`` in the encoder then fails.
+
+Rows M51 to M61 cover streams across jobs. They were drawn by the same script with ``--since
+f335484`` over the lines that the stream feature added or changed, in the checksum unit, the
+compressor top, the encoder, the decompressor, the match finder, the write engine and the
+command processor. M51 turned the checksum unit's seed load into a comparison, which does not
+build, and was removed. The table gives the catching test of each other row and its outcome.
+M52 lets a double-bit error in a saved window word fail only a compress job that already has
+an error. It survived ``stream_compress``, which injects no ECC error. ``ecc`` now compresses a
+more job of one group, so that only the history save reads the window word that takes the
+injection, and that job must end with ``ECC_UNCORR``, which kills M52. M56 leaves the
+decompressor's history save waiting. The ``inflate`` unit testbench caught it only through its
+watchdog at 20,000,000 cycles, 3,479 s into the run and close to the time-out of 3,600 s, so the
+row names ``stream_decompress``, which fails once no record has arrived for 400,000 cycles.
+
+.. list-table:: Rows over streams across jobs
+   :header-rows: 1
+   :widths: 8 16 46 16 14
+
+   * - Row
+     - Module
+     - Fault
+     - Test
+     - Outcome
+   * - M52
+     - ``abz_deflate``
+     - An uncorrectable saved window word fails only a job that already has an error
+     - ``top:ecc``
+     - killed
+   * - M53
+     - ``abz_deflate``
+     - The save result is taken whenever the job in front saves, even before its record is taken
+     - ``top:stream_compress``
+     - killed
+   * - M54
+     - ``abz_enc_ctrl``
+     - A job starts when either its bank is full or its stream entry is present
+     - ``unit:enc``
+     - killed
+   * - M55
+     - ``abz_inf_copy``
+     - The DICTID is compared when the stream sets no FDICT, and after the job has failed
+     - ``unit:inflate``
+     - killed
+   * - M56
+     - ``abz_inf_copy``
+     - The history save waits for a history write in flight instead of for none
+     - ``top:stream_decompress``
+     - killed
+   * - M57
+     - ``abz_lz_save``
+     - A save counts the job as failed only when an earlier group and the last group both failed
+     - ``unit:lz_match``
+     - killed
+   * - M58
+     - ``abz_dma_wr``
+     - The absent compressor context client asks to drop its bursts
+     - ``unit:dma_wr``
+     - proved equivalent
+   * - M59
+     - ``abz_cmd``
+     - ``STATUS.QUIESCENT`` is set whenever AXI is idle
+     - ``top:stream_errors``
+     - killed
+   * - M60
+     - ``abz_deflate``
+     - The history check of a cont job fails when the Adler-32 values match
+     - ``top:stream_compress``
+     - killed
+   * - M61
+     - ``abz_enc_ctrl``
+     - A zlib or gzip header is written at the start of every job, cont jobs and raw framing
+       included
+     - ``unit:enc``
+     - killed
 
 A row names the cheapest test that kills it. M05, M07 and M18 moved from top-level tests to the
 ``formal_sva`` unit testbench, and M21 and M38 from ``smoke`` to the decompressor unit
@@ -2401,11 +2483,14 @@ reason), or if a row did not run.
      - ``eqy`` proves the mutant equal to the unchanged unit: a bound where both arms give 8,
        two loops one index past the end, and an Adler-32 reduction compare whose equal case
        cannot occur
-   * - M45, M47
+   * - M45, M47, M58
      - proved equivalent
-     - M45 is in the read engine's branch for a build without the decompressor, which the engine
-       does not elaborate. M47 changes the default of the copier's discard flag, which every
-       cycle that uses the flag assigns again
+     - M45 is in the read engine's branch for a build without the decompressor, and M58 in the
+       write engine's branch for a build without the compressor context client, which the engine
+       does not elaborate. Their proofs use the engine's parameters. With ``CtxWrite`` set to 0,
+       where the M58 line is elaborated, ``eqy`` did not prove the internal partitions
+       ``grant_drop`` and ``aw_drop``. M47 changes the default of the copier's discard flag,
+       which every cycle that uses the flag assigns again
    * - M50
      - waived
      - The room check of the dictionary-sum queue in ``abz_deflate`` never binds in the engine,
@@ -2421,6 +2506,13 @@ The last full ``make mutants`` (commit e49da63, in ``.ci/run`` on six cores of a
 that ran two layouts beside it) killed 35 rows, proved 4 equivalent and waived 1, in 963 s. No
 row survived or failed to run. The run at 78ba76a took 595 s on a less busy machine, and the
 run at 35d5f4a (two cores) 1,971 s, with M21 still waived.
+
+Rows M52 to M61 were first run on their own at 29e2061 with ``MUTANT_ONLY="M52 M53 M54 M55 M56
+M57 M58 M59 M60 M61" make mutants MUTANT_PARALLEL=2``. Eight were killed, M58 was proved
+equivalent and M52 survived ``stream_compress``, in 4,338 s, most of it M56 in the ``inflate``
+unit testbench. After M52 was pointed at ``ecc`` and M56 at ``stream_decompress`` (f356ca6),
+``MUTANT_ONLY="M52 M56" make mutants MUTANT_PARALLEL=2`` killed both in 655 s. No full run has
+been made over the 60 rows.
 
 Synthesis and layout
 --------------------
