@@ -81,71 +81,71 @@ module abz_cmd_flight_formal
     end
   end
 
-  logic      [NumQueues-1:0]         fetch_want;
-  ring_idx_t [NumQueues-1:0]         fetch_idx;
-  logic      [NumQueues-1:0]         fetch_issue;
-  logic      [NumQueues-1:0]         fetch_done;
-  head_t     [NumQueues-1:0]         head;
-  logic      [NumQueues-1:0]         dispatch_ok;
-  ring_idx_t [NumQueues-1:0]         resv_slot;
-  logic      [NumQueues-1:0]         resv_phase;
-  ring_idx_t [NumQueues-1:0]         sq_next;
-  logic      [NumQueues-1:0]         dispatch;
-  logic      [NumQueues-1:0]         load_ready;
-  logic      [NumQueues-1:0]         load_failed;
-  logic      [NumQueues-1:0]         load_busy;
-  load_slot_t                        comp_slot;
-  load_slot_t                        decomp_slot;
-  rec_mode_e [NumQueues-1:0]         rec_mode;
-  logic      [NumQueues-1:0][TagW:0] jobs;
-  logic      [NumQueues-1:0]         rec_ok;
-  logic      [NumQueues-1:0]         rec_fail;
-  ring_idx_t                         rec_fail_slot;
-  logic      [NumQueues-1:0]         discard;
-  logic      [NumQueues-1:0]         rec_busy;
-  q_stat_t   [NumQueues-1:0]         q_stat;
-  logic      [NumQueues-1:0]         irq;
-  logic      [  NumTags-1:0]         tags_free;
-  logic                              alloc_valid;
-  tag_alloc_t                        alloc;
-  logic                              dispatch_idle;
-  logic                              cpl_idle;
-  logic      [NumQueues-1:0][WeightW-1:0] weight;
+  logic       [NumQueues-1:0]              fetch_want;
+  ring_idx_t  [NumQueues-1:0]              fetch_idx;
+  logic       [NumQueues-1:0]              fetch_issue;
+  logic       [NumQueues-1:0]              fetch_done;
+  head_t      [NumQueues-1:0]              head;
+  logic       [NumQueues-1:0]              dispatch_ok;
+  ring_idx_t  [NumQueues-1:0]              resv_slot;
+  logic       [NumQueues-1:0]              resv_phase;
+  ring_idx_t  [NumQueues-1:0]              sq_next;
+  logic       [NumQueues-1:0]              dispatch;
+  logic       [NumQueues-1:0]              load_ready;
+  logic       [NumQueues-1:0]              load_failed;
+  logic       [NumQueues-1:0]              load_busy;
+  load_slot_t                              comp_slot;
+  load_slot_t                              decomp_slot;
+  rec_mode_e  [NumQueues-1:0]              rec_mode;
+  logic       [NumQueues-1:0][     TagW:0] jobs;
+  logic       [NumQueues-1:0]              rec_ok;
+  logic       [NumQueues-1:0]              rec_fail;
+  ring_idx_t                               rec_fail_slot;
+  logic       [NumQueues-1:0]              discard;
+  logic       [NumQueues-1:0]              rec_busy;
+  q_stat_t    [NumQueues-1:0]              q_stat;
+  logic       [NumQueues-1:0]              irq;
+  logic       [  NumTags-1:0]              tags_free;
+  logic                                    alloc_valid;
+  tag_alloc_t                              alloc;
+  logic                                    dispatch_idle;
+  logic                                    cpl_idle;
+  logic       [NumQueues-1:0][WeightW-1:0] weight;
 
-  logic                              cjob_valid;
-  cjob_t                             cjob;
-  logic                              csrc_req_valid;
-  csrc_req_t                         csrc_req;
-  logic                              cdst_req_valid;
-  buf_req_t                          cdst_req;
-  logic                              djob_valid;
-  djob_t                             djob;
-  logic                              dsrc_req_valid;
-  buf_req_t                          dsrc_req;
-  logic                              ddst_req_valid;
-  buf_req_t                          ddst_req;
-  logic                              cdone_ready;
-  logic                              cwr_done_ready;
-  logic                              ddone_ready;
-  logic                              dwr_done_ready;
-  logic                              cctx_done_ready;
-  logic                              dctx_done_ready;
-  job_done_t                         cdone;
-  job_done_t                         ddone;
-  wr_done_t                          cwr_done;
-  wr_done_t                          dwr_done;
-  wr_done_t                          cctx_done;
-  wr_done_t                          dctx_done;
-  logic                              rec_req_valid;
-  buf_req_t                          rec_req;
-  logic                              rec_valid;
-  logic                              rec_ready;
-  beat_t                             rec_beat;
-  logic                              rec_done_ready;
-  wr_done_t                          rec_done;
+  logic                                    cjob_valid;
+  cjob_t                                   cjob;
+  logic                                    csrc_req_valid;
+  csrc_req_t                               csrc_req;
+  logic                                    cdst_req_valid;
+  buf_req_t                                cdst_req;
+  logic                                    djob_valid;
+  djob_t                                   djob;
+  logic                                    dsrc_req_valid;
+  buf_req_t                                dsrc_req;
+  logic                                    ddst_req_valid;
+  buf_req_t                                ddst_req;
+  logic                                    cdone_ready;
+  logic                                    cwr_done_ready;
+  logic                                    ddone_ready;
+  logic                                    dwr_done_ready;
+  logic                                    cctx_done_ready;
+  logic                                    dctx_done_ready;
+  job_done_t                               cdone;
+  job_done_t                               ddone;
+  wr_done_t                                cwr_done;
+  wr_done_t                                dwr_done;
+  wr_done_t                                cctx_done;
+  wr_done_t                                dctx_done;
+  logic                                    rec_req_valid;
+  buf_req_t                                rec_req;
+  logic                                    rec_valid;
+  logic                                    rec_ready;
+  beat_t                                   rec_beat;
+  logic                                    rec_done_ready;
+  wr_done_t                                rec_done;
 
   // Forward register writes as the register file does
-  reg_evt_t reg_evt;
+  reg_evt_t                                reg_evt;
 
   always_comb begin
     reg_evt       = '0;
@@ -315,9 +315,10 @@ module abz_cmd_flight_formal
 
   // Answer descriptor reads, one queue at a time. A read that passes leaves a decoded head,
   // which waits for an idle queue on either stream flag as the fetch block sets it.
-  logic [NumQueues-1:0] fetch_pend_q;
-  head_t                decoded;
-  logic                 field_err;
+  logic  [NumQueues-1:0] fetch_pend_q;
+  head_t [NumQueues-1:0] head_q;
+  head_t                 decoded;
+  logic                  field_err;
 
   always_comb begin
     fetch_issue = '0;
@@ -368,7 +369,7 @@ module abz_cmd_flight_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_pend_q <= '0;
-      head         <= '0;
+      head_q       <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
         if (fetch_issue[q]) begin
@@ -377,7 +378,7 @@ module abz_cmd_flight_formal
           fetch_pend_q[q] <= 1'b0;
         end
         if (fetch_done[q] && !fetch_err_i) begin
-          head[q] <= decoded;
+          head_q[q] <= decoded;
         end
       end
     end
@@ -416,7 +417,7 @@ module abz_cmd_flight_formal
   logic                   load_idle;
   logic                   state_pend_q;
   logic                   state_second_q;
-  logic [2*AxiDataW-1:0]  state_block;
+  logic  [2*AxiDataW-1:0] state_block;
 
   assign state_block = (state_dir_i ? StateDecomp : StateComp) ^ (state_bad_i ? 512'd1 : 512'd0);
   assign state_valid = state_pick_i && state_pend_q;
@@ -468,19 +469,19 @@ module abz_cmd_flight_formal
   // Track each job in flight by its tag
   logic [NumTags-1:0] alive_q;
   logic [NumTags-1:0] owner_q;
-  seq_t               order_q       [NumTags];
+  seq_t               order_q        [NumTags];
   logic [NumTags-1:0] save_q;
   logic [NumTags-1:0] local_q;
   logic [NumTags-1:0] decomp_q;
-  logic [NumTags-1:0] owed_q        [6];
+  logic [NumTags-1:0] owed_q         [      6];
   logic [NumTags-1:0] asked_q;
   logic [NumTags-1:0] state_asked_q;
   logic [NumTags-1:0] resp_owed_q;
   logic [NumTags-1:0] resp_state_q;
-  seq_t               sent_q        [2];
-  seq_t               retired_q     [2];
-  seq_t               base_q        [2];
-  seq_t               base          [2];
+  seq_t               sent_q         [      2];
+  seq_t               retired_q      [      2];
+  seq_t               base_q         [      2];
+  seq_t               base           [      2];
   logic [        1:0] was_enabled_q;
 
   // Track the open write of the record port
@@ -498,10 +499,10 @@ module abz_cmd_flight_formal
   seq_t               req_slot;
   logic               done_ok_record;
   logic               done_queue;
-  logic [    TagW:0]  flight        [2];
+  logic [     TagW:0] flight         [      2];
   logic [        1:0] rec_open;
   logic [        1:0] retire;
-  tag_t               oldest        [2];
+  tag_t               oldest         [      2];
   logic [        1:0] oldest_found;
 
   assign rec_ready      = rec_ready_i && (beats_owed_q != '0);
@@ -514,6 +515,14 @@ module abz_cmd_flight_formal
   assign req_slot       = order_q[req_tag] - base[req_queue];
   assign done_queue     = owner_q[rec_done_tag_i];
   assign done_ok_record = rec_done_valid_i && !resp_state_q[rec_done_tag_i] && !rec_done_fail_i;
+
+  // Name each head by its queue and its place in the queue's dispatch order
+  always_comb begin
+    head = head_q;
+    for (int q = 0; q < 2; q++) begin
+      head[q].job_id = 32'({1'(q), sent_q[q]});
+    end
+  end
 
   // Count each queue's jobs in flight
   always_comb begin
@@ -766,6 +775,10 @@ module abz_cmd_flight_formal
     end
   end
 
+  cqe_t record;
+
+  assign record = cqe_t'(rec_beat.data);
+
   // Check each record request: one write at a time, a record only for the oldest job of its
   // queue in the slot reserved for it, and a state block only for a save job before its record
   always_comb begin
@@ -781,11 +794,16 @@ module abz_cmd_flight_formal
         assert (order_q[req_tag] == retired_q[req_queue]);
         assert (!rec_open[req_queue]);
         assert (rec_req.len == len_t'(CqeBytes));
-        assert (rec_req.addr == (CqBase * addr_t'(req_queue) + (addr_t'(req_slot[1:0]) << CqeShift)));
+        assert (rec_req.addr == (CqBase * addr_t'(req_queue)
+                                 + (addr_t'(req_slot[1:0]) << CqeShift)));
       end
     end
     if (rst_ni && rec_valid && (beats_owed_q != '0)) begin
       assert (rec_beat.last == (beats_owed_q == 2'd1));
+    end
+    if (rst_ni && rec_take && !write_state_q) begin
+      assert (record.job_id == 32'({owner_q[write_tag_q], order_q[write_tag_q]}));
+      assert (record.qid == 8'(owner_q[write_tag_q]));
     end
   end
 
@@ -839,8 +857,7 @@ module abz_cmd_flight_formal
   logic stage;
   logic stage_early;
 
-  assign stage       = u_cpl.addr_pend_q || u_cpl.rec_req_valid_q || u_cpl.rec_valid_q
-      || u_cpl.state_q;
+  assign stage = u_cpl.addr_pend_q || u_cpl.rec_req_valid_q || u_cpl.rec_valid_q || u_cpl.state_q;
   assign stage_early = u_cpl.addr_pend_q || u_cpl.rec_req_valid_q;
 
   // Find the queues that owe a response
@@ -915,6 +932,15 @@ module abz_cmd_flight_formal
     end
   end
 
+  // Read the tag table words
+  tag_job_t job_word[NumTags];
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      job_word[t] = tag_job_t'(u_cpl.u_job_ram.g_flops.mem_q[t]);
+    end
+  end
+
   // Check the tag table against the jobs in flight
   always_comb begin
     if (rst_ni) begin
@@ -927,9 +953,9 @@ module abz_cmd_flight_formal
           assert (u_cpl.local_q[t] == local_q[t]);
           assert (u_cpl.save_q[t] == save_q[t]);
           assert (u_cpl.slot_q[t] == ring_idx_t'(2'(order_q[t] - base[owner_q[t]])));
+          assert (job_word[t].job_id == 32'({owner_q[t], order_q[t]}));
           if (save_q[t]) begin
-            assert (tag_job_t'(u_cpl.u_job_ram.g_flops.mem_q[t]).ctx_addr
-                    == (CtxOutBase | (addr_t'(owner_q[t]) << QueueBit)));
+            assert (job_word[t].ctx_addr == (CtxOutBase | (addr_t'(owner_q[t]) << QueueBit)));
           end
           assert (u_cpl.rec_sent_q[t] == (asked_q[t]
                                           || (stage_early && !u_cpl.state_q
@@ -1015,6 +1041,8 @@ module abz_cmd_flight_formal
           assert (u_cpl.job_rd.ctx_addr == (CtxOutBase | (addr_t'(u_cpl.addr_qid_q) << QueueBit)));
         end else begin
           assert (u_cpl.addr_slot_q == u_cpl.slot_q[u_cpl.addr_tag_q]);
+          assert (u_cpl.job_rd.job_id
+                  == 32'({owner_q[u_cpl.addr_tag_q], order_q[u_cpl.addr_tag_q]}));
         end
       end
       if (stage_early && u_cpl.state_q) begin
@@ -1123,8 +1151,7 @@ module abz_cmd_flight_formal
                     == tag_t'(t));
           end
         end
-        assert (g_queue[q].g_present.u_queue.cq_resv_q
-                == ring_idx_t'(2'(sent_q[q] - base[q])));
+        assert (g_queue[q].g_present.u_queue.cq_resv_q == ring_idx_t'(2'(sent_q[q] - base[q])));
         if (!q_stat[q].enabled) begin
           assert (!dispatch[q]);
         end
