@@ -1818,6 +1818,64 @@ only while its queue is enabled, not in its error state and has no other
 record outstanding. Because every dispatched job owns the next index, no job
 gets two records and none is skipped.
 
+The dispatch proof (``cmd_flight.sby``) cuts the command processor down to two
+queue blocks, the load block, the dispatch block with its schedulers and the
+completion block with four tags (``Tags 4``). The register file and the
+descriptor fetch are left out, and the harness drives their outputs itself and
+answers the state block reads. It counts a job as in flight from its dispatch
+until the write response of its record without error, or until the completion
+block discards its record. It keeps, per tag, the queue of the job, its place
+in the queue's dispatch order, its flags and the record or state block writes
+it has asked for. Its checks are written in the harness only. In simulation
+the concurrent checker ``abz_cmd_sva`` states the stream rule, the state block
+rule and the record checks on the whole block. The checks are:
+
+* A job with ``cont`` or ``more`` is dispatched only while no job of its
+  queue is in flight, and it reaches its datapath in the next cycle with its
+  flags, as the only job of its queue in flight.
+* A state block is read only for a queue with no job in flight, at that
+  queue's context address and one read at a time.
+* Dispatch takes a tag that is not in flight and names a present queue.
+* One record or state block write is open at a time on the record port. A
+  record is requested only for the oldest job in flight of its queue, once
+  until its write fails, with no other record of the queue outstanding, and
+  at the CQ slot that the job's place since the last enable gives. The
+  record carries that job's ``job_id`` and ``qid``. A state block is
+  requested only for a save job that is not local, once, before its record,
+  at its queue's save address.
+* A job leaves flight exactly once, on a written record or a discard, always
+  the oldest of its queue, and never both in one cycle.
+
+The prove task is unbounded. For k-induction every check must follow from any
+run of states that satisfy all checks, so the harness states as assertions,
+proved with the others, how its view ties to the RTL. A tag in flight is in
+use in the tag table with the same queue, local and save flags and the slot
+that its place implies, and its tag table word holds its ``job_id`` and, for a
+save job, its save address. Each queue's order FIFO holds the queue's tags in
+flight in dispatch order and counts them, and its CQ reservation equals the
+number of jobs it dispatched since it was last enabled. The record stage holds
+at most one write, for the oldest job of its queue and complete, with the tag
+table's record and state block flags set as the harness expects and the word
+it read for the job. Each queue owes at most one write response, and a result
+that a unit owes belongs to a job in flight of that unit's direction that has
+not had it yet. While the load block reads for a queue, that queue's head is
+an unloaded cont job without a descriptor error, no descriptor read of the
+queue is pending, the queue has no job in flight, and it stays enabled with
+its head or stays disabled. With these, induction closes at depth 2. The same
+proof with eight tags (``-G Tags=8``) passed in 243 s of CPU time, and one
+with 16 tags was stopped after 15 minutes without a result, so the task uses
+four tags. A cover task shows that the harness reaches the cases the checks
+are about.
+
+Four copies of the RTL, each with one fault, were run against the same harness
+as a bounded check to depth 14, and each failed. A queue block that dispatches
+a stream job without waiting for its queue to be idle failed the stream check
+at step 8. A completion block that also drops a job after a failed record
+write failed the tag check at step 11. A load block that reads the state block
+of a cont head whose queue cannot dispatch it failed the state block check at
+step 9. A completion block that flips a bit of the ``job_id`` in the record of
+a save job whose context write failed broke the record check at step 11.
+
 Where a proof is bounded, the depth is the number of clock cycles from reset
 that the solver covers. The depths are small, so the simulation checkers carry
 most of the weight for long traffic:
@@ -1856,6 +1914,15 @@ most of the weight for long traffic:
   ``make formal``, also passed (544 s), but no cover run shows that it reaches
   a written-again record. Parked records, disables and record write errors
   are checked by the concurrent version in the top-level tests.
+* Command processor cut: its prove task is unbounded. Its cover run (depth 22)
+  reaches a failed descriptor read of an enabled queue at cycle 4, a cont job
+  that completes without a datapath on a failed load at cycle 5, a discard at
+  cycle 6, a stream job dispatched while the other queue has a job in flight
+  at cycle 7, two jobs of one queue in flight at cycle 9, a stream job that
+  follows a retired job of its queue at cycle 11, a failed record written
+  again after ``Q_ERR_CLEAR`` at cycle 15, a cont job that fails with
+  ``DICT_READ`` on a failed state block read at cycle 19 and a cont job that
+  enters its datapath after its state block passed at cycle 20.
 
 Environment
 ~~~~~~~~~~~
@@ -1897,6 +1964,24 @@ The harnesses constrain their inputs to legal traffic only:
   ``Q_ERR_CLEAR``. Descriptors are no-operation, compress, decompress or
   invalid, and a descriptor read, a datapath result, an output write or a
   record write may fail.
+* Command processor cut: two queues with four-entry rings, CQ bases 0 and
+  0x1000, and free weights. Register writes reach either queue one a cycle:
+  enable and disable, SQ and CQ doorbells from 0 to 7 (so also outside the
+  ring), ``Q_INT_STATUS`` and ``Q_ERR_CLEAR``. ``CTRL.ENABLE`` is free. A
+  wanted descriptor read can start at any time, one queue at a time, and ends
+  once, with or without an error. A read without an error leaves a head of any
+  opcode (no-operation, compress, decompress or invalid), with or without a
+  field error and with any of ``cont`` and ``more``, whose wait flag is
+  ``cont`` or ``more`` as the fetch block sets it. A head's ``job_id`` names
+  its queue and the number of jobs the queue dispatched before it. A cont head
+  names its queue's context and ``stream_seq`` 1, and a more head its queue's
+  save address. A state block read returns two beats, and any beat may fail
+  and then ends the read. The block is the valid block of either direction
+  with ``seq`` 1, or that block with one bit changed. Datapath results, output
+  write results and context write results come in any order, only for jobs
+  their unit has taken, and each may fail. Record and state block writes take
+  their beats only after their request, and their responses come after the
+  last beat, in any order, and may fail. Every ready input is free.
 
 Note that the write engine data path is outside its formal model. ``WDATA``
 is left out of the formal hold check, so the solver does not have to carry the
@@ -1908,6 +1993,13 @@ the memory bits that the reduced environment never writes with a varying
 value, and it gives them the value they are written with instead of a free
 start value. A read of such a bit before its first write would therefore go
 unnoticed in these proofs.
+
+The dispatch proof also splits every multi-bit cell into single bits
+(``splitcells``) and removes the bits that no check reads, such as the data
+fields of the held requests and of the tag table. This changes no result,
+because a removed bit has no path to a check, and it cut the CPU time of the
+prove task under yices from 328 s to 150 s. The prove task runs bitwuzla,
+which needed 35 s for the same model.
 
 Results
 ~~~~~~~
@@ -2111,6 +2203,31 @@ and 175 s for that task.
      - Bounded, abc bmc3, depth 27
      - Proved to depth 27
      - 92 s
+   * - ``abz_cmd_queue``, ``abz_cmd_load``, ``abz_cmd_dispatch`` and
+       ``abz_cmd_cpl`` (two queues with four-entry rings, four tags, failed
+       transfers, disables)
+     - A job with ``cont`` or ``more`` is dispatched only while no job of its
+       queue is in flight and enters its datapath alone in its queue. A state
+       block is read only for a queue with no job in flight. Each job
+       leaves flight once, on a written record or a discard, oldest first.
+       Records are requested for the oldest job only, once until a write
+       fails, at the slot reserved for it, and carry its ``job_id`` and
+       ``qid``. State blocks go only to the save address of save jobs, before
+       their record
+     - Unbounded, smtbmc bitwuzla, k-induction at depth 2
+     - Proved
+     - 56 s
+   * - As above
+     - Cover: the nine cases listed under the depths above
+     - Cover, smtbmc yices, depth 22
+     - Reached
+     - 53 s
+
+The two rows of the command processor cut were timed by
+``dv/formal/run_formal.sh``, the script of ``make formal``, with
+``FORMAL_JOBS=1`` on a copy of the tree whose ``dv/formal`` held only
+``cmd_flight.sby``, while other work kept the load average near 16. The run
+took 111 s, and the tasks took 44 s and 43 s of CPU time.
 
 The six dictionary rows were timed in a run of ``make formal`` at 11ba42d
 with four parallel jobs on a busy machine, in which all 29 tasks passed in

@@ -353,7 +353,7 @@ here as KNOWN and does not fail on it.
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, with nothing else running, `.ci/run` on a clean clone of 4fa0720 (the preset-dictionary RTL) with an empty HOME took 1,500 s (lint 16 s, test 520 s, elab 58 s, coverage 5 s, formal 182 s, mutants 716 s). 91 tests passed, coverage was 99.6% of lines and 98.9% of branches, the RTL's 30 cover points were all hit (26 in the test plan), and the mutants gave 42 killed, 6 proved equivalent and 2 waived. After it only the README changed. No 2-core run was made of the release candidate or of this tree. The last 2-core run, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
-| Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
+| Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M50 changes the room check of the dictionary-sum queue in `abz_deflate`, which cannot bind in the engine (at most 15 jobs in flight against 16 entries, checked by `DictNeverHolds_A` in every simulation); no test can reach it and a proof of the module alone cannot show it |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
@@ -362,5 +362,5 @@ here as KNOWN and does not fail on it.
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
 | Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
-| Streams across jobs, checks | not complete | The command processor's stream proof (`cmd_stream.sby`, depth 34) runs on queue 1 only, with no failed transfers and no disable, and the stream rule is not reached by the two-queue proof of depth 27. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. No cover point of the test plan names the stream RTL |
+| Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. No cover point of the test plan names the stream RTL |
 | Streams of short jobs | reported | A stream job is dispatched only when its queue is idle, so one stream of 4 KiB jobs runs one job at a time: 0.953 B/cycle compressing and 0.563 B/cycle decompressing with full histories. Plain jobs beside compress streams on other queues run at 6.83 B/cycle, below the 7 B/cycle of plain jobs alone, because priming and saving hold the match finder (a figure the specification reports, not a target) |
