@@ -1,8 +1,8 @@
-# Command processor cut of two queues, dispatch and completion with four tags, driven freely
-# with failed transfers and disables: no job with cont or more dispatched while a job of its
-# queue is in flight, and one record or discard per job, in order and in its reserved slot.
-# The prove task is unbounded, by k-induction over the checks and the invariants that tie the
-# harness to the tag table, the order FIFOs and the record stage.
+# Command processor cut of two queues, load, dispatch and completion with four tags, driven
+# freely with failed transfers and disables: no job with cont or more dispatched and no state
+# block read while a job of its queue is in flight, and one record or discard per job, oldest
+# first, in its reserved slot and with its job_id. The prove task is unbounded, by k-induction
+# over the checks and the invariants that tie the harness to the RTL.
 [tasks]
 prove
 cover
