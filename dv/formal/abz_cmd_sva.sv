@@ -299,6 +299,14 @@ module abz_cmd_sva
       rec_req_seen_q <= rec_req_valid_o && !rec_req_ready_i;
       was_enabled_q  <= enabled_q;
 
+      // Count the jobs that left each queue's head, less the one whose record was written. The
+      // count comes ahead of the register writes, so that an enable clears it even when jobs
+      // whose records were discarded are still counted.
+      for (int q = 0; q < NumQueues; q++) begin
+        dispatched_q[q] <= dispatched_q[q] + ((dispatch_i[q] && (jobs_q[q].size() > dispatched_q[q])) ? 1 : 0)
+            - ((popped[q] && (dispatched_q[q] != 0)) ? 1 : 0);
+      end
+
       // Apply register writes that were answered with OKAY
       if (s_axil_awvalid_i && s_axil_awready_o) begin
         aw_q.push_back(s_axil_awaddr_i);
@@ -375,12 +383,6 @@ module abz_cmd_sva
                                 ctx_out: desc.ctx_out_addr, stream_seq: desc.stream_seq});
           end
         end
-      end
-
-      // Count the jobs that left each queue's head, less the one whose record was written
-      for (int q = 0; q < NumQueues; q++) begin
-        dispatched_q[q] <= dispatched_q[q] + ((dispatch_i[q] && (jobs_q[q].size() > dispatched_q[q])) ? 1 : 0)
-            - ((popped[q] && (dispatched_q[q] != 0)) ? 1 : 0);
       end
 
       // Pair each record and state block with its request, then each result with its transfer
