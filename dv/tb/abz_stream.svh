@@ -267,6 +267,7 @@ class abz_stream;
       "hist_len": state.hist_len = value;
       "ended": state.flags[CtxFlagEnded] = value;
       "bit_count": state.bit_count = value;
+      "total_len": state.total_len = value;
       "crc": state.crc ^= value;
       default: abz_fatal($sformatf("%s: no state block field %s", name, field));
     endcase

@@ -396,6 +396,7 @@ function automatic abz_test abz_make_test(string name);
   abz_test_stream_errors stream_errors;
   abz_test_stream_verify stream_verify;
   abz_test_stream_reset stream_reset;
+  abz_test_stream_queue stream_queue;
   abz_test_perf_stream perf_stream;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
@@ -450,6 +451,7 @@ function automatic abz_test abz_make_test(string name);
     "stream_errors": begin stream_errors = new(); return stream_errors; end
     "stream_verify": begin stream_verify = new(); return stream_verify; end
     "stream_reset": begin stream_reset = new(); return stream_reset; end
+    "stream_queue": begin stream_queue = new(); return stream_queue; end
     "perf_stream", "perf_stream_load": begin perf_stream = new(name); return perf_stream; end
     default: return null;
   endcase

@@ -61,6 +61,37 @@ class abz_test_stream_base extends abz_test_dict_base;
     return sum;
   endfunction
 
+  // Pieces of one stream: data pieces for compression, sync-flushed stream pieces for
+  // decompression, each from a stream of the given piece lengths
+  function void pieces(opcode_e opcode, framing_e framing, const ref int unsigned lengths[$], ref bytes_t plain,
+                       ref bytes_t source, ref int unsigned cuts[$]);
+    int unsigned points[$];
+    bytes_t empty;
+    int unsigned at;
+    stream_data(total(lengths), plain);
+    at = 0;
+    points.delete();
+    for (int i = 0; i < lengths.size() - 1; i++) begin
+      at += lengths[i];
+      points.push_back(at);
+    end
+    if (opcode == OpCompress) begin
+      source = plain;
+      cuts = points;
+    end else begin
+      empty = new[0];
+      sync_stream(plain, framing, 6, points, empty, source, cuts);
+    end
+  endfunction
+
+  function void piece(const ref bytes_t source, const ref int unsigned cuts[$], input int index, ref bytes_t out);
+    int unsigned from;
+    int unsigned to;
+    from = index == 0 ? 0 : cuts[index-1];
+    to = index < cuts.size() ? cuts[index] : source.size();
+    slice(source, from, to - from, out);
+  endfunction
+
   function abz_stream new_stream(opcode_e opcode, framing_e framing, int unsigned q, string what = "");
     abz_stream stream;
     stream = new(env.host, opcode, framing, q, what);
@@ -335,39 +366,98 @@ class abz_test_stream_errors extends abz_test_stream_base;
     join
     guarded_save(OpCompress);
     guarded_save(OpDecompress);
+    fork
+      long_total(OpCompress, FrameZlib, 0);
+      long_total(OpCompress, FrameGzip, 1);
+      long_total(OpDecompress, FrameRaw, 2);
+      long_total(OpDecompress, FrameGzip, 3);
+      output_faults(OpCompress, 4);
+      output_faults(OpDecompress, 5);
+    join
     check_injected(name);
   endtask
 
-  // Pieces of one stream: data pieces for compression, sync-flushed stream pieces for
-  // decompression, each from a stream of the given piece lengths
-  function void pieces(opcode_e opcode, framing_e framing, const ref int unsigned lengths[$], ref bytes_t plain,
-                       ref bytes_t source, ref int unsigned cuts[$]);
-    int unsigned points[$];
-    bytes_t empty;
+  // A save job that overflows its destination, one whose output write fails, and one with a spoilt
+  // history and a failed source beat, each of which must leave its state block unwritten, then the
+  // job again
+  task output_faults(opcode_e opcode, int unsigned q);
+    abz_stream stream;
+    int unsigned lengths[$];
+    int unsigned cuts[$];
+    bytes_t plain;
+    bytes_t source;
+    bytes_t part;
+    bytes_t saved;
+    abz_job job;
     int unsigned at;
-    stream_data(total(lengths), plain);
-    at = 0;
-    points.delete();
-    for (int i = 0; i < lengths.size() - 1; i++) begin
-      at += lengths[i];
-      points.push_back(at);
-    end
-    if (opcode == OpCompress) begin
-      source = plain;
-      cuts = points;
-    end else begin
-      empty = new[0];
-      sync_stream(plain, framing, 6, points, empty, source, cuts);
-    end
-  endfunction
+    lengths = '{rng.range(2000, 6000), rng.range(1500, 3000), rng.range(1, 1500)};
+    pieces(opcode, FrameGzip, lengths, plain, source, cuts);
+    stream = new_stream(opcode, FrameGzip, q, "output faults of a save job");
+    piece(source, cuts, 0, part);
+    run_one(stream.add(part, 1));
+    piece(source, cuts, 1, part);
 
-  function void piece(const ref bytes_t source, const ref int unsigned cuts[$], input int index, ref bytes_t out);
-    int unsigned from;
-    int unsigned to;
-    from = index == 0 ? 0 : cuts[index-1];
-    to = index < cuts.size() ? cuts[index] : source.size();
-    slice(source, from, to - from, out);
-  endfunction
+    // Destination of 100 bytes
+    job = stream.add(part, 1, ErrNone, 0, 100);
+    if (stream.step_of(job).predicted.err != ErrDstOverflow) abz_error("the model does not give DST_OVERFLOW for a 100-byte destination");
+    job.label = "100-byte destination";
+    run_one(job);
+
+    // SLVERR on the first output write
+    job = stream.add(part, 1, ErrDstWrite);
+    env.mem.inject(1, job.dst_buf.addr, 1, RespSlvErr);
+    planned++;
+    job.label = "SLVERR on its first output write";
+    run_one(job);
+
+    // A spoilt history takes precedence over a source read error
+    env.mem.read_bytes(stream.bufs[0].addr, CtxBytes, saved);
+    at = CtxBytes - 1 - rng.range(0, 99);
+    stream.poke(0, at, saved[at] ^ 8'h81);
+    job = stream.add(part, 1, ErrCtx);
+    env.mem.inject(0, job.src_buf.addr, 1, RespSlvErr);
+    optional++;
+    job.label = "spoilt history and SLVERR on its first source beat";
+    run_one(job);
+    stream.poke(0, at, saved[at]);
+
+    run_one(stream.add(part, 1));
+    piece(source, cuts, 2, part);
+    run_one(stream.add(part, 0));
+  endtask
+
+  // A stream whose total_len goes past 32 bits in its second job. A gzip stream keeps the low 32
+  // bits of its true length in the forged value, so that its trailer still holds for zlib, and
+  // the other framings carry into bit 32 within the job.
+  task long_total(opcode_e opcode, framing_e framing, int unsigned q);
+    abz_stream stream;
+    int unsigned lengths[$];
+    int unsigned cuts[$];
+    bytes_t plain;
+    bytes_t source;
+    bytes_t part;
+    abz_job job;
+    longint unsigned total;
+    lengths = '{rng.range(1000, 3000), rng.range(800, 2000), rng.range(1, 1500)};
+    pieces(opcode, framing, lengths, plain, source, cuts);
+    stream = new_stream(opcode, framing, q, "total_len past 32 bits");
+    piece(source, cuts, 0, part);
+    run_one(stream.add(part, 1));
+
+    // Forge the length of the first job's context
+    if (framing == FrameGzip) total = 64'hffff_ffff_0000_0000 + lengths[0];
+    else total = 64'h1_0000_0000 - rng.range(1, 700);
+    stream.forge(0, "total_len", total);
+    piece(source, cuts, 1, part);
+    job = stream.add_from_memory(part, 1, 0, 1, 1);
+    if (stream.step_of(job).predicted.err != ErrNone) abz_error("the model rejects a context with a long total_len");
+    job.label = $sformatf("total_len 0x%0h loaded", total);
+    run_one(job);
+    piece(source, cuts, 2, part);
+    job = stream.add(part, 0);
+    job.label = "last job after a long total_len";
+    run_one(job);
+  endtask
 
   // A three-job stream whose saved context is damaged before the second job, then restored
   task ctx_causes(opcode_e opcode, int unsigned q);
@@ -412,11 +502,16 @@ class abz_test_stream_errors extends abz_test_stream_base;
       job = stream.add_from_memory(part, 1, 0, 1, 1);
       if (stream.step_of(job).predicted.err != ErrCtx) abz_error($sformatf("the model does not give CTX for a damaged %s", causes[c]));
       job.label = $sformatf("damaged %s", causes[c]);
+
+      // Verify every other compress job, whose inflate pass then meets the failure in its first word
+      job.verify = opcode == OpCompress && c % 2 == 1;
       run_one(job);
 
       // Restore the context and go on
       foreach (saved[i]) if (env.mem.read_byte(stream.bufs[0].addr + i) != saved[i]) stream.poke(0, i, saved[i]);
-      run_one(stream.add(part, 1));
+      job = stream.add(part, 1);
+      job.verify = opcode == OpCompress && c % 2 == 1;
+      run_one(job);
       piece(source, cuts, 2, part);
       run_one(stream.add(part, 0));
     end
@@ -993,6 +1088,123 @@ class abz_test_stream_reset extends abz_test_stream_base;
     foreach (streams[i]) begin
       if (!streams[i].model.ended) abz_error($sformatf("%s did not reach its end", streams[i].name));
     end
+  endtask
+endclass
+
+// Save jobs of a queue that enters its error state or is disabled while they run
+class abz_test_stream_queue extends abz_test_stream_base;
+  function new();
+    super.new("stream_queue");
+  endfunction
+
+  // Keep read requests, so that a job can be stopped on its first source read
+  virtual function void configure();
+    super.configure();
+    env.mem.keep_reads = 1;
+  endfunction
+
+  virtual task run();
+    bring_up(8'h3f);
+    fork
+      held(OpCompress, 0, "clear");
+      held(OpDecompress, 1, "clear");
+      held(OpCompress, 2, "disable");
+      held(OpDecompress, 3, "disable");
+      held(OpCompress, 4, "disable running");
+      held(OpDecompress, 5, "disable running");
+    join
+  endtask
+
+  // Wait for the first source read of a job or for its history bytes, failing after a number of
+  // cycles
+  task wait_for_bytes(abz_job job, bit history, longint unsigned count, string what);
+    int unsigned waited;
+    waited = 0;
+    while (history ? env.mem.ctx_history_bytes(job.uid) < count
+                   : env.mem.reads_after(job.src_buf.addr, job.src_buf.addr + job.src_buf.len, 0) == 0) begin
+      env.wait_cycles(20);
+      waited += 20;
+      if (waited > 400000) abz_fatal($sformatf("%s: %s never came", job.describe(), what));
+    end
+  endtask
+
+  // A cont and more job of 60,000 bytes of data is stopped in its queue after its first source
+  // read: by an SQ doorbell error, after which the error is cleared or the queue disabled, or by
+  // a disable alone. Its state block must wait with its record, and go with it when the queue is
+  // disabled, after which the job runs again from the context before it.
+  task held(opcode_e opcode, int unsigned q, string how);
+    abz_stream stream;
+    int unsigned lengths[$];
+    int unsigned cuts[$];
+    bytes_t plain;
+    bytes_t source;
+    bytes_t part;
+    abz_job job;
+    bit [31:0] value;
+    longint unsigned history;
+    string what;
+    what = $sformatf("queue %0d, %s", q, how);
+    lengths = '{rng.range(1000, 3000), 60000, rng.range(1, 1500)};
+    pieces(opcode, FrameZlib, lengths, plain, source, cuts);
+    stream = new_stream(opcode, FrameZlib, q, how);
+    piece(source, cuts, 0, part);
+    run_one(stream.add(part, 1));
+    piece(source, cuts, 1, part);
+    job = stream.add(part, 1);
+    job.label = $sformatf("stopped in its queue (%s)", how);
+    history = stream.step_of(job).predicted.ctx_out.history.size();
+    env.host.submit(job);
+    wait_for_bytes(job, 0, 0, "the first source read");
+
+    // Stop the queue while the job runs
+    if (how == "disable running") begin
+      env.axil.write(qreg(q, QCtrl), 0);
+    end else begin
+      env.axil.write(qreg(q, QSqTail), env.host.queues[q].sq_size);
+      env.axil.read(qreg(q, QErrCause), value);
+      if (value[3:0] != 4) abz_error($sformatf("%s: Q_ERR_CAUSE %0d after a bad SQ doorbell, expected 4", what, value[3:0]));
+    end
+    if (env.mem.ctx_history_bytes(job.uid) != 0 || job.done) abz_error($sformatf("%s: case not reached, the save began before the queue stopped", what));
+    abz_info($sformatf("%s: %s stopped with %0d output bytes written", name, what, env.mem.bytes_of(job.uid)));
+
+    // The history is saved, and the state block and the record wait
+    wait_for_bytes(job, 1, history, "the history save");
+    env.wait_cycles(3000);
+    if (env.mem.ctx_state_bytes(job.uid) != 0) abz_error($sformatf("%s: state block written while the queue is stopped", what));
+    if (job.done) abz_error($sformatf("%s: record written while the queue is stopped", what));
+    abz_info($sformatf("%s: %s, %0d history bytes saved, state block and record held", name, what, history));
+
+    if (how == "clear") begin
+      env.axil.write(qreg(q, QErrClear), 1);
+      wait_done(job);
+      env.axil.write(qreg(q, QIntStatus), 32'h1 << IntErr);
+    end else begin
+      int unsigned waited;
+      if (how == "disable") env.axil.write(qreg(q, QCtrl), 0);
+      waited = 0;
+      do begin
+        env.wait_cycles(100);
+        env.axil.read(qreg(q, QStatus), value);
+        if (++waited > 3000) abz_fatal($sformatf("%s: Q_STATUS.BUSY of the disabled queue never cleared", what));
+      end while (value[QStatusBusy]);
+      env.host.drain_cq(q);
+      env.axil.read(qreg(q, QDiscard), value);
+      if (value[15:0] != 1) abz_error($sformatf("%s: Q_DISCARD %0d, expected 1", what, value[15:0]));
+      if (job.done) abz_error($sformatf("%s: record written by a disabled queue", what));
+      if (env.mem.ctx_state_bytes(job.uid) != 0) abz_error($sformatf("%s: state block written by a disabled queue", what));
+
+      // Forget the job and bring the queue back on a fresh ring
+      env.mem.revoke(job.uid);
+      env.sb.forget(job);
+      env.host.queues[q].pending.delete();
+      void'(stream.rollback());
+      env.host.setup_queue(q);
+      job = stream.add(part, 1);
+      job.label = "the job again after the disable";
+      run_one(job);
+    end
+    piece(source, cuts, 2, part);
+    run_one(stream.add(part, 0));
   endtask
 endclass
 
