@@ -1212,7 +1212,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        other queues, saved with full histories. A more job cut inside a block
        and a last job that ends at a flush (``TRUNCATED``). A zlib stream
        without FDICT given a 1 KiB dictionary, whose next job reaches into the
-       dictionary (``DIST_TOO_FAR``) or to the first byte produced (passes)
+       dictionary (``DIST_TOO_FAR``) or to the first byte produced (passes).
+       Every other compress stream of the ``CTX`` cases is verified. A
+       ``total_len`` forged past 32 bits, which must carry into the saved
+       context and leave a gzip ISIZE modulo 2\ :sup:`32`. A save job with a
+       100-byte destination (``DST_OVERFLOW``), one whose first output write
+       fails (``DST_WRITE``) and one with a spoilt history and a failed source
+       beat (``CTX``), each leaving its state block unwritten
    * - ``stream_verify``
      - Verified compress streams in each framing on queues 0 to 2, whose
        first job fills the window so that the two middle jobs load and save
@@ -1225,6 +1231,13 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        engine alone, then a reset of the engine and the memory model in
        mid-traffic. After each, every stream resumes from its last context and
        all streams must reach their ends
+   * - ``stream_queue``
+     - A cont and more job of 60,000 bytes in each direction, stopped in its
+       queue after its first source read by an SQ doorbell error that is then
+       cleared, by the same error followed by a disable, or by a disable alone.
+       The history must be saved while the state block and the record wait.
+       After the clear both are written, and after a disable neither is,
+       ``Q_DISCARD`` reads 1, and the job runs again from the context before it
 
 A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
 functional tests from ``smoke`` to ``match_wrap`` in the order of the test list
