@@ -190,7 +190,11 @@ class abz_stream;
       current = order[last].current_after;
     end
     foreach (order[i]) if (!order[i].job.done) forget(order[i].job);
-    order.delete();
+
+    // Keep the job gone back to, so that a later rollback with no new record returns to it
+    // rather than to the start of the stream
+    if (last < 0) order.delete();
+    else order = '{order[last]};
     foreach (bufs[i]) mem.read_bytes(bufs[i].addr, CtxStateBytes, buf_state[i]);
     return model.next_seq;
   endfunction
