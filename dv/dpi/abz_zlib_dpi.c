@@ -592,6 +592,12 @@ int abz_zlib_stage_deflate_sync(int framing, int level) {
     strm.next_in = stage_in + fed;
     strm.avail_in = (uInt)(until - fed);
     rc = deflate(&strm, flush);
+
+    /* A flush at the point of the one before has nothing to do, and deflate says so with
+       Z_BUF_ERROR, so the piece between the two is empty */
+    if (flush == Z_SYNC_FLUSH && rc == Z_BUF_ERROR && until == fed && strm.avail_out != 0) {
+      rc = Z_OK;
+    }
     if (strm.avail_in != 0 || (flush == Z_FINISH ? rc != Z_STREAM_END : rc != Z_OK)) {
       deflateEnd(&strm);
       return rc < 0 ? rc : Z_BUF_ERROR;
