@@ -1194,7 +1194,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        streams without flushes cut just after each block end, so that the next
        job starts with the leftover bits. A more job of the zlib header alone.
        A more job that meets the final block, which must save an ended
-       context, and a cont job behind it, which must fail with ``CTX``
+       context, and a cont job behind it, which must fail with ``CTX``. Empty
+       more jobs as the first job of a raw stream and between two jobs cut
+       inside a byte, which must pass the leftover bits on unchanged
    * - ``stream_errors``
      - In both directions: every ``CTX`` cause of the state block (magic,
        version, CRC, direction, framing, ``seq``, ``hist_len`` over the

@@ -210,6 +210,48 @@ class abz_test_stream_decompress extends abz_test_stream_base;
     block_ends();
     header_only();
     ended_streams();
+    empty_jobs();
+  endtask
+
+  // Empty more jobs: the first job of a raw stream, and a cont job that carries leftover bits
+  // on to the next job unchanged
+  task empty_jobs();
+    abz_job jobs[$];
+    abz_stream stream;
+    bytes_t plain;
+    bytes_t literal;
+    bytes_t text;
+    bytes_t source;
+    bytes_t part;
+    bytes_t empty;
+    int unsigned cut;
+    data(abz_data::DataLiteral, 36000, literal);
+    stream_data(12000, text);
+    plain = new[48000];
+    foreach (plain[i]) plain[i] = i < 36000 ? literal[i] : text[i-36000];
+    zlib_stream(plain, FrameRaw, 6, source);
+    parser.max_distance = CtxHistBytes;
+    if (!parser.check(source, FrameRaw, ignored_out)) abz_error("the stream checker rejects a zlib stream");
+    cut = 0;
+    foreach (parser.marks[i]) begin
+      if (parser.marks[i].what == "block end" && parser.marks[i].bit_pos % 8 != 0 && cut == 0
+          && (parser.marks[i].bit_pos + 7) / 8 < source.size() - 8) begin
+        cut = (parser.marks[i].bit_pos + 7) / 8;
+      end
+    end
+    if (cut == 0) abz_error("no block end inside a byte to cut at");
+    empty = new[0];
+    stream = new_stream(OpDecompress, FrameRaw, 1, "decompress, empty more jobs");
+    jobs.push_back(stream.add(empty, 1));
+    slice(source, 0, cut, part);
+    jobs.push_back(stream.add(part, 1));
+    jobs.push_back(stream.add(empty, 1));
+    if (stream.step_of(jobs[2]).predicted.err != ErrNone || stream.step_of(jobs[2]).predicted.ctx_out.state.bit_count == 0) begin
+      abz_error("the model does not carry leftover bits over an empty more job");
+    end
+    slice(source, cut, source.size() - cut, part);
+    jobs.push_back(stream.add(part, 0));
+    run_lane(jobs);
   endtask
 
   // Level 6 streams with a sync flush every 4 KiB and every 64 KiB, split at the flushes
