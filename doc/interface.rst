@@ -644,6 +644,10 @@ datapath, like a descriptor error, when any of these holds:
 * ``ended`` is set,
 * ``bit_count`` exceeds 7, or is not 0 on a compress stream.
 
+The load does not check the bits of ``bits`` above ``bit_count``, the
+``reserved`` bytes or bits 7:1 of ``flags``. It ignores them in a block whose
+``crc`` is right, and a job starts with only its ``bit_count`` leftover bits.
+
 The sequence check rejects a context left behind by an earlier job of the
 stream when a later one failed before its save. An SLVERR or DECERR on the
 state block fails the job with ``DICT_READ``, also without a datapath. Neither
