@@ -408,6 +408,7 @@ class abz_scoreboard;
         cqe.err != ErrNone && cqe.err != job.expect_err) begin
       fail(job, $sformatf("error %s, expected %s", abz_err_name(cqe.err), abz_err_name(job.expect_err)));
     end
+    if (job.expect_kind == abz_job::ExpectErr && cqe.err == ErrNone) fail(job, $sformatf("succeeded, expected %s", abz_err_name(job.expect_err)));
     if (job.expect_kind == abz_job::ExpectAnyErr && cqe.err == ErrNone) fail(job, "succeeded, expected an error");
     if (job.expect_kind == abz_job::ExpectOk && cqe.err != ErrNone) fail(job, $sformatf("failed with %s", abz_err_name(cqe.err)));
 
