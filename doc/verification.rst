@@ -676,8 +676,10 @@ Scoreboard
 
 Every job must get exactly one record. The scoreboard checks ``job_id``,
 ``opcode``, ``qid``, ``sq_head`` and the reserved fields, then the error code
-against the test's expectation: success, one named code, any error, or
-zlib's verdict on the stream.
+against the test's expectation: success, one named code, any error, success
+or one named code, or zlib's verdict on the stream. A job that expects an
+error fails if it succeeds. Success or one named code is used only where the
+test's row below allows a job to pass.
 
 .. list-table::
    :header-rows: 1
@@ -1008,9 +1010,12 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
    * - ``verify_errors``
      - A verify job with SLVERR on its first source beat, one with a
        destination one byte short and one with a double-bit window error, each
-       with decompress jobs queued behind it on another queue. The failed job
-       must complete with its own error (``SRC_READ``, ``DST_OVERFLOW`` or
-       ``ECC_UNCORR``), the decompress jobs and a later verify job must pass
+       with decompress jobs queued behind it on another queue. The first two
+       must complete with their own error (``SRC_READ`` or ``DST_OVERFLOW``).
+       The window job may pass, because an error counts only when its word is
+       used, but it may fail only with ``ECC_UNCORR`` and only with an
+       uncorrectable error counted, and a counted error must fail it. The
+       decompress jobs and a later verify job must pass
    * - ``match_distance``
      - A 16,833-byte job with two repeats exactly 16,384 bytes back (one at
        lane 0, one at lane 5) and one 16,385 bytes back, separated by zeros,
