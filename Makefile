@@ -38,6 +38,12 @@ TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$
 MACRO_TESTS  := smoke:1 ecc:16 random:18
 MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv -MAKEFLAGS OPT_FAST=-O1
 
+# The inflate testbench runs its whole stimulus in one coroutine of about 84,000 lines of C++, the
+# first file of its module. That file is compiled without optimization, like the files that run
+# once, because gcc spends more than 8 minutes on it at -Os or -O1 and 40 s at -O0. The design's
+# files keep -Os, since the test runs ten times longer at -O0.
+UNIT_FLAGS_inflate := -MAKEFLAGS --file=$(CURDIR)/dv/unit/inflate/build.mk
+
 .PHONY: all lint lint-verilator lint-slang lint-halo elab test test-all test-unit test-top test-top-macro perf \
         corpus formal coverage \
         coverage-report mutants clean format \
@@ -92,7 +98,7 @@ test-all:
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
 $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
-	@dv/scripts/run_unit.sh $* $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)"
+	@dv/scripts/run_unit.sh $* $(BUILD) "$(SIM_FLAGS) $(UNIT_FLAGS_$*)" "$(RUN_FLAGS)"
 
 test-top: corpus
 	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
