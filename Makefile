@@ -20,6 +20,17 @@ SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique 
                 -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz \
                 --coverage-line --coverage-user
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Compile the simulations through ccache when it is installed, so that the Verilator runtime is
+# compiled once for all the testbenches. The settings match the mutant run, which shares the cache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        := $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Mutant rows run one per core, because a row spends most of its time in Verilator's front end
 # and in the simulation, which use one core each
 MUTANT_PARALLEL ?= $(shell nproc)
