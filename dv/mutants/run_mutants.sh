@@ -276,8 +276,14 @@ while [ ${#pending[@]} -gt 0 ]; do
     fi
   done
   pending=("${waiting[@]}")
+
+  # Wake as soon as a row ends when every slot is taken, and poll for baselines otherwise
   if [ ${#pending[@]} -gt 0 ]; then
-    sleep 5
+    if [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; then
+      wait -n
+    else
+      sleep 5
+    fi
   fi
 done
 wait
