@@ -44,10 +44,13 @@ TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$
 # model pattern is expanded by run_top.sh, which fails the build when it matches no file. Its
 # coverage data is merged with the rest, because only these runs reach the macro arms of the
 # RAM wrappers, and the lines they share with the flop build only gain hits.
-# Its fast-path C++ is compiled at -O1, because gcc at -Os spends about 14 minutes on one file
-# of this build, against 40 s at -O1.
 MACRO_TESTS  := smoke:1 ecc:16 random:18
-MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv -MAKEFLAGS OPT_FAST=-O1
+MACRO_FLAGS  := +define+ABZ_ASAP7_MACROS rtl/prim/asap7/*.sv
+
+# Both top-level builds compile their fast-path C++ at -O1, because gcc at -Os spends about
+# 14 minutes on one file of the macro build, against 40 s at -O1. The flop build takes 420 s of
+# CPU at -Os and 270 s at -O1, and its tests run as fast.
+TOP_FLAGS    := $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=-O1
 
 # The inflate testbench runs its whole stimulus in one coroutine of about 84,000 lines of C++, the
 # first file of its module. That file is compiled without optimization, like the files that run
@@ -112,10 +115,10 @@ $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
 	@dv/scripts/run_unit.sh $* $(BUILD) "$(SIM_FLAGS) $(UNIT_FLAGS_$*)" "$(RUN_FLAGS)"
 
 test-top: corpus
-	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+	@dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
 
 test-top-macro: corpus
-	@TOP_NAME=top_macro dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS) $(MACRO_FLAGS)" "$(RUN_FLAGS)" \
+	@TOP_NAME=top_macro dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS) $(MACRO_FLAGS)" "$(RUN_FLAGS)" \
 	  $(MACRO_TESTS)
 
 # Prove the formal properties with SymbiYosys
@@ -138,7 +141,7 @@ coverage-report:
 
 # Measure the performance figures alone
 perf: corpus
-	@dv/scripts/run_top.sh $(BUILD) "$(SIM_FLAGS)" "$(RUN_FLAGS)" $(PERF_TESTS)
+	@dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS)" "$(RUN_FLAGS)" $(PERF_TESTS)
 
 # Apply each deliberate fault of the mutant table to a copy and run its test
 mutants: corpus
