@@ -260,10 +260,24 @@ for test in "${unit_tests[@]}"; do
   baseline "$test" &
 done
 
-# Start each row once its test has passed unchanged and a slot is free. The top-level rows,
-# whose builds are the longest, take a free slot first, so none is left to run alone at the end.
-mapfile -t pending < <(awk -F '\t' '$8 ~ /^top:/' "$out/rows.tsv"; \
-  awk -F '\t' '$8 !~ /^top:/' "$out/rows.tsv")
+# Start each row once its test has passed unchanged and a slot is free. Rows with an
+# equivalence proof or a waiver take a free slot first, because their test runs to its end
+# (an inflate row takes about 500 s with its proof). The top-level rows, whose builds are the
+# longest, come next, so none is left to run alone at the end.
+passing=()
+top_rows=()
+unit_rows=()
+while IFS= read -r entry; do
+  id=${entry%%$'\t'*}
+  if [ -f "dv/mutants/eqy/$id.eqy" ] || [[ " ${waived[*]} " == *" $id "* ]]; then
+    passing+=("$entry")
+  elif [[ ${entry##*$'\t'} == top:* ]]; then
+    top_rows+=("$entry")
+  else
+    unit_rows+=("$entry")
+  fi
+done < "$out/rows.tsv"
+pending=("${passing[@]}" "${top_rows[@]}" "${unit_rows[@]}")
 while [ ${#pending[@]} -gt 0 ]; do
   waiting=()
   for entry in "${pending[@]}"; do
