@@ -241,6 +241,28 @@ clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
 | `abz_verify` | 21,863 | 28,640 | 0 | +1,556.7 |
 | `abz_top` | 1,354,005 | 1,394,747 | 887 | +341.2 |
 
+The stream RTL was synthesized the same way at d8ce89f. The RTL of the head
+differs from it only in cover points, and the preprocessed text of every
+changed file is the same under `SYNTHESIS`, so the synthesized design is the
+same. Yosys took 120 min at a peak of 6.2 GB and the timing report 26 min, on a
+machine that ran layouts and simulations beside it. No path fails: the worst
+setup slack is +333.0 ps at WC, on the header-parse path of the earlier runs,
+and the worst hold slack before clock tree synthesis is +1.6 ps at BC. The
+write engine grew most, by its two context clients, one for the save of each
+datapath, each with a write channel of its own. The units whose RTL changed:
+
+| Unit | Cells, d88a5d4 | Cells, d8ce89f | Macros, d8ce89f | Slack (ps), d8ce89f |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 284,430 | 310,312 | 387 | +1,192.8 |
+| `abz_enc` | 93,879 | 98,076 | 40 | +1,272.5 |
+| `abz_inf_dec` | 216,231 | 215,888 | 8 | +333.0 |
+| `abz_inf_copy` | 27,651 | 41,492 | 64 | +1,258.4 |
+| `abz_dma_rd` | 189,703 | 185,397 | 16 | +912.1 |
+| `abz_dma_wr` | 85,431 | 143,791 | 0 | +949.2 |
+| `abz_cmd` | 96,951 | 112,094 | 10 | +800.9 |
+| `abz_verify` | 28,640 | 47,671 | 0 | +1,553.5 |
+| `abz_top` | 1,394,747 | 1,556,208 | 897 | +333.0 |
+
 ### Layout
 
 The release table gives the layouts of the release commit f335484. Each ran
