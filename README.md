@@ -180,6 +180,12 @@ The compressor's save mostly overlaps the back end of the job, while the
 copier's save of 32 KiB at 16 bytes a cycle follows the job's last output
 byte.
 
+The stream tests, `random`, `fuzz` and `fuzz_wide` were also run on 258 seeds
+outside the test list (52001 to 61003), each on the top-level build of `make
+test-top` at 29e2061 or with its later testbench fixes, some of them with 12 or
+60 streams mixed in. Every run passed after three testbench faults were fixed,
+and no run showed an RTL fault.
+
 ### Synthesis
 
 The release candidate is commit 7dde25e. Its RTL takes the floorplan's macro
