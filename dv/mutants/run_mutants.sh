@@ -157,6 +157,9 @@ simulate() {
     echo "FAILED $(grep -m 1 -E "$stop_pattern" "$log" | cut -c 1-120)"
   elif [ $status -eq 124 ]; then
     echo "TIMEOUT after $limit s"
+  elif [[ " 129 130 137 143 " == *" $status "* ]]; then
+    # A hang-up, interrupt, kill or terminate came from outside the test, so it is no verdict
+    echo "STOPPED by signal $((status - 128))"
   elif [ $status -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASSED"
   else
@@ -210,6 +213,7 @@ run_row() {
         PASSED) verdict="SURVIVED $test passed" ;;
         FAILED*) verdict="KILLED $test: ${result#FAILED }" ;;
         TIMEOUT*) verdict="NOTRUN $test wall-clock time-out, which is not a kill" ;;
+        STOPPED*) verdict="NOTRUN $test stopped by signal ${result##* }, which is not a kill" ;;
       esac
     fi
   fi
