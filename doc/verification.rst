@@ -2787,7 +2787,7 @@ keep their top-level test.
 copy under ``build/mutants`` and runs its test, stopping the test at its first failing check.
 Builds of the top-level testbench compile without C++ optimization, one file per unit, through
 ccache, so a mutant build recompiles only the files that its fault changes. Rows run one per
-core (``MUTANT_PARALLEL``). A build error or a wall-clock time-out is not a kill. A row whose test passes is then
+core (``MUTANT_PARALLEL``). A build error, a wall-clock time-out or a test stopped by a signal from outside (hang-up, interrupt, kill or terminate) is not a kill. A row whose test passes is then
 given to its equivalence proof in ``dv/mutants/eqy``, if it has one. The run fails if a row
 survives without a proof or a waiver in ``dv/mutants/waivers.tsv`` (at most two, each with its
 reason), or if a row did not run.
