@@ -416,6 +416,12 @@ class abz_test_stream_errors extends abz_test_stream_base;
       output_faults(OpCompress, 4);
       output_faults(OpDecompress, 5);
     join
+    fork
+      ctx_over_stream_errors(4, 0);
+      ctx_over_stream_errors(5, 2);
+      bad_trailers(0, 6);
+      bad_trailers(1, 7);
+    join
     check_injected(name);
   endtask
 
@@ -466,6 +472,209 @@ class abz_test_stream_errors extends abz_test_stream_base;
     run_one(stream.add(part, 1));
     piece(source, cuts, 2, part);
     run_one(stream.add(part, 0));
+  endtask
+
+  // A cont and more job with a spoilt history whose first block is bad as well, with a reserved
+  // block type or a distance past the history. The history is a few thousand bytes long, so that
+  // its load is likely to be still running when the decoder meets the bad block.
+  task ctx_over_stream_errors(int unsigned q, int unsigned first);
+    for (int c = first; c < first + 2; c++) begin
+      abz_stream stream;
+      int unsigned lengths[$];
+      int unsigned cuts[$];
+      bytes_t plain;
+      bytes_t source;
+      bytes_t part;
+      bytes_t bad;
+      bytes_t saved;
+      bytes_t out_before;
+      bytes_t out_after;
+      abz_job job;
+      framing_e framing;
+      err_e code;
+      int unsigned hist_len;
+      int unsigned at;
+      longint diff;
+      framing = framing_e'(c % 3);
+      code = c % 2 == 0 ? ErrBlockType : ErrDistTooFar;
+      lengths = '{rng.range(4000, 12000), rng.range(500, 2000), rng.range(1, 1500)};
+      pieces(OpDecompress, framing, lengths, plain, source, cuts);
+      stream = new_stream(OpDecompress, framing, q, $sformatf("CTX over %s", abz_err_name(code)));
+      piece(source, cuts, 0, part);
+      run_one(stream.add(part, 1));
+      hist_len = stream.model.ctx.history.size();
+      if (stream.model.ctx.state.bit_count != 0) abz_error("a sync flush left bits over");
+
+      // Bad first block
+      if (code == ErrBlockType) begin
+        piece(source, cuts, 1, bad);
+        bad[0] |= 8'h06;
+      end else begin
+        abz_fixed_writer writer;
+        writer = new();
+        writer.start_block(0);
+        writer.match(rng.range(3, 40), hist_len + rng.range(1, 500));
+        writer.literal(8'h41);
+        writer.end_block();
+        writer.get(bad);
+      end
+
+      // Spoil one history byte
+      env.mem.read_bytes(stream.bufs[0].addr, CtxBytes, saved);
+      at = CtxBytes - 1 - rng.range(0, hist_len - 1);
+      stream.poke(0, at, saved[at] ^ 8'h24);
+      env.mem.read_bytes(stream.bufs[1].addr, CtxBytes, out_before);
+      job = stream.add(bad, 1, ErrCtx);
+      if (!stream.step_of(job).predicted.err_any) abz_error($sformatf("zlib accepts the piece meant to fail with %s", abz_err_name(code)));
+      job.label = $sformatf("spoilt history and %s in its first block", abz_err_name(code));
+      run_one(job);
+
+      // No output, no counts and nothing saved
+      abz_info($sformatf("%s: %s, consumed %0d, produced %0d, %0d history bytes saved", stream.name, abz_err_name(job.cqe.err),
+                         job.cqe.bytes_consumed, job.cqe.bytes_produced, env.mem.ctx_history_bytes(job.uid)));
+      if (job.cqe.err == ErrCtx) begin
+        if (job.cqe.bytes_consumed != 0 || job.cqe.bytes_produced != 0) begin
+          abz_error($sformatf("%s: CTX on the history with bytes_consumed %0d and bytes_produced %0d", job.describe(),
+                              job.cqe.bytes_consumed, job.cqe.bytes_produced));
+        end
+        if (env.mem.ctx_history_bytes(job.uid) != 0) abz_error($sformatf("%s: %0d history bytes saved by a job that failed its history check", job.describe(), env.mem.ctx_history_bytes(job.uid)));
+      end
+      env.mem.read_bytes(stream.bufs[1].addr, CtxBytes, out_after);
+      diff = abz_first_diff(out_after, out_before);
+      if (diff >= 0) abz_error($sformatf("%s: byte %0d of %s changed", job.describe(), diff, stream.bufs[1].describe()));
+
+      // The same piece on the restored history fails on its own error
+      stream.poke(0, at, saved[at]);
+      job = stream.add(bad, 1);
+      stream.step_of(job).forced = code;
+      job.label = $sformatf("%s in its first block", abz_err_name(code));
+      run_one(job);
+
+      piece(source, cuts, 1, part);
+      run_one(stream.add(part, 1));
+      piece(source, cuts, 2, part);
+      run_one(stream.add(part, 0));
+    end
+  endtask
+
+  // A cont job, with more and without, that meets the final block and a trailer with a wrong
+  // zlib Adler-32, gzip CRC-32 or gzip ISIZE. It writes its whole output and no state block. A
+  // more job may have saved its history before the trailer was read, so its history area holds
+  // either the old bytes or the new history. A job behind it from the buffer it should have
+  // written fails with CTX, and the job with its right trailer then passes.
+  task bad_trailers(bit more, int unsigned q);
+    string what[3] = '{"zlib Adler-32", "gzip CRC-32", "gzip ISIZE"};
+    for (int c = 0; c < 3; c++) begin
+      abz_stream stream;
+      abz_stream_step step;
+      abz_job jobs[$];
+      abz_job job;
+      int unsigned lengths[$];
+      int unsigned cuts[$];
+      bytes_t plain;
+      bytes_t source;
+      bytes_t part;
+      bytes_t good;
+      bytes_t bad;
+      bytes_t empty;
+      bytes_t old_area[2];
+      bytes_t new_area[2];
+      bytes_t written;
+      bytes_t expected_out;
+      bytes_t kept;
+      framing_e framing;
+      err_e code;
+      int unsigned n;
+      int unsigned at;
+      int out_index;
+      longint diff;
+      framing = c == 0 ? FrameZlib : FrameGzip;
+      code = c == 2 ? ErrIsize : ErrChecksum;
+      lengths = '{rng.range(1000, 3000), rng.range(500, 2000), rng.range(1, 1500)};
+      pieces(OpDecompress, framing, lengths, plain, source, cuts);
+      stream = new_stream(OpDecompress, framing, q, $sformatf("wrong %s, %s", what[c], abz_pick(more, "more job", "last job")));
+      for (int i = 0; i < 2; i++) begin
+        piece(source, cuts, i, part);
+        jobs.push_back(stream.add(part, 1));
+      end
+      run_lane(jobs);
+
+      // Flip one bit of the checked field
+      piece(source, cuts, 2, good);
+      bad = good;
+      n = bad.size();
+      at = c == 1 ? n - 8 + rng.range(0, 3) : n - 4 + rng.range(0, 3);
+      bad[at] ^= 8'h01 << rng.range(0, 7);
+      foreach (old_area[i]) env.mem.read_bytes(stream.bufs[i].addr, CtxBytes, old_area[i]);
+      job = stream.add(bad, more);
+      step = stream.step_of(job);
+      if (step.predicted.err != code) abz_error($sformatf("the model gives %s for a wrong %s, expected %s", abz_err_name(step.predicted.err), what[c], abz_err_name(code)));
+      job.label = $sformatf("wrong %s", what[c]);
+      out_index = more ? stream.buf_index(job.ctx_out) : -1;
+      run_one(job);
+
+      // The whole output and the whole source
+      expected_out = step.predicted.out;
+      abz_info($sformatf("%s: %s, consumed %0d of %0d, produced %0d of %0d, %0d history bytes saved", stream.name,
+                         abz_err_name(job.cqe.err), job.cqe.bytes_consumed, n, job.cqe.bytes_produced, expected_out.size(),
+                         more ? env.mem.ctx_history_bytes(job.uid) : 0));
+      if (job.cqe.err == code) begin
+        if (job.cqe.bytes_produced != expected_out.size() || job.cqe.bytes_consumed != n) begin
+          abz_error($sformatf("%s: bytes_consumed %0d and bytes_produced %0d, expected %0d and %0d", job.describe(),
+                              job.cqe.bytes_consumed, job.cqe.bytes_produced, n, expected_out.size()));
+        end
+      end
+      if (env.mem.bytes_of(job.uid) != expected_out.size()) begin
+        abz_error($sformatf("%s: %0d bytes written to the destination, expected the whole output of %0d", job.describe(),
+                            env.mem.bytes_of(job.uid), expected_out.size()));
+      end
+      job.dst_buf.get(env.mem, expected_out.size(), written);
+      diff = abz_first_diff(written, expected_out);
+      if (diff >= 0) abz_error($sformatf("%s: destination differs from the output at byte %0d", job.describe(), diff));
+
+      // Contexts: the loaded one as it was, the state block of the other as it was
+      foreach (new_area[i]) env.mem.read_bytes(stream.bufs[i].addr, CtxBytes, new_area[i]);
+      foreach (new_area[i]) begin
+        int unsigned history_from;
+        history_from = CtxBytes;
+        if (i == out_index && env.mem.ctx_history_bytes(job.uid) != 0) begin
+          abz_model_pkg::abz_stream_model::tail(step.predicted.history, expected_out,
+              abz_model_pkg::abz_stream_model::decompress_hist_len(step.predicted.history.size(), expected_out.size()), kept);
+          history_from = CtxBytes - kept.size();
+          if (env.mem.ctx_history_bytes(job.uid) != kept.size() || env.mem.ctx_history_low(job.uid) != stream.bufs[i].addr + history_from) begin
+            abz_error($sformatf("%s: %0d history bytes written from 0x%0h, expected none or %0d from 0x%0h", job.describe(),
+                                env.mem.ctx_history_bytes(job.uid), env.mem.ctx_history_low(job.uid), kept.size(),
+                                stream.bufs[i].addr + history_from));
+          end
+          foreach (kept[k]) begin
+            if (new_area[i][history_from+k] != kept[k]) begin
+              abz_error($sformatf("%s: saved history byte %0d of %0d is 0x%02h, expected 0x%02h", job.describe(), k, kept.size(),
+                                  new_area[i][history_from+k], kept[k]));
+              break;
+            end
+          end
+        end
+        for (int k = 0; k < history_from; k++) begin
+          if (new_area[i][k] != old_area[i][k]) begin
+            abz_error($sformatf("%s: byte %0d of %s changed", job.describe(), k, stream.bufs[i].describe()));
+            break;
+          end
+        end
+      end
+
+      // The next job from the buffer the failed job should have written
+      if (more) begin
+        empty = new[0];
+        job = stream.add_from_memory(empty, 0, out_index, -1, 3);
+        if (stream.step_of(job).predicted.err != ErrCtx) abz_error("the model does not give CTX for a job behind a wrong trailer");
+        job.label = "behind a wrong trailer";
+        run_one(job);
+      end
+
+      job = stream.add(good, more);
+      job.label = $sformatf("right %s", what[c]);
+      run_one(job);
+    end
   endtask
 
   // A stream whose total_len goes past 32 bits in its second job. A gzip stream keeps the low 32
