@@ -1231,7 +1231,19 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        context and leave a gzip ISIZE modulo 2\ :sup:`32`. A save job with a
        100-byte destination (``DST_OVERFLOW``), one whose first output write
        fails (``DST_WRITE``) and one with a spoilt history and a failed source
-       beat (``CTX``), each leaving its state block unwritten
+       beat (``CTX``), each leaving its state block unwritten. A cont and more
+       job with a spoilt history after a first job of 4,000 to 12,000 bytes,
+       whose first block also has a reserved block type or a distance past the
+       history. It must fail with ``CTX``, with bytes consumed and produced of
+       0, no output and its save buffer untouched, and the same piece on the
+       restored history must then fail with ``BLOCK_TYPE`` or
+       ``DIST_TOO_FAR``. A cont job with and without ``more`` that reaches a
+       trailer with one bit flipped in the zlib Adler-32, the gzip CRC-32 or
+       ISIZE (``CHECKSUM``, ``ISIZE``). It must write its whole output, count
+       its whole source and leave its state block unwritten, and the history
+       area of a more job must hold either its old bytes or exactly the new
+       history. A job from that buffer must then fail with ``CTX``, and the
+       job with its right trailer must pass
    * - ``stream_verify``
      - Verified compress streams in each framing on queues 0 to 2, whose
        first job fills the window so that the two middle jobs load and save
