@@ -720,7 +720,8 @@ SLVERR or DECERR on the state block's own write also fails the job with
 block, the new one, or a mix that fails its CRC), so you must not continue a
 stream from a job that failed. A job that fails for any other reason writes no
 state block. Its history may already be in the context when it fails, because
-a decompress more job can save it before its trailer is checked, so the
+a decompress more job that reaches the final block can save it before its
+trailer is checked, so the
 history area then holds either its old bytes or the new history. The record of a save job carries the first of these that
 applies: the datapath's code, the output write code, ``DST_WRITE`` for the
 history, ``DST_WRITE`` for the state block. The state block shares its
