@@ -722,8 +722,9 @@ stream from a job that failed. A job that fails for any other reason writes no
 state block. Its history may already be in the context when it fails, because
 a decompress more job that reaches the final block can save it before its
 trailer is checked, so the history area then holds either its old bytes or the
-new history. The record of a save job carries the first of these that applies: the datapath's code, the output write code, ``DST_WRITE`` for the
-history, ``DST_WRITE`` for the state block. The state block shares its
+new history. The record of a save job carries the first of these that applies:
+the datapath's code, the output write code, ``DST_WRITE`` for the history,
+``DST_WRITE`` for the state block. The state block shares its
 record's fate in the queue. It is held with the record while the queue is in
 its error state and written just before it after ``Q_ERR_CLEAR``, and it is
 not written when the queue is disabled before it was chosen for writing.
