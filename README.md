@@ -418,5 +418,5 @@ here as KNOWN and does not fail on it.
 | Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
 | Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
-| Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), the limits of one state block read in flight and one loaded block for each direction, a decompress more job whose final block has a bad trailer after its save has started, and the precedence of `CTX` over the decompressor's stream errors, which is tested only against a source read error. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
+| Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
 | Streams of short jobs | reported | A stream job is dispatched only when its queue is idle, so one stream of 4 KiB jobs runs one job at a time: 0.953 B/cycle compressing and 0.563 B/cycle decompressing with full histories. Plain jobs beside compress streams on other queues run at 6.83 B/cycle, below the 7 B/cycle of plain jobs alone, because priming and saving hold the match finder (a figure the specification reports, not a target) |
