@@ -43,6 +43,8 @@ dict set insertion_delay abz_huff_pass {239 162}
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930
 dict set insertion_delay abz_inf_frame {117 54}
+# abz_inf_save: provisional
+dict set insertion_delay abz_inf_save {125 65}
 # abz_inf_src: make pnr-latency at 0186a47
 dict set insertion_delay abz_inf_src {133 82}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
@@ -51,6 +53,8 @@ dict set insertion_delay abz_integrity {116 60}
 dict set insertion_delay abz_lz_hash {113 69}
 # abz_lz_outq: make pnr-latency at 8d815a4
 dict set insertion_delay abz_lz_outq {232 149}
+# abz_lz_save_sum: provisional
+dict set insertion_delay abz_lz_save_sum {125 65}
 # abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
 dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
@@ -104,7 +108,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # corner. Each is rounded to 10 ps against the block. A port not named keeps the default budget.
 # The sections are copied as make synth-budgets prints them in budgets.log, with their
 # combinational paths timed by syn/budget_ports.tcl. A module used more than once takes the
-# figures of the instance that BUDGET_BLOCKS in syn/Makefile.synth names for it.
+# figures of the instance that BUDGET_BLOCKS in syn/Makefile.synth names for it. The blocks of
+# the stream RTL take their sections from the engine run of that RTL at d8ce89f instead, with
+# each block's instance given to make synth-budgets in BUDGET_BLOCKS (abz_lz_save_sum at
+# u_deflate/u_lz_match/u_save/u_sum, abz_inf_save at u_inflate/u_copy/u_save).
 proc set_port_budget {name max min} {
   set ports [get_ports $name]
   if {[get_property [lindex $ports 0] direction] eq "input"} {
@@ -1256,6 +1263,66 @@ switch [current_design] {
     set_port_budget inj_o 150 0
     # uncorr_cnt_o: earliest required uncorr_cnt_o[52] at u_cmd.u_regs/_15786_
     set_port_budget uncorr_cnt_o 290 30
+  }
+  abz_lz_save_sum {
+    # adler32_o: earliest required adler32_o[31] at u_deflate/u_lz_match/u_save/_22761_
+    set_port_budget adler32_o 100 0
+    # busy_o: earliest required busy_o at u_deflate/u_lz_match/u_save/_14263_
+    set_port_budget busy_o 420 30
+    # clear_i: latest clear_i from u_deflate/u_lz_match/u_save/gain102381
+    set_port_budget clear_i 280 110
+    # data_i: latest data_i[6] from u_deflate/u_lz_match/u_save/_12711_
+    set_port_budget data_i 120 40
+    # nbytes_i: latest nbytes_i[2] from u_deflate/u_lz_match/u_save/_12702_
+    set_port_budget nbytes_i 140 40
+    # valid_i: latest valid_i from u_deflate/u_lz_match/u_save/_24910_
+    set_port_budget valid_i 1000 60
+  }
+  abz_inf_save {
+    # addr_i: latest addr_i[63] from u_inflate/_12449_
+    set_port_budget addr_i 830 70
+    # adler32_o: earliest required adler32_o[31] at u_inflate/u_copy/_28407_
+    set_port_budget adler32_o 70 0
+    # busy_o: earliest required busy_o at u_inflate/u_copy/gain78497
+    set_port_budget busy_o 580 20
+    # ctx_o: earliest required ctx_o[9] at u_dma_wr/g_dctx.u_dctx.u_chan/gain87829
+    set_port_budget ctx_o 1130 10
+    # ctx_ready_i: latest ctx_ready_i from u_dma_wr/g_dctx.u_dctx.u_chan/_24015_
+    set_port_budget ctx_ready_i 970 90
+    # ctx_req_o: earliest required ctx_req_o[8] at u_dma_wr/_14523_
+    set_port_budget ctx_req_o 1010 0
+    # ctx_req_ready_i: latest ctx_req_ready_i from gain89023
+    set_port_budget ctx_req_ready_i 320 80
+    # ctx_req_valid_o: earliest required ctx_req_valid_o at u_dma_wr/g_dctx.u_dctx.u_chan/_18511_
+    set_port_budget ctx_req_valid_o 400 10
+    # ctx_valid_o: earliest required ctx_valid_o at u_dma_wr/g_dctx.u_dctx.u_chan/_12187_
+    set_port_budget ctx_valid_o 830 30
+    # done_o: earliest required done_o at u_inflate/u_copy/_22693_
+    set_port_budget done_o 180 20
+    # ecc_evt_o: earliest required ecc_evt_o[1] at u_inflate/u_copy/_29052_
+    set_port_budget ecc_evt_o 70 0
+    # end_i: latest end_i[2] from u_inflate/u_copy/gain97446
+    set_port_budget end_i 280 40
+    # len_i: latest len_i[14] from u_inflate/u_copy/_21514_
+    set_port_budget len_i 520 50
+    # rd_active_o: earliest required rd_active_o at u_inflate/u_copy/_15327_
+    set_port_budget rd_active_o 410 10
+    # rd_corrected_i: latest rd_corrected_i[0] from u_inflate/u_copy/_28868_
+    set_port_budget rd_corrected_i 910 50
+    # rd_data_i: latest rd_data_i[74] from u_inflate/u_copy/gen_hist[1].u_ram.u_dec/_595_
+    set_port_budget rd_data_i 1010 70
+    # rd_row_o: earliest required rd_row_o[10] at u_inflate/u_copy/_15413_
+    set_port_budget rd_row_o 330 -10
+    # rd_uncorrectable_i: latest rd_uncorrectable_i[1] from u_inflate/u_copy/_15082_
+    set_port_budget rd_uncorrectable_i 950 50
+    # start_i: latest start_i from u_inflate/u_copy/gain46875
+    set_port_budget start_i 520 100
+    # tag_i: latest tag_i[3] from u_inflate/u_copy/_14845_
+    set_port_budget tag_i 120 40
+    # tail_i: latest tail_i[49] from u_inflate/u_copy/_14966_
+    set_port_budget tail_i 130 40
+    # uncorrectable_o: earliest required uncorrectable_o at u_inflate/u_copy/_19979_
+    set_port_budget uncorrectable_o 240 40
   }
 }
 
