@@ -300,6 +300,16 @@ pnr-check` reports them.
 | `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
 
+#### Layouts of the stream blocks
+
+These layouts are of the stream RTL at the commit in the table, not of the
+release commit, and ran the same way as the release table. Their budgets come
+from the engine run of the stream RTL at d8ce89f.
+
+| Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
+|---|---|---:|---:|---|---|---|---|---|---|---|
+| `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
+
 #### Layouts of the earlier candidate
 
 The layouts below are of the earlier release candidate 7dde25e and its
