@@ -111,7 +111,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # figures of the instance that BUDGET_BLOCKS in syn/Makefile.synth names for it. The blocks of
 # the stream RTL take their sections from the engine run of that RTL at d8ce89f instead, with
 # each block's instance given to make synth-budgets in BUDGET_BLOCKS (abz_lz_save_sum at
-# u_deflate/u_lz_match/u_save/u_sum, abz_inf_save at u_inflate/u_copy/u_save).
+# u_deflate/u_lz_match/u_save/u_sum, abz_inf_save at u_inflate/u_copy/u_save, abz_lz_save at
+# u_deflate/u_lz_match/u_save, abz_cmd_load at u_cmd.u_load). The context client abz_dma_wr_ctx
+# has no section, because that run flattened it into abz_dma_wr.
 proc set_port_budget {name max min} {
   set ports [get_ports $name]
   if {[get_property [lindex $ports 0] direction] eq "input"} {
@@ -1323,6 +1325,86 @@ switch [current_design] {
     set_port_budget tail_i 130 40
     # uncorrectable_o: earliest required uncorrectable_o at u_inflate/u_copy/_19979_
     set_port_budget uncorrectable_o 240 40
+  }
+  abz_lz_save {
+    # adv_i: latest adv_i from u_deflate/u_lz_match/gain35503
+    set_port_budget adv_i 720 160
+    # corrected_i: latest corrected_i[3] from u_deflate/u_lz_match/u_window/g_lane[0].u_lane/_7222_
+    set_port_budget corrected_i 870 70
+    # ctx_o: earliest required ctx_o[10] at u_dma_wr/g_cctx.u_cctx.u_chan/_18018_
+    set_port_budget ctx_o 1090 10
+    # ctx_ready_i: latest ctx_ready_i from u_dma_wr/g_cctx.u_cctx.u_chan/_24015_
+    set_port_budget ctx_ready_i 970 90
+    # ctx_req_o: earliest required ctx_req_o[8] at u_dma_wr/_13336_
+    set_port_budget ctx_req_o 1010 0
+    # ctx_req_ready_i: latest ctx_req_ready_i from gain98018
+    set_port_budget ctx_req_ready_i 250 80
+    # ctx_req_valid_o: earliest required ctx_req_valid_o at u_dma_wr/g_cctx.u_cctx.u_chan/_24018_
+    set_port_budget ctx_req_valid_o 400 10
+    # ctx_valid_o: earliest required ctx_valid_o at u_dma_wr/g_cctx.u_cctx.u_chan/_12187_
+    set_port_budget ctx_valid_o 860 30
+    # data_i: latest data_i[22] from
+    # u_deflate/u_lz_match/u_window/g_lane[0].u_lane/g_bank[0].u_ram.u_dec/_456_
+    set_port_budget data_i 950 70
+    # evt_o: earliest required evt_o[1] at u_deflate/u_lz_match/_11342_
+    set_port_budget evt_o 310 30
+    # hold_o: earliest required hold_o at u_deflate/u_lz_match/_07170_
+    set_port_budget hold_o 1100 10
+    # hold_set_i: latest hold_set_i from u_deflate/u_lz_match/_11345_
+    set_port_budget hold_set_i 540 60
+    # job_i: latest job_i[237] from u_deflate/gain104863
+    set_port_budget job_i 200 60
+    # job_room_o: earliest required job_room_o at u_deflate/u_lz_match/_11343_
+    set_port_budget job_room_o 530 40
+    # job_take_i: latest job_take_i from u_deflate/u_lz_match/_11344_
+    set_port_budget job_take_i 430 50
+    # res_o: earliest required res_o[0] at u_deflate/_10686_
+    set_port_budget res_o 510 -10
+    # res_ready_i: latest res_ready_i from u_deflate/_15867_
+    set_port_budget res_ready_i 900 100
+    # res_valid_o: earliest required res_valid_o at u_deflate/_15863_
+    set_port_budget res_valid_o 790 50
+    # row_o: earliest required row_o[0] at u_deflate/u_lz_match/gain122559
+    set_port_budget row_o 250 10
+    # sel_ctl_i: latest sel_ctl_i[51] from u_deflate/u_lz_match/_06184_
+    set_port_budget sel_ctl_i 120 40
+    # sel_ecc_err_i: latest sel_ecc_err_i from u_deflate/u_lz_match/u_window/_2610_
+    set_port_budget sel_ecc_err_i 120 40
+    # sel_o: earliest required sel_o at u_deflate/u_lz_match/u_window/g_lane[0].u_lane/_6875_
+    set_port_budget sel_o 390 40
+    # uncorrectable_i: latest uncorrectable_i[3] from
+    # u_deflate/u_lz_match/u_window/g_lane[0].u_lane/_7226_
+    set_port_budget uncorrectable_i 910 70
+  }
+  abz_cmd_load {
+    # busy_o: earliest required busy_o[7] at u_cmd.g_queue[7].g_present.u_queue/_2196_
+    set_port_budget busy_o 980 40
+    # comp_slot_o: earliest required comp_slot_o[250] at u_cmd.u_dispatch/_13085_
+    set_port_budget comp_slot_o 230 0
+    # decomp_slot_o: earliest required decomp_slot_o[252] at u_cmd.u_dispatch/_13055_
+    set_port_budget decomp_slot_o 230 0
+    # dispatch_ok_i: latest dispatch_ok_i[5] from u_cmd.g_queue[5].g_present.u_queue/_3347_
+    set_port_budget dispatch_ok_i 300 50
+    # failed_o: earliest required failed_o[4] at u_cmd.u_dispatch/_12258_
+    set_port_budget failed_o 1340 50
+    # head_i: latest head_i[1831] from gain142225
+    set_port_budget head_i 140 40
+    # idle_o: earliest required idle_o at gain111105
+    set_port_budget idle_o 1080 20
+    # ready_o: earliest required ready_o[4] at u_cmd.u_dispatch/_11870_
+    set_port_budget ready_o 1460 70
+    # req_addr_o: earliest required req_addr_o[48] at u_cmd.u_fetch/_15039_
+    set_port_budget req_addr_o 110 0
+    # req_ready_i: latest req_ready_i from gain65703
+    set_port_budget req_ready_i 470 130
+    # req_valid_o: earliest required req_valid_o at u_cmd.u_fetch/_12586_
+    set_port_budget req_valid_o 360 10
+    # state_i: latest state_i[135] from u_cmd.u_fetch/_24958_
+    set_port_budget state_i 180 50
+    # state_valid_i: latest state_valid_i from u_cmd.u_fetch/_24348_
+    set_port_budget state_valid_i 330 50
+    # Combinational paths, each with its delay in synthesis and the time its budgets leave:
+    # head_i to failed_o 220 of 1520 ps, head_i to ready_o 170 of 1400 ps
   }
 }
 
