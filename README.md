@@ -309,6 +309,7 @@ from the engine run of the stream RTL at d8ce89f.
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
+| `abz_inf_save`, history save block of `abz_inf_copy` | engine | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
 
 #### Layouts of the earlier candidate
 
