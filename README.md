@@ -311,6 +311,14 @@ from the engine run of the stream RTL at d8ce89f.
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
 | `abz_inf_save`, history save block of `abz_inf_copy` | engine | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
 
+The other new blocks of the stream RTL have no layout yet. The save block
+`abz_lz_save` with its checksum block has 24,794 cells in the engine run and the
+context client `abz_dma_wr_ctx` about 25,000, too many for a layout that has
+to share the machine's memory with other jobs. The state load block `abz_cmd_load` has 11,328 cells but
+4,561 port bits, so its die needs about 9% utilization and a `UTILIZATION_`
+line in `syn/config.mk`, as the fetch and dispatch blocks do. The context client
+has no budget section, because the engine run flattened it into `abz_dma_wr`.
+
 #### Layouts of the earlier candidate
 
 The layouts below are of the earlier release candidate 7dde25e and its
