@@ -31,8 +31,8 @@ dict set insertion_delay abz_cmd_cpl {356 246}
 dict set insertion_delay abz_cmd_fetch {233 141}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
 dict set insertion_delay abz_cmd_queue {118 58}
-# abz_enc_ctrl: make pnr-latency at 71971bd
-dict set insertion_delay abz_enc_ctrl {215 136}
+# abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
+dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency at 39edd83
 dict set insertion_delay abz_enc_pack {283 186}
 # abz_huff_hdr: make pnr-latency at bd095d9

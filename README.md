@@ -240,6 +240,7 @@ pnr-check` reports them.
 | `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
+| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -279,7 +280,6 @@ line as its flow figure.
 | `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
-| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine | 4,480 | 0 | 4,728 of 4,728, 0 | +1,447.2, +1,711.3 | +103.3, +44.6 | 133, 82 | c35c2c0 | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
