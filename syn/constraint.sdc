@@ -43,8 +43,8 @@ dict set insertion_delay abz_huff_pass {239 162}
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930
 dict set insertion_delay abz_inf_frame {117 54}
-# abz_inf_src: make pnr-latency at 0186a47
-dict set insertion_delay abz_inf_src {133 82}
+# abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
+dict set insertion_delay abz_inf_src {118 66}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
