@@ -23,8 +23,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
 # and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
-# abz_cksum: make pnr-latency at c572e05
-dict set insertion_delay abz_cksum {115 75}
+# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_cksum {102 60}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
