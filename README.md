@@ -244,6 +244,7 @@ pnr-check` reports them.
 | `abz_inf_src`, block of `abz_inf_dec` | engine | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
 | `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +437.5, +1,258.6 | +104.2, +46.0 | 102, 60 | a935023 | 20.4 min, 2.70 GB | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -281,7 +282,6 @@ line as its flow figure.
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Check |
 |---|---|---:|---:|---|---|---|---|---|---|
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
-| `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,363 | 3 | 6,671 of 6,671, 0 | +986.6, +1,491.8 | +104.5, +13.9 | 232, 149 | 8d815a4 | passes |
