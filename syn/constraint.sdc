@@ -51,8 +51,8 @@ dict set insertion_delay abz_inf_src {118 66}
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
 dict set insertion_delay abz_lz_hash {113 69}
-# abz_lz_outq: make pnr-latency at 8d815a4
-dict set insertion_delay abz_lz_outq {232 149}
+# abz_lz_outq: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_lz_outq {188 108}
 # abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
 dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
