@@ -35,8 +35,8 @@ dict set insertion_delay abz_cmd_queue {118 58}
 dict set insertion_delay abz_dma_rd_pack {120 65}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_enc_ctrl {180 102}
-# abz_enc_pack: make pnr-latency at 39edd83
-dict set insertion_delay abz_enc_pack {283 186}
+# abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_enc_pack {224 131}
 # abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_huff_hdr {129 72}
 # abz_huff_pass: make pnr-latency at 7938fbb
