@@ -31,8 +31,6 @@ dict set insertion_delay abz_cmd_cpl {356 246}
 dict set insertion_delay abz_cmd_fetch {233 141}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
 dict set insertion_delay abz_cmd_queue {118 58}
-# abz_dma_rd_pack: provisional, near the routed lines of the blocks of its size
-dict set insertion_delay abz_dma_rd_pack {120 65}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
