@@ -23,20 +23,20 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
 # and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
-# abz_cksum: make pnr-latency at c572e05
-dict set insertion_delay abz_cksum {115 75}
+# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_cksum {102 60}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
 dict set insertion_delay abz_cmd_fetch {233 141}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
 dict set insertion_delay abz_cmd_queue {118 58}
-# abz_enc_ctrl: make pnr-latency at 71971bd
-dict set insertion_delay abz_enc_ctrl {215 136}
-# abz_enc_pack: make pnr-latency at 39edd83
-dict set insertion_delay abz_enc_pack {283 186}
-# abz_huff_hdr: make pnr-latency at bd095d9
-dict set insertion_delay abz_huff_hdr {148 93}
+# abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
+dict set insertion_delay abz_enc_ctrl {180 102}
+# abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_enc_pack {224 131}
+# abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_huff_hdr {129 72}
 # abz_huff_pass: make pnr-latency at 7938fbb
 dict set insertion_delay abz_huff_pass {239 162}
 # abz_inf_dtab: make pnr-latency at 2b4c847
@@ -45,14 +45,14 @@ dict set insertion_delay abz_inf_dtab {160 104}
 dict set insertion_delay abz_inf_frame {117 54}
 # abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_inf_save {164 93}
-# abz_inf_src: make pnr-latency at 0186a47
-dict set insertion_delay abz_inf_src {133 82}
+# abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
+dict set insertion_delay abz_inf_src {118 66}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
 dict set insertion_delay abz_lz_hash {113 69}
-# abz_lz_outq: make pnr-latency at 8d815a4
-dict set insertion_delay abz_lz_outq {232 149}
+# abz_lz_outq: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_lz_outq {188 108}
 # abz_lz_save_sum: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_lz_save_sum {125 69}
 # abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
@@ -63,8 +63,8 @@ dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
 dict set insertion_delay abz_lz_unpack {134 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
-# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency at 7ed66ff
-dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {154 105}
+# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
+dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {115 71}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
 # abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at af45930

@@ -299,6 +299,13 @@ pnr-check` reports them.
 | `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
+| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
+| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
+| `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +437.5, +1,258.6 | +104.2, +46.0 | 102, 60 | a935023 | 20.4 min, 2.70 GB | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
+| `abz_lz_outq`, block of `abz_lz_match` | default | 6,468 | 3 | 6,775 of 6,775, 0 | +985.4, +1,541.5 | +104.3, +18.4 | 188, 108 | a935023 | 21.4 min, 3.40 GB | passes |
+| `abz_enc_pack`, block of `abz_enc` | engine | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
 
 #### Layouts of the stream blocks
 
@@ -354,16 +361,9 @@ line as its flow figure.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Check |
 |---|---|---:|---:|---|---|---|---|---|---|
-| `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +424.5, +1,243.6 | +104.2, +46.0 | 115, 75 | e8d7e19 | passes |
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
-| `abz_huff_hdr`, block of `abz_huff_tree` | default | 7,195 | 0 | 7,337 of 7,337, 0 | +520.3, +779.4 | +83.0, +38.2 | 148, 93 | 71971bd | passes |
-| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,806 | 0 | 17,240 of 17,240, 0 | +675.7, +1,660.7 | +52.4, +21.4 | 215, 136 | 3f5ba02 | passes |
-| `abz_enc_pack`, block of `abz_enc` | engine | 19,324 | 6 | 19,869 of 19,869, 0 | +791.9, +1,289.0 | +88.2, +22.9 | 283, 186 | 50e146d | passes |
-| `abz_inf_src`, block of `abz_inf_dec` | engine | 4,480 | 0 | 4,728 of 4,728, 0 | +1,447.2, +1,711.3 | +103.3, +44.6 | 133, 82 | c35c2c0 | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
-| `abz_lz_outq`, block of `abz_lz_match` | default | 6,363 | 3 | 6,671 of 6,671, 0 | +986.6, +1,491.8 | +104.5, +13.9 | 232, 149 | 8d815a4 | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
-| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 966 | 4 | 1,078 of 1,078, 0 | +1,376.0, +1,657.4 | +134.2, +59.5 | 154, 105 | 7ed66ff | passes |
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
