@@ -37,8 +37,8 @@ dict set insertion_delay abz_enc_ctrl {180 102}
 dict set insertion_delay abz_enc_pack {224 131}
 # abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_huff_hdr {129 72}
-# abz_huff_pass: make pnr-latency at 7938fbb
-dict set insertion_delay abz_huff_pass {239 162}
+# abz_huff_pass: make pnr-latency LATENCY_STAGE=6_final at a935023
+dict set insertion_delay abz_huff_pass {187 112}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930

@@ -247,6 +247,7 @@ pnr-check` reports them.
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,468 | 3 | 6,775 of 6,775, 0 | +985.4, +1,541.5 | +104.3, +18.4 | 188, 108 | a935023 | 21.4 min, 3.40 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
+| `abz_huff_pass`, block of `abz_huff_tree` | engine | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
 #### Layouts of the earlier candidate
 
@@ -285,7 +286,6 @@ line as its flow figure.
 |---|---|---:|---:|---|---|---|---|---|---|
 | `abz_lz_table`, block of `abz_lz_match`, reduced (`TableRows 128 TableBanks 4`) | engine | 19,298 | 4 | 19,619 of 19,619, 0 | +1,223.9, +1,586.7 | +82.8, +8.3 | 293, 194 | 1ca8442 | passes |
 | `abz_inf_dtab`, block of `abz_inf_dec` | engine | 26,183 | 0 | 26,421 of 26,421, 0 | +187.2, +671.9 | +81.6, +37.0 | 160, 104 | 09e30d9 | passes |
-| `abz_huff_pass`, block of `abz_huff_tree` | default | 10,020 | 4 | 10,461 of 10,461, 0 | +300.6, +1,186.5 | +72.0, +14.7 | 239, 162 | 7938fbb | passes |
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
