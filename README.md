@@ -424,7 +424,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. The stream RTL at d8ce89f has +333.0 ps and +1.6 ps (Synthesis). These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | Under the release flow (clock insertion delay at the ports, RAM rule with the floorplan's halo), 19 blocks of the RTL of the release candidate 7dde25e pass and three fail (Layout, the release table). The window lane misses setup by 55.0 ps on its compare feedthrough under the default budget, which needs a budget section from `make synth-budgets` on an engine run. The window lane and the completion and fetch blocks miss output hold (-55.6, -52.1 and -45.3 ps at BC) under insertion-delay lines that the clock tree stage puts 97 to 187 ps above the routed clock arrival. The other blocks of every unit are not yet laid out under this flow, among them the four that need the machine alone (the history copier, the decoder's table build, the encoder's pipeline and, by its memory, the window lane), and the blocks with a default budget have no budget section from the candidate's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
+| Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 16 blocks of the release commit f335484, and each passes `make pnr-check` under its routed insertion-delay line. Six blocks keep their rows of the earlier candidate and are not yet laid out at the release commit: the fetch block, whose run was stopped for memory at 11.98 GB in detailed routing (8% utilization), the completion block and the window lane, which fail there (-45.3, -52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there. Never laid out under this flow: the history copier, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The output queue still runs on the default budget, because it has no budget section from the release commit's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | 2-core figure of 35d5f4a, machine not idle | On eight cores, with nothing else running, `.ci/run` on a clean clone of 4fa0720 (the preset-dictionary RTL) with an empty HOME took 1,500 s (lint 16 s, test 520 s, elab 58 s, coverage 5 s, formal 182 s, mutants 716 s). 91 tests passed, coverage was 99.6% of lines and 98.9% of branches, the RTL's 30 cover points were all hit (26 in the test plan), and the mutants gave 42 killed, 6 proved equivalent and 2 waived. After it only the README changed. No 2-core run was made of the release candidate or of this tree. The last 2-core run, on a clean clone of 35d5f4a with an empty HOME under `taskset -c 0,1` and every other process pinned to the other six cores, took 3,473 s (lint 24 s, test 1,144 s, elab 84 s, coverage 4 s, formal 234 s, mutants 1,971 s), 58 tests passed. A whole-engine synthesis, a layout and testbench builds ran on the other cores, so the figure for an idle machine is likely lower, and an idle machine was not available. The scatter-gather proofs (about 900 s of CPU), 11 top-level runs (about 700 s of CPU) and seven `fuzz` seeds were added after 35d5f4a |
