@@ -332,7 +332,9 @@ has no budget section, because the engine run flattened it into `abz_dma_wr`.
 The layouts below are of the earlier release candidate 7dde25e and its
 preset-dictionary successors, under clock tree stage lines and the budgets of
 earlier engine runs. A row stays here until its block is laid out at the
-release commit.
+release commit. The paragraphs below describe the runs of the earlier
+candidate, those of blocks whose rows have since moved to the release table
+included.
 
 Each layout ran `make pnr` at 3 ns with `CORNERS = WC BC` under the
 `syn/config.mk` and `syn/constraint.sdc` of the tree named in the table, and
