@@ -127,7 +127,7 @@ testbench or a unit synthesis.
 | Decompressor, every zlib level 6 stream of the corpus | 3.378 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 4,908 of 4,908, 978 of them with dictionaries, at 4fa0720 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,041 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
-| RTL line and branch coverage, all tests | 99.6% and 98.9%, and 26 of 26 cover points of the test plan, at 4fa0720 | 90% | `make coverage` |
+| RTL line and branch coverage, all tests | 99.6% and 98.9%, and 69 of 69 cover points of the test plan (73 in the RTL, all hit), at 657f78e | 90% | `make coverage` |
 | Mutants killed, proved equivalent or waived | 42 killed, 6 proved equivalent with eqy, 2 waived of 50, at 4fa0720 | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
