@@ -2835,17 +2835,15 @@ reason), or if a row did not run.
      - The line is in a simulation-only checker of the write engine, and the extra loop pass
        writes an array element that does not exist
 
-The last full ``make mutants`` (commit e49da63, in ``.ci/run`` on six cores of a machine
-that ran two layouts beside it) killed 35 rows, proved 4 equivalent and waived 1, in 963 s. No
-row survived or failed to run. The run at 78ba76a took 595 s on a less busy machine, and the
-run at 35d5f4a (two cores) 1,971 s, with M21 still waived.
+The last full ``make mutants`` (commit 657f78e, in ``.ci/run`` on two cores of a machine that
+ran layouts beside it) killed 51 rows, proved 7 equivalent and waived 2, in 3,266 s. No row
+survived or failed to run. The run at 4fa0720 took 716 s on eight idle cores.
 
 Rows M52 to M61 were first run on their own at 29e2061 with ``MUTANT_ONLY="M52 M53 M54 M55 M56
 M57 M58 M59 M60 M61" make mutants MUTANT_PARALLEL=2``. Eight were killed, M58 was proved
 equivalent and M52 survived ``stream_compress``, in 4,338 s, most of it M56 in the ``inflate``
 unit testbench. After M52 was pointed at ``ecc`` and M56 at ``stream_decompress`` (f356ca6),
-``MUTANT_ONLY="M52 M56" make mutants MUTANT_PARALLEL=2`` killed both in 655 s. No full run has
-been made over the 60 rows.
+``MUTANT_ONLY="M52 M56" make mutants MUTANT_PARALLEL=2`` killed both in 655 s.
 
 Synthesis and layout
 --------------------
