@@ -3,6 +3,7 @@
 module abz_cmd_flight_formal
   import abz_pkg::*;
   import abz_cmd_pkg::*;
+  import abz_formal_pkg::*;
 #(
     parameter int unsigned Queues = 2,
     parameter int unsigned Tags   = 4
@@ -386,29 +387,8 @@ module abz_cmd_flight_formal
 
   // Answer state block reads in two beats. A block passes when it matches the head's
   // direction and is not spoiled.
-  function automatic logic [2*AxiDataW-1:0] good_state(opcode_e direction);
-    ctx_state_t        block;
-    logic       [31:0] crc;
-    block              = '0;
-    block.magic        = CtxMagic;
-    block.version      = CtxVersion;
-    block.direction    = 8'(direction);
-    block.seq          = 32'd1;
-    block.adler32      = 32'd1;
-    block.hist_adler32 = 32'd1;
-    crc                = 32'hffff_ffff;
-    for (int b = 0; b < CtxStateBytes - 4; b++) begin
-      crc = crc ^ {24'd0, 8'(block >> (8 * b))};
-      for (int i = 0; i < 8; i++) begin
-        crc = crc[0] ? ((crc >> 1) ^ 32'hedb8_8320) : (crc >> 1);
-      end
-    end
-    block.crc = ~crc;
-    return block;
-  endfunction
-
-  localparam logic [2*AxiDataW-1:0] StateComp = good_state(OpCompress);
-  localparam logic [2*AxiDataW-1:0] StateDecomp = good_state(OpDecompress);
+  localparam logic [2*AxiDataW-1:0] StateComp = ctx_good_state(OpCompress);
+  localparam logic [2*AxiDataW-1:0] StateDecomp = ctx_good_state(OpDecompress);
 
   logic                   state_req_valid;
   addr_t                  state_req_addr;

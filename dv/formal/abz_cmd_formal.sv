@@ -3,6 +3,7 @@
 module abz_cmd_formal
   import abz_pkg::*;
   import abz_cmd_pkg::*;
+  import abz_formal_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -63,29 +64,8 @@ module abz_cmd_formal
   typedef logic [SeqW-1:0] seq_t;
 
   // State block that a cont job of either direction accepts, with seq 1 and an empty history
-  function automatic logic [2*AxiDataW-1:0] good_state(opcode_e direction);
-    ctx_state_t        block;
-    logic       [31:0] crc;
-    block              = '0;
-    block.magic        = CtxMagic;
-    block.version      = CtxVersion;
-    block.direction    = 8'(direction);
-    block.seq          = 32'd1;
-    block.adler32      = 32'd1;
-    block.hist_adler32 = 32'd1;
-    crc                = 32'hffff_ffff;
-    for (int b = 0; b < CtxStateBytes - 4; b++) begin
-      crc = crc ^ {24'd0, 8'(block >> (8 * b))};
-      for (int i = 0; i < 8; i++) begin
-        crc = crc[0] ? ((crc >> 1) ^ 32'hedb8_8320) : (crc >> 1);
-      end
-    end
-    block.crc = ~crc;
-    return block;
-  endfunction
-
-  localparam logic [2*AxiDataW-1:0] StateComp = good_state(OpCompress);
-  localparam logic [2*AxiDataW-1:0] StateDecomp = good_state(OpDecompress);
+  localparam logic [2*AxiDataW-1:0] StateComp = ctx_good_state(OpCompress);
+  localparam logic [2*AxiDataW-1:0] StateDecomp = ctx_good_state(OpDecompress);
 
   // Register write built from the selection
   logic [AxilAddrW-1:0] reg_addr;

@@ -24,4 +24,26 @@ package abz_formal_pkg;
     return data;
   endfunction
 
+  // Build a context state block that passes every load check, with its CRC
+  function automatic logic [2*AxiDataW-1:0] ctx_good_state(opcode_e direction);
+    ctx_state_t        block;
+    logic       [31:0] crc;
+    block              = '0;
+    block.magic        = CtxMagic;
+    block.version      = CtxVersion;
+    block.direction    = 8'(direction);
+    block.seq          = 32'd1;
+    block.adler32      = 32'd1;
+    block.hist_adler32 = 32'd1;
+    crc                = 32'hffff_ffff;
+    for (int b = 0; b < CtxStateBytes - 4; b++) begin
+      crc = crc ^ {24'd0, 8'(block >> (8 * b))};
+      for (int i = 0; i < 8; i++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hedb8_8320) : (crc >> 1);
+      end
+    end
+    block.crc = ~crc;
+    return block;
+  endfunction
+
 endpackage

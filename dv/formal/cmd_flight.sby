@@ -18,8 +18,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_INDUCTION abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_queue.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_cpl.sv abz_cmd_flight_formal.sv --top abz_cmd_flight_formal
-cover: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_COVER abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_queue.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_cpl.sv abz_cmd_flight_formal.sv --top abz_cmd_flight_formal
+prove: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_INDUCTION abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_queue.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_cpl.sv abz_cmd_flight_formal.sv --top abz_cmd_flight_formal
+cover: read_slang -DSYNTHESIS -DFORMAL -DFORMAL_COVER abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_queue.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_cpl.sv abz_cmd_flight_formal.sv --top abz_cmd_flight_formal
 prep -top abz_cmd_flight_formal
 flatten
 opt -full
@@ -33,6 +33,7 @@ opt_clean
 ../../rtl/pkg/abz_pkg.sv
 ../../rtl/prim/abz_ram_pkg.sv
 ../../rtl/cmd/abz_cmd_pkg.sv
+abz_formal_pkg.sv
 ../../rtl/prim/abz_fifo.sv
 ../../rtl/prim/abz_ram_1r1w.sv
 ../../rtl/prim/abz_rr_arb.sv

@@ -9,7 +9,7 @@ depth 34
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -DFORMAL_RECORD -DFORMAL_STREAM abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_regs.sv abz_cmd_queue.sv abz_cmd_fetch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_cmd_cpl.sv abz_cmd.sv abz_formal_reply.sv abz_cmd_formal.sv --top abz_cmd_formal
+read_slang -DSYNTHESIS -DFORMAL -DFORMAL_RECORD -DFORMAL_STREAM abz_pkg.sv abz_ram_pkg.sv abz_cmd_pkg.sv abz_formal_pkg.sv abz_fifo.sv abz_ram_1r1w.sv abz_rr_arb.sv abz_cmd_regs.sv abz_cmd_queue.sv abz_cmd_fetch.sv abz_crc32.sv abz_cmd_load.sv abz_cmd_sched.sv abz_cmd_dispatch.sv abz_cmd_cpl.sv abz_cmd.sv abz_formal_reply.sv abz_cmd_formal.sv --top abz_cmd_formal
 prep -top abz_cmd_formal
 flatten
 opt -full
@@ -21,6 +21,7 @@ opt -full
 ../../rtl/pkg/abz_pkg.sv
 ../../rtl/prim/abz_ram_pkg.sv
 ../../rtl/cmd/abz_cmd_pkg.sv
+abz_formal_pkg.sv
 ../../rtl/prim/abz_fifo.sv
 ../../rtl/prim/abz_ram_1r1w.sv
 ../../rtl/prim/abz_rr_arb.sv
