@@ -282,8 +282,9 @@ Memories and latency
      - Organisation
      - Protection
    * - Window
-     - 8 copies (one per lane), each 4 banks of 512 words of 8 bytes
-     - SECDED per word
+     - 8 copies (one per lane), each 4 banks of 512 words of 8 bytes and the 8 links of the
+       group (14 bits each)
+     - SECDED per word of bytes and per link
    * - Hash banks
      - 16 banks of 1,024 rows of 49 bits (two ways and the valid flag of way 1)
      - SECDED per row
@@ -460,6 +461,123 @@ The top also compares the dictionary Adler-32 of a cont job with ``stream.hist_a
 the job's head. A cont job whose history read failed is never marked, so that its DICT_READ is
 not replaced by CTX. No ``job_ready_o`` depends on a field of the job.
 
+Deep match mode
+~~~~~~~~~~~~~~~
+
+A compress job with a non-zero ``effort`` (1 to 4) runs the match finder in deep mode. Each
+position then follows a hash chain through earlier positions of its row and compares up to a
+chain depth of candidates, where the fast mode compares the first passing way of its row. A job
+with ``effort`` 0 runs in the fast mode by exactly the rules above. Every rule of the fast mode
+that this section does not replace holds in deep mode too: groups, dictionary groups, hashing,
+the row contents and inserts, candidate length, selection, continuation, block cut, output and
+streams. Deep mode changes only which candidate a position takes, and through it ``L(p)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - ``effort``
+     - Depth ``N``
+     - Use
+   * - 0
+     - none
+     - Fast mode
+   * - 1
+     - 4
+     - Deep mode
+   * - 2
+     - 8
+     - Deep mode
+   * - 3
+     - 16
+     - Deep mode
+   * - 4
+     - 32
+     - Deep mode
+
+**Service.** In deep mode every hashed position is served. Positions of one group that map to one
+bank with different rows are served over extra front-end cycles in position order, so no
+position loses. The rows, their ways and tags, the row-valid flags and the inserts are those of
+`Rows and insertion`_ with every hashed position served. A lookup still sees the rows as left by
+the groups before, and positions of one group are never candidates for each other.
+
+**Links.** Every hashed position ``p`` of a deep job, in a dictionary group or a data group, gets a
+link ``link(p)``, a distance to the position that was newest in its row before ``p``:
+
+* if lower positions of the same group use the row of ``p``, the highest of them, ``q``, and
+  ``link(p) = p - q``;
+* otherwise way 0 of the row as left by the groups before, if the row is valid in the job and its
+  check passed, and ``link(p) = (p - pos) mod 65536`` with ``pos`` the 16-bit position in way 0;
+* otherwise none.
+
+A link whose value is 0 or over 16,368 is none. A position that is not hashed has no link.
+
+**Walk.** A served data position ``p`` in group ``g`` with tag ``t`` walks its chain, unless it is
+in lane 0 of a group with a continuation read (see `Continuation`_), in which case it has no
+candidate, as in the fast mode. Dictionary positions do not walk. With ``F`` the position of the
+first byte (``-D`` for a dictionary or history of ``D`` bytes, otherwise 0) and
+``B = E(g) - p`` the lane's bound, the walk is:
+
+.. code-block:: text
+
+   if the row of p is not valid in the job:
+       no candidate
+   d = (p - pos) mod 65536            # pos, tag0 from way 0 of the row
+   best = 0, best_d = none
+   for step = 1 to N:
+       if d = 0 or d > 16368 or p - d < F:
+           stop
+       c = p - d
+       if step > 1 or tag0 = t:
+           len = leading k with b[c+k] = b[p+k], while k < B
+           if len > best:
+               best = len, best_d = d
+           if len = B:
+               stop
+       if link(c) is none:
+           stop
+       d = d + link(c)
+
+The candidate of ``p`` is at distance ``best_d`` and ``L(p) = best``. The walk therefore takes
+way 0 first and then follows links, way 1 is never used, and only way 0's tag is tested. A way 0
+whose tag differs is not compared, but its link is followed and the step counts toward ``N``.
+The longest candidate wins and, because ``d`` grows at every step, the nearest one on a tie. A
+walk reaches only links written in the job or its dictionary, because it starts from a row that
+is valid in the job and each link was written when its position was inserted, so the test
+against ``F`` never stops a walk of a job that has no ECC error. It is part of the rule all the
+same.
+
+**Window hold.** A walk reads the window over several cycles, so the window must not change under
+it. No group after ``g + 1`` is written to the window before the walks of group ``g`` end, and no
+group of a job is written before the walks of the job before it end. Group ``g``'s own write
+replaces the word of group ``g - 2048``, which is why a deep candidate is at most 16,368 bytes
+back. The first 16 bytes of a full 16 KiB dictionary or history are out of reach of a deep job.
+
+**Links in the window.** The link of a position is stored in every window copy, in the word of its
+group beside the group's bytes, with SECDED of its own, and it is written in the same cycle as
+the bytes. One read of a lane's copy returns the bytes it compares and the link of the candidate
+it compares, so a chain step costs one read of one port. The link fields of a fast job are
+written as none and never read.
+
+**Rate.** Each lane walks its own position on its own window copy, and all eight lanes step
+together, one step a cycle. A group takes as many steps as its longest walk, and its extra
+front-end cycles for bank conflicts overlap the walks of the group before. A group that the open
+match covers wholly has no selection of its own, and its walks may be skipped where that is known
+in time. Skipping changes the timing and the ECC events of walks only, never the output or the
+record. Deep and fast jobs share the match finder in job order.
+
+**ECC in deep mode.** A link is used when its walk goes on from the step that read it. A corrected
+link pulses ``hash_ecc_evt_o.corrected``. An uncorrectable link ends its walk after the step that
+read it, whose length still counts, and pulses ``hash_ecc_evt_o.uncorrectable``. An uncorrectable
+window word in a walk compare ends that walk without a length for that step and pulses
+``win_ecc_evt_o.uncorrectable``, and the job does not fail, because whether a skipped walk reads
+the word depends on memory timing. Only a continuation compare that meets an uncorrectable word
+fails a deep job, as in the fast mode. No link can make a wrong match, because every candidate
+passes the distance test and the byte compare. Under an ECC error the output stays correct but
+may differ from the rules above. A pulse on ``link_ecc_inj_i`` arms an injection that flips one
+bit (``single``) or two bits (``dual``) of the link of lane 0 of the next group written to the
+window, in all eight copies.
+
 Errors and ECC
 ~~~~~~~~~~~~~~
 
@@ -484,7 +602,8 @@ are taken from the pipeline, and no window word is checked for them.
      - The bytes of that beat are dropped. The job ends with an error group (no bytes, no tokens,
        ``err`` from the beat, ``block_last`` and ``job_last``). The groups before it hold valid
        tokens of the bytes received before the error
-   * - Uncorrectable window word
+   * - Uncorrectable window word in a continuation compare, or in a candidate compare of a fast
+       job
      - The job ends with an error group carrying ``ErrEccUncorr`` in place of the group whose
        compare used the word. The rest of the job's source is read and dropped. An open match is
        closed at the length compared before the error, so every match sent before the error
@@ -496,6 +615,8 @@ are taken from the pipeline, and no window word is checked for them.
    * - Corrected word or row
      - The data is corrected and ``win_ecc_evt_o.corrected`` or ``hash_ecc_evt_o.corrected``
        pulses
+   * - Uncorrectable window word in a walk compare, or uncorrectable link, of a deep job
+     - The walk ends, the event pulses and the job goes on (see `Deep match mode`_)
    * - Uncorrectable word in a history save
      - The bytes are sent as read, ``win_ecc_evt_o.uncorrectable`` pulses and the save result is
        flagged (see `Streams`_)
@@ -517,7 +638,7 @@ Ports
      - Function
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
-     - Compress job (``cjob_t``). Only the tag, ``dict.len``, ``stream.save`` and
+     - Compress job (``cjob_t``). Only the tag, ``effort``, ``dict.len``, ``stream.save`` and
        ``stream.ctx_addr`` are used, and the source stream gives the length. At most four save jobs
        wait between this port and their save
    * - ``src_valid_i``, ``src_ready_o``, ``src_i``
@@ -543,7 +664,7 @@ Ports
      - out
      - One save result (``save_res_t``: length, Adler-32, ECC flag) per save job, in job order,
        from a four-entry queue
-   * - ``win_ecc_inj_i``, ``hash_ecc_inj_i``
+   * - ``win_ecc_inj_i``, ``hash_ecc_inj_i``, ``link_ecc_inj_i``
      - in
      - ECC injection requests
    * - ``win_ecc_evt_o``, ``hash_ecc_evt_o``
@@ -1132,16 +1253,60 @@ after the fill bits of the final block.
      - none
      - none
    * - zlib
-     - ``68 05``: CM 8, CINFO 6 (a 16 KiB window), FLEVEL 0, no preset dictionary, FCHECK 5
+     - ``68 05`` at effort 0: CM 8, CINFO 6 (a 16 KiB window), FLEVEL 0, no preset dictionary,
+       FCHECK 5. Other efforts in the table below
      - Adler-32 of the source, most significant byte first (4 bytes)
    * - zlib with a dictionary
-     - ``68 24``: as above with FDICT set and FCHECK 4, then DICTID, the Adler-32 of the
-       dictionary, most significant byte first (6 bytes in all)
+     - ``68 24`` at effort 0: as above with FDICT set and FCHECK 4, then DICTID, the Adler-32 of
+       the dictionary, most significant byte first (6 bytes in all)
      - Adler-32 of the source, most significant byte first (4 bytes)
    * - gzip
-     - ``1f 8b 08 00 00 00 00 00 04 ff``: CM 8, FLG 0, MTIME 0, XFL 4, OS 255
+     - ``1f 8b 08 00 00 00 00 00 04 ff`` at effort 0: CM 8, FLG 0, MTIME 0, XFL 4, OS 255
      - CRC-32 of the source, then the source length modulo 2\ :sup:`32`, each least significant
        byte first (8 bytes)
+
+The compression level fields follow the job's ``effort``, and FCHECK is recomputed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 28 12 16
+
+   * - ``effort``
+     - FLEVEL
+     - zlib header
+     - zlib header with a dictionary
+     - XFL
+     - gzip byte 8
+   * - 0
+     - 0
+     - ``68 05``
+     - ``68 24``
+     - 4
+     - ``04``
+   * - 1
+     - 1
+     - ``68 43``
+     - ``68 62``
+     - 0
+     - ``00``
+   * - 2
+     - 2
+     - ``68 81``
+     - ``68 a0``
+     - 0
+     - ``00``
+   * - 3
+     - 3
+     - ``68 de``
+     - ``68 fd``
+     - 0
+     - ``00``
+   * - 4
+     - 3
+     - ``68 de``
+     - ``68 fd``
+     - 2
+     - ``02``
 
 The gzip header carries no optional fields. A raw stream shows nothing of a dictionary, and gzip
 jobs never have one. An empty zlib job with a dictionary gives ``68 24``, DICTID, then
@@ -1168,6 +1333,8 @@ dictionary sum, in job order.
      - Use
    * - ``used``, ``adler32``
      - Dictionary and its Adler-32, for the zlib header of a job without ``cont``
+   * - ``effort``
+     - FLEVEL of a zlib header and XFL of a gzip header (see `Framing`_)
    * - ``cont``
      - The job writes no framing header
    * - ``more``

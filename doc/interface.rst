@@ -408,6 +408,21 @@ client, when the decompressor takes the verify stream. A verify stream whose
 first word already carries the job's failure skips this read. Every other
 verify stream reads its whole dictionary, whatever its last word says.
 
+Match effort
+~~~~~~~~~~~~
+
+A compress job chooses how hard the match finder looks for matches with the
+``effort`` field of its descriptor. At 0 the match finder runs its fast mode
+and takes 8 bytes a cycle. At 1 to 4 it follows a hash chain for every
+position, comparing up to 4, 8, 16 or 32 earlier candidates, which gives
+smaller output at a lower rate. The compression specification (section Deep
+match mode) gives the rules that fix the output at every effort. The effort
+combines with verify, dictionaries and streams, and the jobs of one stream
+may use different efforts. A zlib or gzip header records the effort in its
+FLEVEL or XFL field (compression specification, section Framing). Deep and
+fast jobs share the one match finder in the order they are dispatched, so a
+deep job slows the fast jobs queued behind it.
+
 Preset dictionaries
 ~~~~~~~~~~~~~~~~~~~
 
@@ -931,7 +946,7 @@ Engine registers
      - 2:0
      - WO
      - 0
-     - ``MEM``. Memory to inject into (table below). Values 6 and 7 are ignored
+     - ``MEM``. Memory to inject into (table below). Value 7 is ignored
    * -
      -
      - 8
@@ -943,7 +958,8 @@ Engine registers
      - 15:0
      - RO
      - 0
-     - ``CORRECTED``. Single-bit errors corrected in memory *m* (0 to 5)
+     - ``CORRECTED``. Single-bit errors corrected in memory *m* (0 to 5). Errors
+       in the links (*m* = 6) count in ``ECC_COUNT[1]``
    * -
      -
      - 31:16
@@ -983,6 +999,11 @@ only by reset.
    * - 5
      - Decompressor decode table
      - Parity. ``CORRECTED`` stays 0. ``DOUBLE`` is ignored and one bit is flipped
+   * - 6
+     - Match finder links, the link of lane 0 of the next group written to the
+       window
+     - SECDED. Read only by deep jobs. An uncorrectable error ends the walk and
+       does not fail the job. Counted in ``ECC_COUNT[1]``
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -1221,8 +1242,13 @@ A descriptor is 64 bytes, read from SQ base + 64 × slot.
      - 17:16
      - ``framing``
      - 0 raw, 1 zlib, 2 gzip. 3 is invalid
+   * - 2
+     - 20:18
+     - ``effort``
+     - Match effort of a compress job: 0 the fast mode, 1 to 4 the deep mode with
+       chain depths of 4, 8, 16 and 32. Must be 0 on other jobs. See `Match effort`_
    * - 2 to 3
-     - 31:18
+     - 31:21
      - ``reserved_ctl``
      - Must be 0
    * - 4 to 7
@@ -1435,8 +1461,9 @@ the datapath's code.
        ``cont`` is set with ``dict``, a context address is 0 or not a multiple
        of 64, the two contexts of a job with both flags overlap, or a field of
        bytes 40 to 63 is non-zero where the job's flags leave it unused (see
-       `Streams across jobs`_). The job does not run. ``DESC_OPCODE`` takes
-       precedence
+       `Streams across jobs`_). For the match effort: ``effort`` is 5 to 7, or
+       non-zero on a decompress or no-operation job. The job does not run.
+       ``DESC_OPCODE`` takes precedence
    * - 0x10
      - ``SRC_READ``
      - SLVERR or DECERR on a beat of source data

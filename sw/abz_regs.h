@@ -61,6 +61,7 @@
 #define ABZ_MEM_MATCH         3u
 #define ABZ_MEM_HISTORY       4u
 #define ABZ_MEM_DECODE_TABLE  5u
+#define ABZ_MEM_LINK          6u  /* counted in ECC_COUNT[ABZ_MEM_HASH] */
 
 /* Queue registers, at ABZ_Q_BASE(q) + offset */
 #define ABZ_Q_BASE(q)         (0x100u + 0x80u * (uint32_t)(q))
@@ -162,6 +163,12 @@
 #define ABZ_FRAME_ZLIB        1u
 #define ABZ_FRAME_GZIP        2u
 
+/* Match effort of a compress job, in bits 4:2 of the framing field */
+#define ABZ_EFFORT_SHIFT      2u
+#define ABZ_EFFORT_MASK       0x001Cu
+#define ABZ_EFFORT_FAST       0u
+#define ABZ_EFFORT_MAX        4u
+
 /* Completion error codes */
 #define ABZ_ERR_NONE            0x00u
 #define ABZ_ERR_DESC_OPCODE     0x01u
@@ -202,7 +209,7 @@
 typedef struct {
   uint8_t  opcode;
   uint8_t  flags;
-  uint16_t framing;      /* bits 1:0 framing, bits 15:2 must be 0 */
+  uint16_t framing;      /* bits 1:0 framing, bits 4:2 effort, bits 15:5 must be 0 */
   uint32_t job_id;
   uint64_t src_addr;
   uint32_t src_len;

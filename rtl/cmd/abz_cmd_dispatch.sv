@@ -303,6 +303,7 @@ module abz_cmd_dispatch
         cdst_valid_q <= 1'b1;
         cjob_q.tag <= free_tag;
         cjob_q.framing <= head.framing;
+        cjob_q.effort <= head.effort;
         cjob_q.verify <= head.verify;
         cjob_q.src_len <= head.src_len;
         cjob_q.dict <= comp_dict;

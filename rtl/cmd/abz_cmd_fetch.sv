@@ -208,7 +208,9 @@ module abz_cmd_fetch
       || (desc.flags.reserved != '0) || (desc.reserved_ctl != '0) || (desc.reserved_src != '0)
       || (desc.reserved_dst != '0) || (desc.flags.src_sg && desc.src_sg_count == '0)
       || (desc.flags.dst_sg && desc.dst_sg_count == '0)
-      || (desc.flags.verify && desc.opcode != OpCompress);
+      || (desc.flags.verify && desc.opcode != OpCompress)
+      || (desc.effort > EffortW'(EffortMax))
+      || ((desc.effort != '0) && (desc.opcode != OpCompress));
 
   // Dictionary fields. Bytes 40 to 47 also hold the context address of a cont job.
   assign dict_err = desc.flags.dict
@@ -242,6 +244,7 @@ module abz_cmd_fetch
     decoded.opcode       = desc.opcode;
     decoded.verify       = desc.flags.verify;
     decoded.framing      = desc.framing;
+    decoded.effort       = desc.effort;
     decoded.job_id       = desc.job_id;
     decoded.src_sg       = desc.flags.src_sg;
     decoded.src_addr     = desc.src_addr;

@@ -125,6 +125,7 @@ package abz_cmd_pkg;
     opcode_e             opcode;
     logic                verify;
     framing_e            framing;
+    effort_t             effort;
     logic [31:0]         job_id;
     logic                src_sg;
     addr_t               src_addr;

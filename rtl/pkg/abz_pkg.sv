@@ -45,6 +45,9 @@ package abz_pkg;
   localparam int unsigned BlockMaxTokens = 16384;
   localparam int unsigned MatchLenW = 9;
   localparam int unsigned MatchDistW = 15;
+  localparam int unsigned EffortW = 3;
+  localparam int unsigned EffortMax = 4;
+  localparam int unsigned DeepMaxDist = 16368;
 
   // Deflate alphabets
   localparam int unsigned NumLitLen = 286;
@@ -200,6 +203,7 @@ package abz_pkg;
   } qerr_e;
 
   typedef logic [TagW-1:0] tag_t;
+  typedef logic [EffortW-1:0] effort_t;
   typedef logic [AxiAddrW-1:0] addr_t;
   typedef logic [LenW-1:0] len_t;
 
@@ -230,7 +234,8 @@ package abz_pkg;
     len_t        src_len;
     addr_t       src_addr;
     logic [31:0] job_id;
-    logic [13:0] reserved_ctl;
+    logic [10:0] reserved_ctl;
+    effort_t     effort;
     framing_e    framing;
     desc_flags_t flags;
     opcode_e     opcode;
@@ -360,6 +365,7 @@ package abz_pkg;
   typedef struct packed {
     tag_t      tag;
     framing_e  framing;
+    effort_t   effort;
     logic      verify;
     len_t      src_len;
     dict_ref_t dict;
@@ -464,7 +470,8 @@ package abz_pkg;
     MemRaw     = 3'd2,
     MemMatch   = 3'd3,
     MemHistory = 3'd4,
-    MemDecTab  = 3'd5
+    MemDecTab  = 3'd5,
+    MemLink    = 3'd6
   } mem_id_e;
 
   localparam int unsigned NumMemIds = 6;
