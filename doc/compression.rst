@@ -561,7 +561,7 @@ written as none and never read.
 
 **Rate.** Each lane walks its own position on its own window copy, and all eight lanes step
 together, one step a cycle. A group takes as many steps as its longest walk, and its extra
-front-end cycles for bank conflicts overlap the walks of the group before. A group that the open
+front-end cycles for bank conflicts can overlap the walks of the group before. A group that the open
 match covers wholly has no selection of its own, and its walks may be skipped where that is known
 in time. Skipping changes the timing and the ECC events of walks only, never the output or the
 record. Deep and fast jobs share the match finder in job order.

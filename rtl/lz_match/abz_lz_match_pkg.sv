@@ -29,6 +29,9 @@ package abz_lz_match_pkg;
   localparam int unsigned CmpLenW = $clog2(CmpBytes + 1);
   localparam int unsigned FetchWords = 3;
 
+  // Deep mode chains
+  localparam int unsigned LinkW = $clog2(DeepMaxDist + 1);
+
   // Blocks
   localparam int unsigned BlockGroups = BlockMaxBytes / Lanes;
   localparam int unsigned BlkGrpW = $clog2(BlockGroups);
@@ -73,6 +76,7 @@ package abz_lz_match_pkg;
     logic [LaneW-1:0]     pad;
     logic                 last;
     logic [JobSeqW-1:0]   job;
+    effort_t              effort;
     tag_t                 tag;
     err_e                 err;
     logic [Lanes*8-1:0]   bytes;
@@ -110,6 +114,15 @@ package abz_lz_match_pkg;
     logic [LaneW-1:0]    ins_lane;
     logic [HashTagW-1:0] ins_tag;
   } bank_req_t;
+
+  // Chain start and link of one lane in deep mode, beside its candidate. The walk starts at
+  // way 0 at head_dist back, and link is written to the window with the group (0 is none).
+  typedef struct packed {
+    logic              head_valid;
+    logic              head_tag_ok;
+    logic [PosW-1:0]   head_dist;
+    logic [LinkW-1:0]  link;
+  } lane_chain_t;
 
   // Candidate of one lane
   typedef struct packed {
