@@ -164,7 +164,7 @@ module abz_cmd_formal
   logic                      rec_done_valid;
   logic                      rec_done_ready;
   wr_done_t                  rec_done;
-  logic      [NumMemIds-1:0] ecc_arm;
+  logic      [NumInjIds-1:0] ecc_arm;
   logic                      ecc_dual;
   logic      [NumQueues-1:0] irq;
 

@@ -85,7 +85,7 @@ module abz_cmd
     output logic                              rec_done_ready_o,
     input  wr_done_t                          rec_done_i,
     // Integrity
-    output logic      [  NumMemIds-1:0]       ecc_inj_arm_o,
+    output logic      [  NumInjIds-1:0]       ecc_inj_arm_o,
     output logic                              ecc_inj_dual_o,
     input  logic      [  NumMemIds-1:0][15:0] ecc_corr_cnt_i,
     input  logic      [  NumMemIds-1:0][15:0] ecc_uncorr_cnt_i,

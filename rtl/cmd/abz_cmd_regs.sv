@@ -36,7 +36,7 @@ module abz_cmd_regs
     input  logic                             axi_idle_i,
     input  logic     [  NumQueues-1:0]       irq_i,
     // Integrity
-    output logic     [  NumMemIds-1:0]       ecc_inj_arm_o,
+    output logic     [  NumInjIds-1:0]       ecc_inj_arm_o,
     output logic                             ecc_inj_dual_o,
     input  logic     [  NumMemIds-1:0][15:0] ecc_corr_cnt_i,
     input  logic     [  NumMemIds-1:0][15:0] ecc_uncorr_cnt_i
@@ -89,7 +89,7 @@ module abz_cmd_regs
   logic                      engine_enable_q;
   // Keep queue settings in flops, because every queue and both address adders read them at once
   q_cfg_t    [NumQueues-1:0] q_cfg_q;
-  logic      [NumMemIds-1:0] ecc_arm_q;
+  logic      [NumInjIds-1:0] ecc_arm_q;
   logic                      ecc_dual_q;
 
   logic                      do_write;
@@ -199,7 +199,7 @@ module abz_cmd_regs
               engine_enable_q <= wr_data[0];
             end
             RegEccInject: begin
-              if (wr_data[MemSelW-1:0] < MemSelW'(NumMemIds)) begin
+              if (wr_data[MemSelW-1:0] < MemSelW'(NumInjIds)) begin
                 ecc_arm_q[wr_data[MemSelW-1:0]] <= 1'b1;
                 ecc_dual_q                      <= wr_data[EccInjDoubleBit];
               end

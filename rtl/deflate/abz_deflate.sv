@@ -37,6 +37,7 @@ module abz_deflate
     // Integrity
     input  ecc_inj_t win_ecc_inj_i,
     input  ecc_inj_t hash_ecc_inj_i,
+    input  ecc_inj_t link_ecc_inj_i,
     input  ecc_inj_t raw_ecc_inj_i,
     input  ecc_inj_t match_ecc_inj_i,
     output ecc_evt_t win_ecc_evt_o,
@@ -132,6 +133,7 @@ module abz_deflate
       .save_o          (save),
       .win_ecc_inj_i   (win_ecc_inj_i),
       .hash_ecc_inj_i  (hash_ecc_inj_i),
+      .link_ecc_inj_i  (link_ecc_inj_i),
       .win_ecc_evt_o   (win_ecc_evt_o),
       .hash_ecc_evt_o  (hash_ecc_evt_o)
   );
@@ -271,6 +273,7 @@ module abz_deflate
 
   // Stream fields of each job wait here for its dictionary sum
   typedef struct packed {
+    effort_t     effort;
     logic        cont;
     logic        more;
     logic [31:0] hist_adler32;
@@ -284,6 +287,7 @@ module abz_deflate
   logic        [                   31:0] primed_sum;
 
   assign head_in = '{
+          effort: job_i.effort,
           cont: job_i.stream.cont,
           more: job_i.stream.more,
           hist_adler32: job_i.stream.hist_adler32,
@@ -321,6 +325,7 @@ module abz_deflate
   assign dict_in = '{
           used: dict_sum_used,
           adler32: dict_sum,
+          effort: head.effort,
           cont: head.cont,
           more: head.more,
           ctx_bad: head.cont && !dict_sum_fail && (primed_sum != head.hist_adler32),

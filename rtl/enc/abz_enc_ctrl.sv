@@ -289,7 +289,7 @@ module abz_enc_ctrl
       StJobHdr: begin
         item.kind = ItemBits;
         if (info.blk.framing == FrameGzip) begin
-          item.data  = BitsItemW'(GzipHeader);
+          item.data  = BitsItemW'({GzipHeader[79:72], gzip_xfl(dict_i.effort), GzipHeader[63:0]});
           item.nbits = PackBitsW'(80);
         end else if (dict_i.used) begin
           item.data = BitsItemW'({
@@ -297,11 +297,12 @@ module abz_enc_ctrl
             dict_i.adler32[15:8],
             dict_i.adler32[23:16],
             dict_i.adler32[31:24],
-            ZlibDictHeader
+            zlib_flg(dict_i.effort, 1'b1),
+            ZlibCmf
           });
           item.nbits = PackBitsW'(48);
         end else begin
-          item.data  = BitsItemW'(ZlibHeader);
+          item.data  = BitsItemW'({zlib_flg(dict_i.effort, 1'b0), ZlibCmf});
           item.nbits = PackBitsW'(16);
         end
         if (issue_ok_i && dict_valid_i) begin

@@ -46,10 +46,36 @@ package abz_enc_pkg;
   localparam int unsigned PackW = AxiDataW;
   localparam int unsigned PackBitsW = $clog2(PackW + 1);
 
-  // Framing constants, first byte in the low bits
-  localparam logic [15:0] ZlibHeader = 16'h0568;
-  localparam logic [15:0] ZlibDictHeader = 16'h2468;
+  // Framing constants, first byte in the low bits. XFL in the gzip header is replaced by the
+  // job's own.
+  localparam logic [7:0] ZlibCmf = 8'h68;
   localparam logic [79:0] GzipHeader = 80'hff04_0000_0000_0008_8b1f;
+
+  // Second zlib header byte at each effort. FLEVEL 3 covers efforts 3 and 4, and FCHECK makes
+  // the first two bytes a multiple of 31.
+  function automatic logic [7:0] zlib_flg(effort_t effort, logic fdict);
+    logic [7:0] flg;
+    unique case (effort)
+      EffortW'(1): flg = 8'h43;
+      EffortW'(2): flg = 8'h81;
+      EffortW'(3), EffortW'(4): flg = 8'hde;
+      default: flg = 8'h05;
+    endcase
+    // Setting FDICT lowers FCHECK by one in every row
+    if (fdict) flg = flg + 8'h1f;
+    return flg;
+  endfunction
+
+  // XFL of a gzip header: 4 the fastest, 2 the slowest, 0 the levels between
+  function automatic logic [7:0] gzip_xfl(effort_t effort);
+    logic [7:0] xfl;
+    unique case (effort)
+      EffortW'(1), EffortW'(2), EffortW'(3): xfl = 8'h00;
+      EffortW'(4): xfl = 8'h02;
+      default: xfl = 8'h04;
+    endcase
+    return xfl;
+  endfunction
 
   // Match as kept in the match ring
   typedef struct packed {
@@ -81,6 +107,7 @@ package abz_enc_pkg;
   typedef struct packed {
     logic        used;
     logic [31:0] adler32;
+    effort_t     effort;
     logic        cont;
     logic        more;
     logic        ctx_bad;

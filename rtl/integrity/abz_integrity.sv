@@ -7,9 +7,9 @@ module abz_integrity
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    input  logic     [NumMemIds-1:0]             inj_arm_i,
+    input  logic     [NumInjIds-1:0]             inj_arm_i,
     input  logic                                 inj_dual_i,
-    output ecc_inj_t [NumMemIds-1:0]             inj_o,
+    output ecc_inj_t [NumInjIds-1:0]             inj_o,
     input  ecc_evt_t [NumMemIds-1:0]             evt_i,
     output logic     [NumMemIds-1:0][CountW-1:0] corr_cnt_o,
     output logic     [NumMemIds-1:0][CountW-1:0] uncorr_cnt_o
@@ -26,7 +26,7 @@ module abz_integrity
     if (!rst_ni) begin
       inj_o <= '0;
     end else begin
-      for (int unsigned mem = 0; mem < NumMemIds; mem++) begin
+      for (int unsigned mem = 0; mem < NumInjIds; mem++) begin
         inj_o[mem].single <= inj_arm_i[mem] && !inj_dual_i;
         inj_o[mem].dual   <= inj_arm_i[mem] && inj_dual_i;
       end

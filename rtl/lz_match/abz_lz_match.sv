@@ -40,6 +40,7 @@ module abz_lz_match
     output save_res_t        save_o,
     input  ecc_inj_t         win_ecc_inj_i,
     input  ecc_inj_t         hash_ecc_inj_i,
+    input  ecc_inj_t         link_ecc_inj_i,
     output ecc_evt_t         win_ecc_evt_o,
     output ecc_evt_t         hash_ecc_evt_o
 );

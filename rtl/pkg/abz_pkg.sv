@@ -474,6 +474,9 @@ package abz_pkg;
     MemLink    = 3'd6
   } mem_id_e;
 
+  // Memories with counters of their own, and memories that take an injection. The links have
+  // no counters, because their events are counted with the hash banks.
   localparam int unsigned NumMemIds = 6;
+  localparam int unsigned NumInjIds = 7;
 
 endpackage

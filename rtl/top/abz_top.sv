@@ -169,9 +169,9 @@ module abz_top
   wr_done_t                        rec_done;
 
   // Integrity
-  logic      [NumMemIds-1:0]       ecc_inj_arm;
+  logic      [NumInjIds-1:0]       ecc_inj_arm;
   logic                            ecc_inj_dual;
-  ecc_inj_t  [NumMemIds-1:0]       ecc_inj;
+  ecc_inj_t  [NumInjIds-1:0]       ecc_inj;
   ecc_evt_t  [NumMemIds-1:0]       ecc_evt;
   logic      [NumMemIds-1:0][15:0] ecc_corr_cnt;
   logic      [NumMemIds-1:0][15:0] ecc_uncorr_cnt;
@@ -501,6 +501,7 @@ module abz_top
       .ctx_o          (cctx),
       .win_ecc_inj_i  (ecc_inj[MemWindow]),
       .hash_ecc_inj_i (ecc_inj[MemHash]),
+      .link_ecc_inj_i (ecc_inj[MemLink]),
       .raw_ecc_inj_i  (ecc_inj[MemRaw]),
       .match_ecc_inj_i(ecc_inj[MemMatch]),
       .win_ecc_evt_o  (ecc_evt[MemWindow]),

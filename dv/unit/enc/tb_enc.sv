@@ -322,8 +322,10 @@ module tb_enc;
   endfunction
 
   // Build a stream cut into jobs of the given sizes; the running sums cover the stream so far
+  // Efforts after the first job's step through the others, since the jobs of one stream may differ
   function automatic void add_stream(string name, framing_e framing, int unsigned sizes[$],
-                                     int unsigned kind, byte unsigned dict[$]);
+                                     int unsigned kind, byte unsigned dict[$],
+                                     int unsigned effort = 0);
     enc_stream   s;
     int unsigned pos;
     int unsigned total;
@@ -346,6 +348,7 @@ module tb_enc;
       j.head.cont    = (i != 0);
       j.head.more    = (i != sizes.size() - 1);
       j.head.total_len = 64'(pos);
+      j.head.effort  = effort_t'((effort + (effort != 0 ? i : 0)) % (EffortMax + 1));
       if (i == 0 && dict.size() != 0) begin
         j.head.used    = 1'b1;
         j.head.adler32 = adler32_of(dict);
@@ -362,12 +365,13 @@ module tb_enc;
   endfunction
 
   function automatic enc_job add_job(string name, framing_e framing, int unsigned len,
-                                     int unsigned kind);
+                                     int unsigned kind, int unsigned effort = 0);
     enc_job j;
     j         = new();
     j.name    = name;
     j.framing = framing;
     j.head    = '0;
+    j.head.effort = effort_t'(effort);
     make_data(j.data, len, kind);
     j.crc32   = crc32_of(j.data);
     j.adler32 = adler32_of(j.data);
@@ -382,18 +386,27 @@ module tb_enc;
     return text;
   endfunction
 
+  // Framing header of a job, from the specification's tables of each effort
+  function automatic void header_of(enc_job j, ref byte unsigned bytes[$]);
+    byte unsigned flg[5] = '{8'h05, 8'h43, 8'h81, 8'hde, 8'hde};
+    byte unsigned flg_dict[5] = '{8'h24, 8'h62, 8'ha0, 8'hfd, 8'hfd};
+    byte unsigned xfl[5] = '{8'h04, 8'h00, 8'h00, 8'h00, 8'h02};
+    bytes.delete();
+    if (j.head.cont) return;
+    if (j.framing == FrameZlib && j.head.used) begin
+      bytes = '{8'h68, flg_dict[j.head.effort]};
+      for (int k = 3; k >= 0; k--) bytes.push_back(j.head.adler32[8*k+:8]);
+    end else if (j.framing == FrameZlib) begin
+      bytes = '{8'h68, flg[j.head.effort]};
+    end else if (j.framing == FrameGzip) begin
+      bytes = '{8'h1f, 8'h8b, 8'h08, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, xfl[j.head.effort], 8'hff};
+    end
+  endfunction
+
   // Bytes of a job with no source bytes, from the specification's tables
   function automatic void empty_stream(enc_job j, ref byte unsigned bytes[$]);
     logic [31:0] isize;
-    bytes.delete();
-    if (!j.head.cont && j.framing == FrameZlib && j.head.used) begin
-      bytes = '{8'h68, 8'h24};
-      for (int k = 3; k >= 0; k--) bytes.push_back(j.head.adler32[8*k+:8]);
-    end else if (!j.head.cont && j.framing == FrameZlib) begin
-      bytes = '{8'h68, 8'h05};
-    end else if (!j.head.cont && j.framing == FrameGzip) begin
-      bytes = '{8'h1f, 8'h8b, 8'h08, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h04, 8'hff};
-    end
+    header_of(j, bytes);
     if (j.head.more) begin
       bytes.push_back(8'h02);
       bytes.push_back(8'h00);
@@ -441,6 +454,18 @@ module tb_enc;
     end
     if (j.done.stream.total_len != j.head.total_len + 64'(n)) begin
       fail($sformatf("%s: stream length %0d", j.name, j.done.stream.total_len));
+    end
+
+    // Framing header with the level fields of the effort
+    begin
+      byte unsigned header[$];
+      byte unsigned seen  [$];
+      header_of(j, header);
+      foreach (header[i]) if (i < j.out.size()) seen.push_back(j.out[i]);
+      if (seen != header) begin
+        fail($sformatf("%s: effort %0d header %s, expected %s", j.name, j.head.effort, hex(seen),
+                       hex(header)));
+      end
     end
 
     // Sync flush or trailer at the end
@@ -525,6 +550,21 @@ module tb_enc;
     add_stream("zlib dictionary, empty first", FrameZlib, '{0, 3000, 0, 500}, 2, dict);
     add_stream("zlib dictionary", FrameZlib, '{300, 3000}, 2, dict);
 
+    // Level fields of every effort, alone, after a dictionary and along a stream
+    for (int unsigned e = 1; e <= EffortMax; e++) begin
+      for (int f = 0; f < 3; f++) begin
+        framing_e framing;
+        framing = framing_e'(f);
+        void'(add_job($sformatf("f%0d effort %0d empty", f, e), framing, 0, 1, e));
+        void'(add_job($sformatf("f%0d effort %0d text", f, e), framing, 5000, 2, e));
+        add_stream($sformatf("f%0d effort %0d stream", f, e), framing, '{3000, 0, 200}, 2, no_dict,
+                   e);
+      end
+      add_stream($sformatf("zlib dictionary, effort %0d", e), FrameZlib, '{300, 0}, 2, dict, e);
+      add_stream($sformatf("zlib dictionary, effort %0d, empty first", e), FrameZlib, '{0, 100},
+                 1, dict, e);
+    end
+
     // History check failed: no byte, even over several blocks or with a source error
     for (int f = 0; f < 3; f++) begin
       framing_e framing;
@@ -568,7 +608,10 @@ module tb_enc;
     $display("== enc: checking %0d results", sent.size());
     foreach (sent[i]) check_job(sent[i]);
     foreach (sent[i]) begin
-      if (sent[i].head == '0 && sent[i].err_expected == ErrNone) begin
+      job_head_t plain;
+      plain        = sent[i].head;
+      plain.effort = '0;
+      if (plain == '0 && sent[i].err_expected == ErrNone) begin
         byte unsigned src[];
         byte unsigned got[];
         int consumed;
