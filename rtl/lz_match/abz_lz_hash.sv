@@ -36,9 +36,16 @@ module abz_lz_hash
   logic       [(Lanes+3)*8-1:0] span;
   logic       [      LaneW+1:0] avail;
   logic       [      Lanes-1:0] live_lanes;
-  lane_hash_t [      Lanes-1:0] hash_d;
-  lane_hash_t [      Lanes-1:0] hash_q;
-  logic       [      Lanes-1:0] served;
+  lane_hash_t [      Lanes-1:0]            hash_d;
+  lane_hash_t [      Lanes-1:0]            hash_q;
+  logic                                    deep_q;
+  logic       [      Lanes-1:0]            eligible;
+  logic       [      Lanes-1:0]            served;
+  logic       [      Lanes-1:0]            deep_served;
+  logic       [      Lanes-1:0][Lanes-1:0] same_bank;
+  logic       [      Lanes-1:0][Lanes-1:0] same_row;
+  logic       [      Lanes-1:0]            row_first;
+  logic       [      Lanes-1:0][LaneW-1:0] first_pass;
 
   // Hash four bytes from every lane, reaching into the next group
   assign span = {next_ctl_i.bytes[23:0], hash_ctl_i.bytes};
@@ -64,8 +71,22 @@ module abz_lz_hash
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hash_q <= '0;
+      deep_q <= 1'b0;
     end else if (adv_i) begin
       hash_q <= hash_d;
+      deep_q <= hash_ctl_i.valid && (hash_ctl_i.effort != '0);
+    end
+  end
+
+  // Pair the lanes that share a bank, and those that share a row
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      eligible[lane] = hash_q[lane].eligible;
+      for (int other = 0; other < Lanes; other++) begin
+        same_bank[lane][other] = hash_q[lane].eligible && hash_q[other].eligible
+                               && (hash_q[lane].bank == hash_q[other].bank);
+        same_row[lane][other]  = same_bank[lane][other] && (hash_q[lane].row == hash_q[other].row);
+      end
     end
   end
 
@@ -81,22 +102,59 @@ module abz_lz_hash
           served[lane] = hash_q[lane].eligible && (hash_q[lower].row == hash_q[lane].row);
         end
       end
-      lane_req_o[lane].served = served[lane];
-      lane_req_o[lane].bank   = BankW'(hash_q[lane].bank);
-      lane_req_o[lane].tag    = hash_q[lane].tag;
     end
   end
 
-  // Give each bank its row and the highest served lane as the insert
+  // Number the rows of each bank in lane order. A deep group serves the rows numbered k in its
+  // pass k, so pass 0 holds exactly the lanes that a fast group serves.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      row_first[lane]  = eligible[lane];
+      first_pass[lane] = '0;
+      for (int lower = 0; lower < lane; lower++) begin
+        if (same_row[lane][lower]) row_first[lane] = 1'b0;
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lower = 0; lower < lane; lower++) begin
+        if (row_first[lower] && same_bank[lane][lower]) first_pass[lane] = first_pass[lane] + 1'b1;
+      end
+    end
+  end
+
+  assign deep_served = deep_q ? eligible : served;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_req_o[lane]        = '0;
+      lane_req_o[lane].served = deep_served[lane];
+      lane_req_o[lane].bank   = BankW'(hash_q[lane].bank);
+      lane_req_o[lane].row    = RowW'(hash_q[lane].row);
+      lane_req_o[lane].tag    = hash_q[lane].tag;
+      lane_req_o[lane].ins    = deep_served[lane];
+
+      // Take the pass of the lowest lane of the row
+      for (int lower = lane; lower >= 0; lower--) begin
+        if (deep_q && same_row[lane][lower]) lane_req_o[lane].pass = first_pass[lower];
+      end
+
+      // Insert the highest lane of each row, and give every lane the distance to the next lower
+      // lane of its row
+      for (int higher = lane + 1; higher < Lanes; higher++) begin
+        if (same_row[lane][higher] && deep_served[higher]) lane_req_o[lane].ins = 1'b0;
+      end
+      for (int lower = 0; lower < lane; lower++) begin
+        if (same_row[lane][lower]) lane_req_o[lane].lower_dist = LaneW'(lane - lower);
+      end
+    end
+  end
+
+  // Give each bank the row of its first pass
   always_comb begin
     for (int bank = 0; bank < TableBanks; bank++) begin
       bank_req_o[bank] = '0;
       for (int lane = Lanes - 1; lane >= 0; lane--) begin
         if (served[lane] && (hash_q[lane].bank == BankBits'(bank))) begin
-          if (!bank_req_o[bank].used) begin
-            bank_req_o[bank].ins_lane = LaneW'(lane);
-            bank_req_o[bank].ins_tag  = hash_q[lane].tag;
-          end
           bank_req_o[bank].used = 1'b1;
           bank_req_o[bank].row  = RowW'(hash_q[lane].row);
         end
@@ -104,9 +162,19 @@ module abz_lz_hash
     end
   end
 
-  `ABZ_ASSERT(
-      ServedEligible_A,
-      (served & ~{hash_q[7].eligible, hash_q[6].eligible, hash_q[5].eligible, hash_q[4].eligible, hash_q[3].eligible, hash_q[2].eligible, hash_q[1].eligible, hash_q[0].eligible}) == '0)
+  `ABZ_ASSERT(ServedEligible_A, (served & ~eligible) == '0)
   `ABZ_ASSERT(LaneZeroServed_A, hash_q[0].eligible |-> served[0])
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_pass_checks
+    `ABZ_ASSERT(FastOnePass_A, !deep_q |-> lane_req_o[lane].pass == '0)
+    `ABZ_ASSERT(DeepFirstPassServed_A,
+                deep_q && eligible[lane] |-> (lane_req_o[lane].pass == '0) == served[lane])
+    for (genvar other = 0; other < Lanes; other++) begin : g_pair
+      if (other != lane) begin : g_other
+        `ABZ_ASSERT(PassOneRowPerBank_A,
+                    deep_q && same_bank[lane][other]
+                    && (lane_req_o[lane].pass == lane_req_o[other].pass) |-> same_row[lane][other])
+      end
+    end
+  end
 
 endmodule

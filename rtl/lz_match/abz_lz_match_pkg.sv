@@ -100,19 +100,23 @@ package abz_lz_match_pkg;
 
   localparam int unsigned HashRowW = $bits(hash_row_t);
 
-  // Lane lookup from the arbiter
+  // Lane lookup from the arbiter. A deep group serves its rows over several passes, and the
+  // lanes of one row share a pass. ins marks the highest lane of its row, which is inserted, and
+  // lower_dist is the distance to the next lower lane of the row (0 for none).
   typedef struct packed {
     logic                served;
     logic [BankW-1:0]    bank;
+    logic [RowW-1:0]     row;
     logic [HashTagW-1:0] tag;
+    logic [LaneW-1:0]    pass;
+    logic                ins;
+    logic [LaneW-1:0]    lower_dist;
   } lane_req_t;
 
-  // Bank access from the arbiter
+  // Bank access of the first pass from the arbiter
   typedef struct packed {
-    logic                used;
-    logic [RowW-1:0]     row;
-    logic [LaneW-1:0]    ins_lane;
-    logic [HashTagW-1:0] ins_tag;
+    logic            used;
+    logic [RowW-1:0] row;
   } bank_req_t;
 
   // Chain start and link of one lane in deep mode, beside its candidate. The walk starts at
