@@ -225,14 +225,16 @@ module abz_lz_table
     end
   end
 
-  // Gather the rows of the next pass
+  // Gather the rows of the next pass. The lanes of a bank in one pass share their row, so the
+  // rows are merged by OR.
   always_comb begin
     issue_used = '0;
     issue_row  = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (cand_lane_q[lane].served && (StepW'(cand_lane_q[lane].pass) == step_q + 1'b1)) begin
         issue_used[cand_lane_q[lane].bank[BankBits-1:0]] = 1'b1;
-        issue_row[cand_lane_q[lane].bank[BankBits-1:0]]  = cand_lane_q[lane].row;
+        issue_row[cand_lane_q[lane].bank[BankBits-1:0]]  =
+            issue_row[cand_lane_q[lane].bank[BankBits-1:0]] | cand_lane_q[lane].row;
       end
     end
   end
@@ -401,14 +403,20 @@ module abz_lz_table
       wr_addr[bank] = write_first ? cand_bank_q[bank].row : pass_addr_q[bank];
       wr_data[bank] = '0;
     end
+    // One lane at most inserts into a bank in a pass, so the lanes are merged by OR
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (cand_lane_q[lane].served && cand_lane_q[lane].ins
-          && (cand_lane_q[lane].pass == write_pass_idx)) begin
-        wr_data[cand_lane_q[lane].bank[BankBits-1:0]] = '{
-            way1_valid: look[lane].old_valid,
-            way1: look[lane].old_way0,
-            way0: '{pos: group_pos | PosW'(lane), tag: cand_lane_q[lane].tag}
-        };
+      hash_row_t ins_row;
+      ins_row = '{
+          way1_valid: look[lane].old_valid,
+          way1: look[lane].old_way0,
+          way0: '{pos: group_pos | PosW'(lane), tag: cand_lane_q[lane].tag}
+      };
+      for (int bank = 0; bank < TableBanks; bank++) begin
+        if (cand_lane_q[lane].served && cand_lane_q[lane].ins
+            && (cand_lane_q[lane].pass == write_pass_idx)
+            && (cand_lane_q[lane].bank[BankBits-1:0] == BankBits'(bank))) begin
+          wr_data[bank] = wr_data[bank] | ins_row;
+        end
       end
     end
   end

@@ -46,6 +46,7 @@ module tb_lz_table;
   lane_cand_t  [Lanes-1:0] cand;
   lane_chain_t [Lanes-1:0] chain;
   logic        stall;
+  ecc_inj_t    inj = '0;
   ecc_evt_t    evt;
 
   abz_lz_hash u_hash (
@@ -67,7 +68,7 @@ module tb_lz_table;
       .cand_ctl_i(ctl_q[StCand]),
       .lane_req_i(lane_req),
       .bank_req_i(bank_req),
-      .inj_i     ('0),
+      .inj_i     (inj),
       .cand_o    (cand),
       .chain_o   (chain),
       .stall_o   (stall),
@@ -267,14 +268,30 @@ module tb_lz_table;
           end
         end
       end
-      if (evt != '0) fail("an ECC event without an injection");
+      if (evt.corrected) corrected++;
+      if (evt.uncorrectable) fail("an uncorrectable ECC event after single-bit injections only");
+    end
+  end
+
+  // Flip one bit of a row now and then, which the lookups must not notice
+  int unsigned inj_pct = 0;
+  int unsigned injected = 0;
+  int unsigned corrected = 0;
+
+  always @(posedge clk_i) begin
+    inj <= '0;
+    if (rst_ni && $urandom_range(999) < inj_pct) begin
+      inj <= '{single: 1'b1, dual: 1'b0};
+      injected++;
     end
   end
 
   initial begin
     logic [JobSeqW-1:0] job;
+    int unsigned        jobs;
     int unsigned        total;
-    job = '0;
+    job  = '0;
+    jobs = 0;
 
     // Jobs of every effort, text-like and random, and one past 64 KiB
     for (int i = 0; i < 60; i++) begin
@@ -282,25 +299,31 @@ module tb_lz_table;
       alphabet = (i % 4 == 3) ? 0 : 2 + (i % 5);
       add_job($urandom_range(1, 300), i % 5, alphabet, job);
       job++;
+      jobs++;
     end
     add_job(8400, 2, 3, job);
     job++;
+    jobs++;
     add_job(8400, 0, 3, job);
-    job++;
+    jobs++;
     total = expected.size();
-    $display("== lz_table: %0d groups in %0d jobs", total, int'(job));
+    $display("== lz_table: %0d groups in %0d jobs", total, jobs);
 
     repeat (4) @(posedge clk_i);
     rst_ni <= 1'b1;
     repeat (2) @(posedge clk_i);
 
-    // Run back to back first, then with gaps in the advance and bubbles between jobs
+    // Run back to back first, then with gaps in the advance and bubbles between jobs, and last
+    // with single-bit errors in the rows
     fork
       begin
         while (groups.size() > total * 2 / 3) @(posedge clk_i);
         adv_pct    = 60;
         bubble_pct = 30;
         $display("== lz_table: advancing 60%% of cycles");
+        while (groups.size() > total / 3) @(posedge clk_i);
+        inj_pct = 5;
+        $display("== lz_table: injecting single-bit errors");
       end
     join_none
     while (checked < total) @(posedge clk_i);
@@ -308,7 +331,9 @@ module tb_lz_table;
 
     $display("== lz_table: %0d groups checked, %0d with several passes, %0d stall cycles", checked,
              multi_groups, stall_cycles);
+    $display("== lz_table: %0d single-bit injections, %0d corrected events", injected, corrected);
     if (multi_groups == 0) fail("no group needed a second pass");
+    if (corrected == 0) fail("no injected row was read back");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
