@@ -44,6 +44,9 @@ class abz_deflate_model;
   protected int unsigned seed_adler32 = 1;
   protected longint unsigned seed_total = 0;
 
+  // Effort of the job being compressed, which sets FLEVEL and XFL
+  protected int unsigned job_effort = 0;
+
   function new();
     lz     = new();
     tree   = new();
@@ -52,15 +55,17 @@ class abz_deflate_model;
 
   // Compress one job: match, then encode
   function void compress(input byte unsigned data[], input int framing, ref byte unsigned out[$],
-                         input byte unsigned dict[] = {});
+                         input byte unsigned dict[] = {}, input int unsigned effort = 0);
     if (dict.size() > CompDictMax)
       $error("abz_deflate_model: dictionary of %0d bytes is over %0d", dict.size(), CompDictMax);
     if (dict.size() != 0 && framing == int'(FrameGzip) && !stream_cont)
       $error("abz_deflate_model: gzip framing with a dictionary");
     toks.delete();
     block_ends.delete();
-    lz.run(data, toks, block_ends, dict);
+    lz.run(data, toks, block_ends, dict, effort);
+    job_effort = (effort > EffortMax) ? EffortMax : effort;
     encode(data, toks, block_ends, framing, out, dict);
+    job_effort = 0;
   endfunction
 
   // Compress one job of a stream. A cont job is primed with history and writes no header, a more
@@ -69,13 +74,14 @@ class abz_deflate_model;
   function void compress_stream(input byte unsigned data[], input int framing,
                                 ref byte unsigned out[$], input byte unsigned history[],
                                 input bit cont, input bit more, input int unsigned crc32_seed,
-                                input int unsigned adler32_seed, input longint unsigned total_seed);
+                                input int unsigned adler32_seed, input longint unsigned total_seed,
+                                input int unsigned effort = 0);
     stream_cont  = cont;
     stream_more  = more;
     seed_crc32   = crc32_seed;
     seed_adler32 = adler32_seed;
     seed_total   = total_seed;
-    compress(data, framing, out, history);
+    compress(data, framing, out, history, effort);
     stream_cont  = 0;
     stream_more  = 0;
     seed_crc32   = 0;
@@ -111,17 +117,29 @@ class abz_deflate_model;
     return 8 * len + 40 * pieces - 5 + ((13 - pos) % 8);
   endfunction
 
+  // Compression level fields of an effort
+  static function int unsigned zlib_level(int unsigned effort);
+    return (effort > 3) ? 3 : effort;
+  endfunction
+
+  static function byte unsigned gzip_xfl(int unsigned effort);
+    return (effort == 0) ? 8'h04 : (effort == 4) ? 8'h02 : 8'h00;
+  endfunction
+
   // Framing header of a job
   protected function void write_header(input int framing, input bit has_dict);
-    if (framing == int'(FrameZlib) && has_dict) begin
-      writer.put_byte(8'h68);
-      writer.put_byte(8'h24);
-      for (int k = 3; k >= 0; k--) writer.put_byte(8'(dict_adler32 >> (8 * k)));
-    end else if (framing == int'(FrameZlib)) begin
-      writer.put_byte(8'h68);
-      writer.put_byte(8'h05);
+    if (framing == int'(FrameZlib)) begin
+      bit [15:0] header;
+
+      // Fill FCHECK so that the header is a multiple of 31
+      header = {8'h68, 2'(zlib_level(job_effort)), has_dict, 5'd0};
+      header[4:0] = 5'((31 - header % 31) % 31);
+      writer.put_byte(header[15:8]);
+      writer.put_byte(header[7:0]);
+      if (has_dict) for (int k = 3; k >= 0; k--) writer.put_byte(8'(dict_adler32 >> (8 * k)));
     end else if (framing == int'(FrameGzip)) begin
       byte unsigned gzip_header[10] = '{8'h1f, 8'h8b, 8'h08, 0, 0, 0, 0, 0, 8'h04, 8'hff};
+      gzip_header[8] = gzip_xfl(job_effort);
       foreach (gzip_header[i]) writer.put_byte(gzip_header[i]);
     end
   endfunction

@@ -20,6 +20,12 @@ class abz_lz_model;
   protected int unsigned block_first_group;
   protected int unsigned block_starts[$];
 
+  // Chain depth of a deep job (0 in the fast mode), the job's first position and the link of
+  // every position (0 for none)
+  protected int unsigned depth;
+  protected int first_pos;
+  protected int unsigned links[];
+
   // Match count of the block cut; a testbench lowers it together with the RTL parameter
   int unsigned cut_matches = 16373;
 
@@ -31,6 +37,7 @@ class abz_lz_model;
   int unsigned lost_positions;
   int unsigned continuation_groups;
   int unsigned match_count;
+  int unsigned walk_steps;  // longest walk of each data group, summed
 
   // Rule events over every job since construction, for coverage
   int unsigned events[string];
@@ -128,10 +135,120 @@ class abz_lz_model;
     end
   endfunction
 
+  // Serve every hashed lane of a deep group and give each its link
+  protected function void link_lanes(input int base, input int unsigned first,
+                                     output bit lane_hashed[Lanes],
+                                     output int unsigned lane_index[Lanes],
+                                     output int unsigned lane_tag[Lanes]);
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      int          p = base + int'(i);
+      int unsigned bank;
+      int unsigned row;
+      int unsigned link = 0;
+
+      lane_hashed[i] = 0;
+      lane_index[i]  = 0;
+      lane_tag[i]    = 0;
+      if (i < first || longint'(p) + 4 > longint'(n)) continue;
+      hashed_positions++;
+      hash({at(p + 3), at(p + 2), at(p + 1), at(p)}, bank, row, lane_tag[i]);
+      lane_hashed[i] = 1;
+      lane_index[i]  = bank * HashRows + row;
+
+      // Link to the highest lower lane on the row, else to way 0 as earlier groups left it
+      for (int lower = int'(i) - 1; lower >= int'(first); lower--) begin
+        if (lane_hashed[lower] && lane_index[lower] == lane_index[i]) begin
+          link = i - lower;
+          note("deep link within the group");
+          break;
+        end
+        if (lane_hashed[lower] && lane_index[lower] / HashRows == bank) note("deep bank conflict");
+      end
+      if (link == 0 && way_gen[lane_index[i]][0] == job_gen) begin
+        link = 32'(16'(p - int'(way_pos[lane_index[i]][0])));
+        if (link == 0) note("deep link 64 KiB old");
+        else if (link > DeepMaxDist) note("deep link over 16,368");
+        else note("deep link from way 0");
+      end
+      if (link > DeepMaxDist) link = 0;
+      links[origin+p] = link;
+    end
+  endfunction
+
+  // Insert the highest lane of each row that a deep group uses
+  protected function void insert_lanes(input int base, input bit lane_hashed[Lanes],
+                                       input int unsigned lane_index[Lanes],
+                                       input int unsigned lane_tag[Lanes]);
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      bit highest = lane_hashed[i];
+      for (int unsigned upper = i + 1; upper < Lanes; upper++)
+        if (lane_hashed[upper] && lane_index[upper] == lane_index[i]) highest = 0;
+      if (!highest) continue;
+      way_pos[lane_index[i]][1] = way_pos[lane_index[i]][0];
+      way_tag[lane_index[i]][1] = way_tag[lane_index[i]][0];
+      way_gen[lane_index[i]][1] = way_gen[lane_index[i]][0];
+      way_pos[lane_index[i]][0] = 32'(16'(base + int'(i)));
+      way_tag[lane_index[i]][0] = lane_tag[i];
+      way_gen[lane_index[i]][0] = job_gen;
+    end
+  endfunction
+
+  // Walk the chain of position p from way 0 of its row, comparing up to bound bytes
+  protected function void walk(input int p, input int unsigned index, input int unsigned tag,
+                               input int unsigned bound, output int unsigned best,
+                               output int unsigned best_dist, output int unsigned steps);
+    int unsigned d;
+    int unsigned step;
+
+    best      = 0;
+    best_dist = 0;
+    steps     = 0;
+    if (way_gen[index][0] != job_gen) return;
+    d = 32'(16'(p - int'(way_pos[index][0])));
+    for (step = 1; step <= depth; step++) begin
+      int c;
+      if (d == 0 || d > DeepMaxDist || p - int'(d) < first_pos) begin
+        note((step == 1) ? "deep walk without a start" : "deep walk ended by distance");
+        return;
+      end
+      c = p - int'(d);
+      steps = step;
+
+      // Compare unless way 0's tag differs
+      if (step > 1 || way_tag[index][0] == tag) begin
+        int unsigned len = 0;
+        while (len < bound && at(c + int'(len)) == at(p + int'(len))) len++;
+        if (len > best) begin
+          if (step > 1 && best >= MinMatch) note("deep longer candidate further back");
+          best      = len;
+          best_dist = d;
+        end else if (len == best && len >= MinMatch) begin
+          note("deep tie kept at the nearer candidate");
+        end
+        if (len == bound) begin
+          note("deep walk ended by a full compare");
+          return;
+        end
+      end else begin
+        note("deep way 0 tag differs");
+      end
+
+      // Follow the link of the candidate
+      if (links[origin+c] == 0) begin
+        note("deep walk ended without a link");
+        return;
+      end
+      d += links[origin+c];
+    end
+    note("deep walk ended at the depth");
+  endfunction
+
   // Find matches and cut blocks. A dictionary is primed ahead of the data: it ends at position
-  // -1, its groups are hashed and inserted as data groups are, and its pad lanes are idle.
+  // -1, its groups are hashed and inserted as data groups are, and its pad lanes are idle. A
+  // non-zero effort runs the deep mode, which serves every hashed position and walks its chain.
   function void run(input byte unsigned data[], ref abz_lz_tok_t toks[$],
-                    ref int unsigned block_ends[$], input byte unsigned dict[] = {});
+                    ref int unsigned block_ends[$], input byte unsigned dict[] = {},
+                    input int unsigned effort = 0);
     // Selection state carried between groups
     bit          open_valid = 0;
     int unsigned open_start = 0;
@@ -149,6 +266,12 @@ class abz_lz_model;
     int unsigned dict_groups = (dict.size() + Lanes - 1) / Lanes;
     int unsigned pad = Lanes * dict_groups - dict.size();
 
+    if (effort > EffortMax) begin
+      $error("abz_lz_model: effort %0d is over %0d", effort, EffortMax);
+      effort = EffortMax;
+    end
+    depth = (effort == 0) ? 0 : 2 << effort;
+
     toks.delete();
     block_ends.delete();
     origin = dict.size();
@@ -164,6 +287,9 @@ class abz_lz_model;
     lost_positions      = 0;
     continuation_groups = 0;
     match_count         = 0;
+    walk_steps         = 0;
+    first_pos           = -int'(origin);
+    links               = new[origin + data.size()];
     continuation        = new[num_groups + 2];
     foreach (continuation[i]) continuation[i] = 0;
 
@@ -177,9 +303,17 @@ class abz_lz_model;
       int unsigned bank_row   [HashBanks];
       int          bank_insert[HashBanks];
 
-      claim_rows(base, (h == 0) ? pad : 0, lane_bank, lane_row, lane_tag, lane_served, bank_row,
-                 bank_insert);
-      insert_rows(base, bank_row, bank_insert, lane_tag);
+      bit          lane_hashed[    Lanes];
+      int unsigned lane_index [    Lanes];
+
+      if (depth != 0) begin
+        link_lanes(base, (h == 0) ? pad : 0, lane_hashed, lane_index, lane_tag);
+        insert_lanes(base, lane_hashed, lane_index, lane_tag);
+      end else begin
+        claim_rows(base, (h == 0) ? pad : 0, lane_bank, lane_row, lane_tag, lane_served,
+                   bank_row, bank_insert);
+        insert_rows(base, bank_row, bank_insert, lane_tag);
+      end
       if (trace_fd != 0) $fwrite(trace_fd, "G %0d dictionary\n", base / Lanes);
     end
 
@@ -196,6 +330,8 @@ class abz_lz_model;
       bit          lane_served  [    Lanes];
       int unsigned bank_row     [HashBanks];
       int          bank_insert  [HashBanks];
+      bit          lane_hashed  [    Lanes];
+      int unsigned lane_index   [    Lanes];
 
       // Block limits seen by this group
       end_after = block_ends_after(g);
@@ -207,15 +343,37 @@ class abz_lz_model;
         note("continuation read");
       end
 
-      // Claim one row per bank, lowest position first
-      claim_rows(int'(base), 0, lane_bank, lane_row, lane_tag, lane_served, bank_row, bank_insert);
-
-      // Look up candidates in the rows as left by earlier groups
       for (int unsigned i = 0; i <= Lanes; i++) begin
         cand_len[i]  = 0;
         cand_dist[i] = 0;
       end
-      for (int unsigned i = 0; i < Lanes; i++) begin
+
+      // Link every hashed lane, walk the chains of the data lanes and insert
+      if (depth != 0) begin
+        int unsigned longest = 0;
+        link_lanes(int'(base), 0, lane_hashed, lane_index, lane_tag);
+        for (int unsigned i = 0; i < Lanes; i++) begin
+          int unsigned steps;
+          if (!lane_hashed[i]) continue;
+          if (i == 0 && continuation[g]) begin
+            note("deep lane 0 reads the continuation");
+            continue;
+          end
+          walk(int'(base + i), lane_index[i], lane_tag[i], limit - (base + i), cand_len[i],
+               cand_dist[i], steps);
+          if (steps > longest) longest = steps;
+        end
+        walk_steps += longest;
+        insert_lanes(int'(base), lane_hashed, lane_index, lane_tag);
+      end
+
+      // Claim one row per bank, lowest position first
+      if (depth == 0)
+        claim_rows(int'(base), 0, lane_bank, lane_row, lane_tag, lane_served, bank_row,
+                   bank_insert);
+
+      // Look up candidates in the rows as left by earlier groups
+      for (int unsigned i = 0; i < Lanes && depth == 0; i++) begin
         int unsigned p = base + i;
         int unsigned index;
         if (!lane_served[i] || (i == 0 && continuation[g])) continue;
@@ -236,7 +394,7 @@ class abz_lz_model;
       end
 
       // Insert the highest served position of each row
-      insert_rows(int'(base), bank_row, bank_insert, lane_tag);
+      if (depth == 0) insert_rows(int'(base), bank_row, bank_insert, lane_tag);
 
       // Trace the candidate lengths
       if (trace_fd != 0) begin

@@ -892,6 +892,7 @@ module tb_model;
   endtask
 
   `include "tb_model_stream.svh"
+  `include "tb_model_deep.svh"
 
   initial begin
     abz_deflate_model  model;
@@ -945,6 +946,10 @@ module tb_model;
       run_decompress_corpus(corpus, 4096);
       run_decompress_corpus(corpus, 65536);
     end
+
+    // Check the deep match mode, then measure it on the corpus
+    check_deep(model, inspector);
+    if (corpus != "") run_deep_ratio(model, inspector, corpus);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
