@@ -30,8 +30,9 @@ Model classes
      - Function
    * - ``abz_lz_model``
      - Match finder rules: hashing, bank claims, two-way rows, candidates, candidate lengths,
-       greedy selection with the one-step lazy rule, continuation reads and the block cut.
-       ``run()`` returns the tokens (``abz_lz_tok_t``) and the block ends of a job
+       greedy selection with the one-step lazy rule, continuation reads and the block cut, and
+       the links and chain walks of the deep match mode. ``run()`` returns the tokens
+       (``abz_lz_tok_t``) and the block ends of a job
    * - ``abz_tree_model``
      - Tree rules: composite-key sort, two-queue merge, depth count, length limit, lengths by
        rank, run-length coding, code-length code, HCLEN trimming and header bits
@@ -75,6 +76,36 @@ framing the header becomes ``68 24`` followed by DICTID, which the model keeps i
 ``dict_adler32``. A dictionary of more than 16,384 bytes, or one given with gzip framing, is a
 ``DESC_FIELD`` job, and the model raises ``$error`` on it but still writes a stream. The trace
 writes each dictionary group as ``G <negative group> dictionary`` without lane values.
+
+Deep match mode
+~~~~~~~~~~~~~~~
+
+``abz_lz_model::run()`` and ``abz_deflate_model.compress()`` take the job's ``effort`` as their
+last argument, and ``compress_stream()`` takes it after the seeds. The default of 0 runs the fast
+rules and gives the same tokens and streams as before the deep mode was added. An effort of 1 to 4
+runs the deep mode with a chain depth of 4, 8, 16 or 32. For each group, dictionary groups
+included, the model works in this order:
+
+1. It hashes the positions that the fast rules hash and serves every one of them.
+2. It gives each hashed position its link, to the highest lower position of the group on the
+   same row or else to way 0 of the row as the earlier groups left it. A value of 0 or over
+   16,368 is stored as none.
+3. It walks the chain of every data position except lane 0 of a group with a continuation read,
+   with the rows as the earlier groups left them.
+4. It inserts the highest position of every row that the group uses.
+
+The links are kept for every position of the job, as the window keeps them beside the bytes.
+Distances and links are taken from 16-bit positions, so a job over 64 KiB aliases as the
+hardware does. The walk tests way 0's tag at the first step only, ends on a distance of 0, over
+16,368 or before the job's first byte, keeps the longest length and, on a tie, the nearer
+candidate. Way 1 is never read. ``walk_steps`` gives the sum over the job's data groups of the
+longest walk of each group, which is the number of walk steps that the rate rule charges when
+no walk is skipped.
+
+The zlib header takes FLEVEL from the effort (3 for efforts 3 and 4) and FCHECK is computed
+again, and the gzip header takes XFL (4 at effort 0, 2 at effort 4, 0 otherwise). An effort over
+4 is a ``DESC_FIELD`` job, and the model raises ``$error`` on it and runs it as effort 4. The deep
+rule events are counted in ``events`` under names that begin with ``deep``.
 
 Stream checker
 ~~~~~~~~~~~~~~
@@ -332,6 +363,50 @@ dictionary, by the model and by zlib level 1 (``deflate_bytes_dict``), in raw an
 turn. Nothing is sampled. The ``piece4k`` and ``piece64k`` files are left out, because they
 repeat bytes of the whole files. The test fails if the model's total over zlib's exceeds 1.10.
 
+The deep cases run after the streams, so every line before them stays as it was. Each deep job
+is compressed at its effort and must pass the token check with its dictionary, a distance limit
+of 16,368 in the token check and in the stream checker, zlib inflation and a check of its header
+against the framing table. It must hash D + n - 3 positions and lose none. The tokens are also
+checked against the chain rule restated over lists: every hashed position is appended to the list
+of its row, and the chain of a position is the list from the newest position of an earlier group
+on. Each match must have the length and distance of the best of the first ``N`` entries of that
+list, each literal must have a best length under 3 or under that of a match right behind it, and
+a match taken at the cursor must not be shorter than the one at the next position. This
+restatement does not use ways or links, and it skips the few positions whose list has a gap over
+64 KiB that the 16-bit positions turn into a usable distance. The cases are:
+
+* empty jobs at every effort in each framing, with and without a dictionary, which must give
+  exactly the header of the framing table, ``03 00`` and the trailer,
+* 16 random jobs at each effort of up to 24,000 bytes of noise, runs, alternating pairs,
+  records with a common 6-byte prefix and copies, a third of them behind dictionaries of up to
+  16,384 bytes,
+* dictionaries of 1 to 9, 13, 16,383 and 16,384 bytes at each effort, with data that copies them,
+* repeats at every distance from 16,360 to 16,384 at each effort, which must be matched to all
+  but 64 bytes up to 16,368 and never beyond, and the same from a full dictionary,
+* groups whose lanes share a row (runs and groups made of two words of one row) or a bank with
+  different rows (alternating pairs), with at least 1,000 links within a group and 1,000 bank
+  conflicts in each job,
+* jobs of 65,537 to 204,800 bytes, a third behind 16 KiB dictionaries, with copies across the
+  65,536 boundary from 5,000, 16,368, 16,369, 65,536, 65,636 and 81,904 bytes back and 4 KiB of
+  noise repeated exactly 64 KiB later,
+* two-job streams in each framing, whose second job is primed with the first one's history, and
+  which zlib must inflate whole.
+
+Every deep rule event must occur: links within a group, from way 0, over 16,368 and 64 KiB old,
+bank conflicts, lane 0 taken by a continuation, a way 0 tag that differs, a longer candidate
+further back, a tie kept at the nearer candidate, and each way a walk ends (no start, distance,
+full compare, no link, depth). Five bugs were planted in copies of the model and run
+against the deep cases. A tie taken at the farther candidate, a walk one step too deep, links
+within a group left out and a distance limit of 16,376 each failed 300 to 420 checks. Skipping
+the tag test at the first step was caught only by the missing tag event, because a way 0 with a
+different tag holds a different word and rarely shares three bytes with the position.
+
+The deep figures are taken on the whole corpus files in zlib framing. Each file is compressed at
+every effort and by zlib at windowBits 14 (the 16 KiB window) at levels 1, 6 and 9, through a
+DPI file of the testbench (``dv/unit/model/tb_model_zlib.c``) that also inflates each zlib
+stream again. The test fails if effort 4 exceeds 1.05 times zlib level 6, or if effort 1 is not
+smaller than effort 0.
+
 Results
 ~~~~~~~
 
@@ -457,12 +532,71 @@ decompress model, which must give back the file.
 The next weakest file is ``syn_short_match_64k`` at 1.221. Both are also the weakest with
 dictionaries.
 
+The deep mode over the 27 whole corpus files (1,632,989 bytes) gives, with ``make test-model``
+at 13cf57c and seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 12 12 12 24
+
+   * - Effort
+     - Model bytes
+     - Against zlib level 1
+     - Against zlib level 6
+     - Against zlib level 9
+     - Walk steps per group
+     - Worst file against zlib level 6
+   * - 0
+     - 878,673
+     - 1.0283
+     - 1.0696
+     - 1.0784
+     - none
+     - ``syn_runs_64k`` at 1.971
+   * - 1
+     - 841,273
+     - 0.9845
+     - 1.0241
+     - 1.0325
+     - 3.09
+     - ``syn_runs_64k`` at 1.582
+   * - 2
+     - 838,703
+     - 0.9815
+     - 1.0210
+     - 1.0293
+     - 5.03
+     - ``syn_runs_64k`` at 1.525
+   * - 3
+     - 836,580
+     - 0.9790
+     - 1.0184
+     - 1.0267
+     - 8.19
+     - ``syn_runs_64k`` at 1.510
+   * - 4
+     - 835,604
+     - 0.9779
+     - 1.0172
+     - 1.0255
+     - 12.88
+     - ``syn_runs_64k`` at 1.510
+
+zlib at windowBits 14 gives 854,504, 821,477 and 814,821 bytes at levels 1, 6 and 9. Both
+targets are met: effort 4 is 1.0172 times zlib level 6 (at most 1.05), and effort 1 is 0.9574
+times effort 0. After ``syn_runs_64k``, the weakest files at effort 4 are
+``syn_length_sweep_64k`` (1.059) and ``source_debconf_ConfModule_pm`` (1.055). The walk steps are
+the model's ``walk_steps`` over the data groups of the files. The deep cases checked 2,758,845
+tokens against the restated chain rule and skipped 13,763 for aliasing. The deep cases and the
+corpus figures add about 52 s of CPU time, and the whole run took 68 s of CPU time.
+
 Limits
 ~~~~~~
 
 The model predicts the stream of a job that completes without error. A double-bit error in a hash
 row may change the output, as the match rules allow, so a test that injects one compares only the
-inflated bytes. Matches of 3 bytes are rare in every corpus file, because a candidate is found
+inflated bytes. The same holds for a double-bit error in a link or in a window word that a walk
+compares in a deep job. Matches of 3 bytes are rare in every corpus file, because a candidate is found
 through a hash of 4 bytes.
 
 Top-level testbench
@@ -1514,8 +1648,9 @@ Each folder under ``dv/unit`` holds one unit testbench, which ``make
 test-<folder>`` builds and runs and ``make test`` runs with the others. The
 ``model``, ``formal_sva`` and ``prim_macro`` testbenches are described with
 the reference model, the formal checks and the macro path. This section gives
-the read engine's testbench, the preset-dictionary cases of the match finder
-and decompressor testbenches, and the checksum and encoder testbenches.
+the read engine's testbench, the preset-dictionary and deep mode cases of the
+match finder, the preset-dictionary cases of the decompressor, and the checksum
+and encoder testbenches.
 
 Read engine
 ~~~~~~~~~~~
@@ -1563,6 +1698,37 @@ dictionary cases are:
   group, which must raise no ECC event, because dictionary groups compare no
   window word,
 * four back-to-back 4 KiB jobs with 16 KiB dictionaries, timed.
+
+The deep cases run last. Each sets the job's ``effort`` and is compared with
+``abz_lz_model::run()`` at that effort group by group, and every match must
+lie within 16,368 bytes. The cases are:
+
+* jobs at every effort, back to back under 20% stalls: text, a repeated 64-byte
+  pattern, zeros, a few bytes, and dictionaries of 13, 4,096 and 16,384 bytes,
+  one of them with an empty source,
+* 16 jobs that alternate between the fast mode and the four efforts, a third
+  of them behind dictionaries,
+* repeats 16,360, 16,368, 16,369 and 16,384 bytes back, and 16,361, 16,368,
+  16,369 and 16,385 bytes back into a full dictionary, which must be matched
+  up to 16,368 and never beyond,
+* copies that end on group boundaries (the test fails if no deep match ends
+  on one), and groups whose lanes share a row or a bank,
+* a job of 74,536 bytes with copies from 65,536 and 16,000 bytes back,
+* link injection held over 32 groups, single-bit (compared with the model,
+  and a corrected event must occur) and double-bit (an uncorrectable event
+  must occur and the job must not fail),
+* window injection held over 32 groups, single-bit on text (compared with the
+  model) and double-bit on data in which no nine bytes occur twice, so that
+  no match is full and only walks read the words (an uncorrectable event must
+  occur and the job must not fail),
+* a double-bit window error under a run of equal bytes, which a continuation
+  compare reads, so the job must end with ``ErrEccUncorr``, and a good job
+  behind it.
+
+A job with a double-bit error is checked only for its round trip, because the
+match rules allow its output to differ. The deep cases may take 1,500,000
+cycles on top of the watchdog limit of the other sections, and each list of
+jobs prints its cycles beside the walk steps that the model gives for it.
 
 Decompressor
 ~~~~~~~~~~~~

@@ -133,7 +133,7 @@ class abz_deflate_model;
 
       // Fill FCHECK so that the header is a multiple of 31
       header = {8'h68, 2'(zlib_level(job_effort)), has_dict, 5'd0};
-      header[4:0] = 5'((31 - header % 31) % 31);
+      header[4:0] = 5'((31 - int'(header) % 31) % 31);
       writer.put_byte(header[15:8]);
       writer.put_byte(header[7:0]);
       if (has_dict) for (int k = 3; k >= 0; k--) writer.put_byte(8'(dict_adler32 >> (8 * k)));

@@ -21,6 +21,7 @@ rtl/lz_match/abz_lz_save_sum.sv
 rtl/lz_match/abz_lz_save.sv
 rtl/lz_match/abz_lz_match.sv
 +incdir+dv/model
++incdir+dv/unit/lz_match
 dv/dpi/abz_zlib_dpi_pkg.sv
 dv/dpi/abz_zlib_dpi.c
 dv/model/abz_model_pkg.sv

@@ -23,8 +23,14 @@ module tb_lz_match;
     int unsigned  err_beat;
     bit           hash_inj;
     bit           win_inj;
+    bit           link_inj;
     bit           inj_dual;
     int unsigned  inj_group;
+    int unsigned  inj_beats;
+    bit           walk_only;
+    int unsigned  effort;
+    int unsigned  probe_distance;
+    int unsigned  probe_matches;
     bit           check_model;
     int unsigned  far_matches;
     int unsigned  edge_matches;
@@ -53,6 +59,7 @@ module tb_lz_match;
   lz_group_t grp;
   ecc_inj_t  win_inj;
   ecc_inj_t  hash_inj;
+  ecc_inj_t  link_inj;
   ecc_evt_t  win_evt;
   ecc_evt_t  hash_evt;
   logic      dict_sum_valid;
@@ -96,6 +103,7 @@ module tb_lz_match;
       .save_o        (save_res),
       .win_ecc_inj_i (win_inj),
       .hash_ecc_inj_i(hash_inj),
+      .link_ecc_inj_i(link_inj),
       .win_ecc_evt_o (win_evt),
       .hash_ecc_evt_o(hash_evt)
   );
@@ -144,6 +152,7 @@ module tb_lz_match;
       .save_o        (),
       .win_ecc_inj_i ('0),
       .hash_ecc_inj_i('0),
+      .link_ecc_inj_i('0),
       .win_ecc_evt_o (cut_win_evt),
       .hash_ecc_evt_o(cut_hash_evt)
   );
@@ -179,6 +188,7 @@ module tb_lz_match;
   int unsigned cont_reads;
   int unsigned lane7_starts;
   int unsigned model_mismatch_jobs;
+  int unsigned deep_group_end_matches;
 
   // Fail with a message, keeping count
   function automatic void fail(string msg);
@@ -188,11 +198,13 @@ module tb_lz_match;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Stop a hung run
+  // Stop a hung run. The deep cases move the limit on when they start.
+  longint cycle_limit = MaxCycles;
+
   initial begin
     cycle = 0;
-    wait (cycle >= MaxCycles);
-    $display("ERROR: watchdog expired after %0d cycles", MaxCycles);
+    wait (cycle >= cycle_limit);
+    $display("ERROR: watchdog expired after %0d cycles", cycle);
     $display("TEST FAILED");
     $finish;
   end
@@ -249,7 +261,7 @@ module tb_lz_match;
   // Work out the expected groups from the reference model
   function automatic void predict(lz_job j);
     string problems[$];
-    model.run(j.data, j.toks, j.block_ends, j.dict);
+    model.run(j.data, j.toks, j.block_ends, j.dict, j.effort);
     abz_lz_model::check_tokens(j.data, j.toks, j.block_ends, problems, j.dict);
     foreach (problems[k])
     fail($sformatf("%s: model output breaks a limit: %s", j.name, problems[k]));
@@ -298,7 +310,8 @@ module tb_lz_match;
     k     = (n == 0) ? 0 : ((n % Lanes == 0) ? Lanes : n % Lanes);
     whole = j.dict.size() + n;
     j.save_len = (whole < WindowBytes - Lanes + k) ? whole : WindowBytes - Lanes + k;
-    if (j.src_err || j.dict_err || (j.win_inj && j.inj_dual && !j.inj_in_dict)) j.save_len = 0;
+    if (j.src_err || j.dict_err || (j.win_inj && j.inj_dual && !j.inj_in_dict && !j.walk_only))
+      j.save_len = 0;
     j.save_bytes = new[j.save_len];
     first        = whole - j.save_len;
     for (int unsigned i = 0; i < j.save_len; i++) begin
@@ -443,8 +456,17 @@ module tb_lz_match;
       src       <= beat;
       @(posedge clk);
       while (!src_ready) @(posedge clk);
+      // Hold a deep job's injection from its beat on for inj_beats beats
+      if (inject && j.inj_beats != 0) begin
+        bit     armed = (b >= j.inj_group / 4) && (b < j.inj_group / 4 + j.inj_beats);
+        ecc_inj_t request = '{single: !j.inj_dual, dual: j.inj_dual};
+        hash_inj <= (armed && j.hash_inj) ? request : '0;
+        win_inj  <= (armed && j.win_inj) ? request : '0;
+        link_inj <= (armed && j.link_inj) ? request : '0;
+      end
+
       // Pulse an injection for one cycle once its beat is in
-      if (inject && (j.hash_inj || j.win_inj) && (b == j.inj_group / 4)) begin
+      if (inject && (j.hash_inj || j.win_inj) && j.inj_beats == 0 && (b == j.inj_group / 4)) begin
         src_valid <= 1'b0;
         if (j.hash_inj) hash_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
         if (j.win_inj) win_inj <= '{single: !j.inj_dual, dual: j.inj_dual};
@@ -478,6 +500,7 @@ module tb_lz_match;
     job.src_len   <= LenW'(j.data.size());
     job.dict.addr <= '0;
     job.dict.len  <= DictLenW'(j.dict.size());
+    job.effort    <= effort_t'(j.effort);
     job.stream    <= '0;
     if (j.save) begin
       job.stream.more     <= 1'b1;
@@ -495,6 +518,7 @@ module tb_lz_match;
     send_stream(j, j.data, j.zero_last, 0, j.src_err, j.err_beat, ErrSrcRead, !j.inj_in_dict);
     hash_inj <= '0;
     win_inj  <= '0;
+    link_inj <= '0;
   endtask
 
   task automatic drive_all();
@@ -593,8 +617,11 @@ module tb_lz_match;
   end
 
   function automatic void check_group(lz_group_t g);
-    bit exp_err = cur.src_err || cur.dict_err || (cur.win_inj && cur.inj_dual && !cur.inj_in_dict);
+    bit exp_err = cur.src_err || cur.dict_err
+        || (cur.win_inj && cur.inj_dual && !cur.inj_in_dict && !cur.walk_only);
+    bit exact = !cur.hash_inj && !(cur.link_inj && cur.inj_dual) && !cur.walk_only;
     int unsigned dict_len = cur.dict.size();
+    int unsigned max_distance = (cur.effort != 0) ? DeepMaxDist : WindowBytes;
     if (grp_index == 0 && cur.behind != null && !cur.behind.save_seen)
       fail($sformatf("%s: started before the save of %s was read", cur.name, cur.behind.name));
     if (g.tag != cur.tag) fail($sformatf("%s: tag %0h, expected %0h", cur.name, g.tag, cur.tag));
@@ -614,7 +641,7 @@ module tb_lz_match;
     end
 
     // Compare with the model while the job is predictable
-    if (cur.check_model && !cur.hash_inj && !exp_err) begin
+    if (cur.check_model && exact && !exp_err) begin
       if (grp_index >= cur.expect_groups.size()) begin
         fail($sformatf("%s: more groups than the model", cur.name));
       end else if (g != cur.expect_groups[grp_index]) begin
@@ -689,7 +716,7 @@ module tb_lz_match;
         rebuilt.push_back(g.bytes[8*i+:8]);
         covered = p + 1;
       end else if (is_start) begin
-        if (m.len < MinMatch || m.len > MaxMatch || m.distance == 0 || m.distance > 16384
+        if (m.len < MinMatch || m.len > MaxMatch || m.distance == 0 || m.distance > max_distance
             || m.distance > p + dict_len) begin
           fail(
               $sformatf(
@@ -719,6 +746,8 @@ module tb_lz_match;
         block_matches++;
         if (m.distance > WindowBytes - Lanes) cur.far_matches++;
         if (m.distance == WindowBytes) cur.edge_matches++;
+        if (m.distance == cur.probe_distance) cur.probe_matches++;
+        if (cur.effort != 0 && (p + m.len) % Lanes == 0) deep_group_end_matches++;
         if (m.distance > p) cur.dict_matches++;
         if (m.distance > p && m.distance == WindowBytes) cur.dict_edge_matches++;
         if (m.distance <= 8) short_dist_seen[m.distance] = 1;
@@ -755,8 +784,8 @@ module tb_lz_match;
   endfunction
 
   function automatic void finish_job(bit ended_by_error);
-    if (!ended_by_error && cur.check_model && !cur.hash_inj
-        && grp_index != cur.expect_groups.size()) begin
+    if (!ended_by_error && cur.check_model && !cur.hash_inj && !cur.walk_only
+        && !(cur.link_inj && cur.inj_dual) && grp_index != cur.expect_groups.size()) begin
       fail($sformatf("%s: %0d groups, model %0d", cur.name, grp_index, cur.expect_groups.size()));
     end
     jobs_done++;
@@ -959,6 +988,7 @@ module tb_lz_match;
     cut_src       = '0;
     win_inj       = '0;
     hash_inj      = '0;
+    link_inj      = '0;
     src_stall_pct = 0;
     out_stall_pct = 0;
     ctx_stall_pct = 0;
@@ -1537,12 +1567,17 @@ module tb_lz_match;
       if (lost_lanes == 0 || shared_lanes == 0) fail("bank conflicts or shared rows not reached");
     end
 
+    // Deep match mode
+    run_deep_cases();
+
     $display("Jobs %0d, groups %0d, model mismatches %0d, cycles %0d", jobs_done, groups_out,
              model_mismatch_jobs, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
   end
+
+  `include "tb_lz_match_deep.svh"
 
   int unsigned int_sizes[12] = '{0, 1, 3, 4, 7, 8, 9, 31, 32, 33, 64, 100};
   int unsigned dict_sizes[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 13, 4096, 16383, 16384, 40};
