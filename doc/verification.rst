@@ -1704,8 +1704,8 @@ The deep cases run last. Each sets the job's ``effort`` and is compared with
 lie within 16,368 bytes. The cases are:
 
 * jobs at every effort, back to back under 20% stalls: text, a repeated 64-byte
-  pattern, zeros, a few bytes, and dictionaries of 13, 4,096 and 16,384 bytes,
-  one of them with an empty source,
+  pattern, zeros, a few bytes, dictionaries of 13, 4,096 and 16,384 bytes, and
+  an empty source behind a 100-byte dictionary,
 * 16 jobs that alternate between the fast mode and the four efforts, a third
   of them behind dictionaries,
 * repeats 16,360, 16,368, 16,369 and 16,384 bytes back, and 16,361, 16,368,

@@ -307,6 +307,14 @@
 
       stage = win_uncorr_seen;
       jobs.push_back(short_copy_job("deep_win_dbe_walk", 2, 100, 4000));
+      begin
+        abz_lz_tok_t toks[$];
+        int unsigned ends[$];
+        model.run(jobs[0].data, toks, ends, jobs[0].dict, jobs[0].effort);
+        if (model.continuation_groups != 0)
+          fail($sformatf("deep_win_dbe_walk: %0d continuation reads in the model",
+                         model.continuation_groups));
+      end
       jobs[0].win_inj   = 1;
       jobs[0].inj_dual  = 1;
       jobs[0].walk_only = 1;
