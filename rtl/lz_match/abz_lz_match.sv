@@ -40,6 +40,7 @@ module abz_lz_match
     output save_res_t        save_o,
     input  ecc_inj_t         win_ecc_inj_i,
     input  ecc_inj_t         hash_ecc_inj_i,
+    input  ecc_inj_t         link_ecc_inj_i,
     output ecc_evt_t         win_ecc_evt_o,
     output ecc_evt_t         hash_ecc_evt_o
 );
@@ -62,6 +63,11 @@ module abz_lz_match
   lane_req_t  [       Lanes-1:0]               lane_req;
   bank_req_t  [  TableBanks-1:0]               bank_req;
   lane_cand_t [       Lanes-1:0]               cand;
+  lane_chain_t [      Lanes-1:0]               chain;
+  logic                                        table_stall;
+  logic                                        walk_busy;
+  ecc_evt_t                                    table_ecc_evt;
+  ecc_evt_t                                    link_ecc_evt;
   lane_len_t  [       Lanes-1:0]               lens;
   logic                                        cont;
   logic                                        win_err;
@@ -107,10 +113,12 @@ module abz_lz_match
   // Keep the next job's groups out while a history save has the window
   assign unp_valid = unp_grp_valid && !save_hold;
 
-  // Advance every stage together; a mid-job group only moves once its successor is here
+  // Advance every stage together; a mid-job group only moves once its successor is here. A
+  // deep group holds every stage while it walks, and the table holds them while it serves a
+  // group over extra cycles.
   assign in_ok     = unp_valid || !ctl_q[StIn].valid || ctl_q[StIn].last;
   assign out_ok    = !ctl_q[StOut].valid || grp_space;
-  assign adv       = in_ok && out_ok;
+  assign adv       = in_ok && out_ok && !walk_busy && !table_stall;
 
   // Give each group its window slot and the slot of its job's position 0, which follows the
   // dictionary groups
@@ -170,8 +178,14 @@ module abz_lz_match
       .bank_req_i(bank_req),
       .inj_i     (hash_ecc_inj_i),
       .cand_o    (cand),
-      .evt_o     (hash_ecc_evt_o)
+      .chain_o   (chain),
+      .stall_o   (table_stall),
+      .evt_o     (table_ecc_evt)
   );
+
+  // Walk pulses fall in cycles without an advance and the table pulses after one, so no two
+  // pulses merge
+  assign hash_ecc_evt_o = table_ecc_evt | link_ecc_evt;
 
   abz_lz_window #(
       .WindowSize(WindowSize)
@@ -182,13 +196,17 @@ module abz_lz_match
       .wrd_ctl_i           (ctl_q[StWrd]),
       .cmp_ctl_i           (ctl_q[StCmp]),
       .cand_i              (cand),
+      .chain_i             (chain),
       .cont_i              (cont_req),
       .cmp_cut_i           (cmp_cut),
       .inj_i               (win_ecc_inj_i),
+      .link_inj_i          (link_ecc_inj_i),
       .len_o               (lens),
       .cont_o              (cont),
       .ecc_err_o           (win_err),
       .evt_o               (cmp_ecc_evt),
+      .walk_busy_o         (walk_busy),
+      .link_evt_o          (link_ecc_evt),
       .save_sel_i         (save_sel),
       .save_row_i          (save_row),
       .save_data_o         (save_data),
@@ -319,6 +337,18 @@ module abz_lz_match
   `ABZ_STATIC_ASSERT(WindowPower_A, WindowSize == 2 ** $clog2(WindowSize))
 
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
+  `ABZ_ASSERT(NoEventMerge_A, !(table_ecc_evt.corrected && link_ecc_evt.corrected)
+                              && !(table_ecc_evt.uncorrectable && link_ecc_evt.uncorrectable))
+  `ABZ_ASSERT(DeepSameJobEffort_A,
+              ctl_q[StCmp].valid && ctl_q[StWrd].valid && ctl_q[StCmp].job == ctl_q[StWrd].job
+              |-> ctl_q[StCmp].effort == ctl_q[StWrd].effort)
+  `ABZ_COVER(DeepAfterFast_C,
+             adv && ctl_q[StCmp].valid && ctl_q[StWrd].valid && ctl_q[StCmp].effort == '0
+             && ctl_q[StWrd].effort != '0)
+  `ABZ_COVER(FastAfterDeep_C,
+             adv && ctl_q[StCmp].valid && ctl_q[StWrd].valid && ctl_q[StCmp].effort != '0
+             && ctl_q[StWrd].effort == '0)
+  `ABZ_COVER(WalkAndTableStall_C, walk_busy && table_stall)
   `ABZ_ASSERT(SaveReadsAlone_A,
               save_sel |-> !ctl_q[StIn].valid && !ctl_q[StWrd].valid && !ctl_q[StSel].valid)
   `ABZ_COVER(SaveHoldsNextJob_C, unp_grp_valid && save_hold)

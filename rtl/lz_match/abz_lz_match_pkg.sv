@@ -31,6 +31,8 @@ package abz_lz_match_pkg;
 
   // Deep mode chains
   localparam int unsigned LinkW = $clog2(DeepMaxDist + 1);
+  localparam int unsigned WalkDepthMax = 4 << (EffortMax - 1);
+  localparam int unsigned WalkDepthW = $clog2(WalkDepthMax + 1);
 
   // Blocks
   localparam int unsigned BlockGroups = BlockMaxBytes / Lanes;

@@ -8,7 +8,7 @@ module abz_lz_unpack
     input  logic           rst_ni,
     input  logic           job_valid_i,
     output logic           job_ready_o,
-    // Only the tag, the dictionary length and the save flag are taken from the job
+    // Only the tag, the effort, the dictionary length and the save flag are taken from the job
     /* verilator lint_off UNUSEDSIGNAL */
     input  cjob_t          job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,6 +38,7 @@ module abz_lz_unpack
     logic [JobSeqW-1:0]   job;
     logic                 dict;
     logic                 save;
+    effort_t              effort;
     logic [LaneW-1:0]     pad;
     logic [GroupIdxW-1:0] lead;
   } slot_t;
@@ -48,6 +49,7 @@ module abz_lz_unpack
   logic                  in_dict_q;
   logic                  in_drop_q;
   logic                  job_save_q;
+  effort_t               job_effort_q;
   logic  [    LaneW-1:0] job_pad_q;
   logic  [GroupIdxW-1:0] job_lead_q;
   // Keep both beats in flops, because the head and the beat behind it are read every cycle
@@ -98,6 +100,7 @@ module abz_lz_unpack
       in_dict_q    <= 1'b0;
       in_drop_q    <= 1'b0;
       job_save_q   <= 1'b0;
+      job_effort_q <= '0;
       job_pad_q    <= '0;
       job_lead_q   <= '0;
     end else begin
@@ -108,6 +111,7 @@ module abz_lz_unpack
         in_dict_q    <= (job_i.dict.len != '0);
         in_drop_q    <= 1'b0;
         job_save_q   <= job_i.stream.save;
+        job_effort_q <= job_i.effort;
         job_pad_q    <= LaneW'(-job_i.dict.len);
         job_lead_q   <= '0 - ((GroupIdxW'(job_i.dict.len) + GroupIdxW'(Lanes - 1)) >> LaneW);
       end else if (src_take && src_i.last) begin
@@ -178,6 +182,7 @@ module abz_lz_unpack
     grp_o.pad    = (grp_o.dict && grp_first_q) ? slot_q[0].pad : '0;
     grp_o.last   = grp_last;
     grp_o.job    = slot_q[0].job;
+    grp_o.effort = slot_q[0].effort;
     grp_o.tag    = slot_q[0].tag;
     grp_o.err    = head.err;
     grp_o.bytes  = grp_o.dict ? dict_span[(Lanes-32'(slot_q[0].pad))*8+:Lanes*8] : group_bytes;
@@ -202,6 +207,7 @@ module abz_lz_unpack
           job: job_seq_q,
           dict: in_dict_q,
           save: job_save_q,
+          effort: job_effort_q,
           pad: job_pad_q,
           lead: job_lead_q
       };
