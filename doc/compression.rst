@@ -317,6 +317,15 @@ when one is scheduled. It also writes each group into all eight copies, sets the
 each compare and registers the results. A lane registers its read for the compare stage, and its
 result and ECC flags are combinational outputs of that stage, which the window registers.
 
+In a deep job the window starts each lane's walk at the chain start that the table gives, and the
+lane runs the walk on its own copy. The read of a step returns the candidate's link with its bytes,
+and the lane forms the address of the next step from it in the same cycle, so a walking lane reads
+once a cycle. The lane keeps the longest candidate of its walk and gives it as its result. The
+window holds the pipeline while any lane walks. Because the walking flags are registered, a deep
+group stays in the compare stage for its longest walk plus one cycle, and a group in which no lane
+walks passes in one cycle. A link is used, for its ECC events, when the step that read it does not
+end the walk by the depth, by a compare that reaches the bound or by an uncorrectable word.
+
 The lane takes ``WindowSize`` from the window and its position in the group as ``Lane`` (0 to 7).
 
 .. list-table::
@@ -334,7 +343,8 @@ The lane takes ``WindowSize`` from the window and its position in the group as `
      - Pipeline advance. The copy is read and the read is registered only when it is asserted
    * - ``read_valid_i``
      - in
-     - The lane has a candidate or a continuation to compare
+     - The lane has a candidate or a continuation to compare. In a deep job it marks a walk whose
+       way 0 tag matches
    * - ``read_addr_i``
      - in
      - Window byte address of the first candidate byte, ``log2(WindowSize)`` bits
@@ -344,6 +354,18 @@ The lane takes ``WindowSize`` from the window and its position in the group as `
    * - ``read_distance_i``
      - in
      - Candidate distance, which also marks the words to take from the pipeline
+   * - ``deep_i``
+     - in
+     - The group read belongs to a deep job
+   * - ``walk_i``
+     - in
+     - The read is the first step of a walk
+   * - ``depth_i``
+     - in
+     - Chain depth ``N`` of the job
+   * - ``room_i``
+     - in
+     - Greatest distance the walk may reach, ``min(16368, p - F)``
    * - ``write_i``
      - in
      - Write the group into the copy
@@ -353,12 +375,22 @@ The lane takes ``WindowSize`` from the window and its position in the group as `
    * - ``write_group_i``
      - in
      - Bytes of the group written, which are also the successor of the compared group
+   * - ``write_links_i``
+     - in
+     - Links of the group written, lane 0 in the low 14 bits
    * - ``inject_i``
      - in
      - Armed ECC injection (``ecc_inj_t``), applied in the bank that is written
+   * - ``link_inject_i``
+     - in
+     - Armed link injection (``ecc_inj_t``), applied to the link of lane 0 in the bank that is
+       written
    * - ``compare_group_i``
      - in
      - Bytes of the compared group
+   * - ``compare_links_i``
+     - in
+     - Links of the compared group, taken when a candidate lies in it
    * - ``limit_i``
      - in
      - Bytes that the compare may cover, from the block or job end and the continuation
@@ -369,6 +401,12 @@ The lane takes ``WindowSize`` from the window and its position in the group as `
    * - ``corrected_o``, ``uncorrectable_o``
      - out
      - ECC result of a word that holds a compared byte
+   * - ``walking_o``
+     - out
+     - The lane compares a walk step in this cycle and reads the next one
+   * - ``link_corrected_o``, ``link_uncorrectable_o``
+     - out
+     - ECC result of a link that the walk uses
    * - ``save_sel_i``, ``save_row_i``
      - in
      - Read row ``save_row_i`` of all four banks in place of the candidate, on each advance.
