@@ -89,7 +89,7 @@ module tb_prim_macro;
   );
 
   // Wrappers compared with a reference and a flop twin
-  localparam int unsigned Rams = 45;
+  localparam int unsigned Rams = 46;
   logic [Rams-1:0] ram_done;
   int              ram_errors[Rams];
 
@@ -420,6 +420,18 @@ module tb_prim_macro;
       .rst_ni  (rst_ni),
       .done_o  (ram_done[44]),
       .errors_o(ram_errors[44])
+  );
+
+  tb_ram_check #(
+      .Wrapper    ("1r1w"),
+      .Width      (232),
+      .Depth      (512),
+      .ExpectMacro(1'b1)
+  ) u_1r1w_232x512 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_o  (ram_done[45]),
+      .errors_o(ram_errors[45])
   );
 
   // One-port shapes
