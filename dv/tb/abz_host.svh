@@ -200,6 +200,7 @@ class abz_host;
     job.desc.flags.dst_sg = job.dst_buf != null && job.dst_buf.sg;
     job.desc.flags.verify = job.verify;
     job.desc.framing = job.framing;
+    job.desc.effort = effort_t'(job.effort);
     job.desc.job_id = job.job_id;
     if (job.src_buf != null) begin
       job.desc.src_addr = job.src_buf.addr;

@@ -92,6 +92,7 @@ class abz_job;
   int unsigned     qid;
   opcode_e         opcode = OpCompress;
   framing_e        framing = FrameRaw;
+  int unsigned     effort;
   bit              verify;
   bit [31:0]       job_id;
   bytes_t          src;
@@ -144,6 +145,7 @@ class abz_job;
       FrameGzip: framing_name = "gzip";
       default: framing_name = "framing 3";
     endcase
+    if (effort != 0) kind = {kind, $sformatf(" effort %0d", effort)};
     if (verify) kind = {kind, " verify"};
     if (cont) kind = {kind, " cont"};
     if (more) kind = {kind, " more"};

@@ -120,6 +120,10 @@ class abz_mem_model;
   int unsigned injected = 0;
   int unsigned inject_beat_at[longint unsigned];
 
+  // Read beats that a test holds back, from hold_lo up to hold_hi
+  longint unsigned hold_lo = 0;
+  longint unsigned hold_hi = 0;
+
   // Read requests and failed read beats, by cycle
   bit keep_reads = 0;
   rd_request_t read_requests[$];
@@ -811,6 +815,20 @@ class abz_mem_model;
     b_busy = 0;
   endfunction
 
+  function bit beat_held(rd_burst_t burst);
+    longint unsigned beat_addr;
+    beat_addr = (burst.addr & ~64'h1f) + burst.beat * 32;
+    return beat_addr < hold_hi && beat_addr + 32 > hold_lo;
+  endfunction
+
+  // Whether the engine waits for a beat that is held back
+  function bit hold_reached();
+    foreach (rd_q[i]) begin
+      if (rd_q[i].size() != 0 && rd_q[i][0].due <= now() && beat_held(rd_q[i][0])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Choose the next R beat
   function void offer_r();
     int candidates[$];
@@ -820,10 +838,11 @@ class abz_mem_model;
     vif.rvalid = 0;
     if (!rng.chance(r_valid_pct)) return;
     if (r_locked && !interleave) begin
+      if (beat_held(rd_q[r_id][0])) return;
       candidates.push_back(r_id);
     end else begin
       foreach (rd_q[i]) begin
-        if (rd_q[i].size() != 0 && rd_q[i][0].due <= now()) candidates.push_back(i);
+        if (rd_q[i].size() != 0 && rd_q[i][0].due <= now() && !beat_held(rd_q[i][0])) candidates.push_back(i);
       end
       if (candidates.size() == 0) return;
       r_id = candidates[rng.range(0, candidates.size() - 1)];

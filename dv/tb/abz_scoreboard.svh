@@ -22,6 +22,12 @@ class abz_scoreboard;
   int unsigned dict_inflated = 0;
   int unsigned dict_model_compared = 0;
 
+  // Deep compress jobs
+  int unsigned deep_jobs = 0;
+  int unsigned deep_inflated = 0;
+  int unsigned deep_model_compared = 0;
+  int unsigned deep_headers = 0;
+
   // Stream jobs
   int unsigned stream_jobs = 0;
   int unsigned ctx_checked = 0;
@@ -133,8 +139,13 @@ class abz_scoreboard;
       fail(job, $sformatf("%s differs from the model at byte %0d (engine %0d, model %0d bytes)",
                           job.opcode == OpCompress ? "stream" : "output", diff, job.out.size(), expected_out.size()));
     end
-    if (job.opcode == OpCompress) model_compared++;
-    else inflate_checked++;
+    if (job.opcode == OpCompress) begin
+      model_compared++;
+      if (job.effort != 0) deep_model_compared++;
+      check_level(job, job.out);
+    end else begin
+      inflate_checked++;
+    end
 
     if (step.saves()) check_saved_ctx(job, step);
     if (job.opcode == OpCompress) add_to_stream(job, step);
@@ -282,10 +293,12 @@ class abz_scoreboard;
   endfunction
 
   // Expected compressed stream, if the reference model is built in
-  function bit model_stream(const ref bytes_t data, input framing_e framing, ref bytes_t stream);
+  function bit model_stream(const ref bytes_t data, input framing_e framing, ref bytes_t stream,
+                            input int unsigned effort = 0);
 `ifndef ABZ_TB_NO_MODEL
     byte_q_t out;
-    model.compress(data, int'(framing), out);
+    bytes_t none;
+    model.compress(data, int'(framing), out, none, effort);
     stream = new[out.size()];
     foreach (out[i]) stream[i] = out[i];
     return 1;
@@ -296,10 +309,10 @@ class abz_scoreboard;
 
   // Expected compressed stream with a preset dictionary
   function bit model_stream_dict(const ref bytes_t data, input framing_e framing, const ref bytes_t dict,
-                                 ref bytes_t stream);
+                                 ref bytes_t stream, input int unsigned effort = 0);
 `ifndef ABZ_TB_NO_MODEL
     byte_q_t out;
-    model.compress(data, int'(framing), out, dict);
+    model.compress(data, int'(framing), out, dict, effort);
     stream = new[out.size()];
     foreach (out[i]) stream[i] = out[i];
     return 1;
@@ -338,6 +351,7 @@ class abz_scoreboard;
     expected.delete(job.uid);
     jobs_checked++;
     if (job.dict_buf != null) dict_jobs++;
+    if (job.opcode == OpCompress && job.effort != 0) deep_jobs++;
     job.passed = 1;
     check(job, cqe);
   endfunction
@@ -479,6 +493,29 @@ class abz_scoreboard;
     else check_decompress(job, cqe, zlib_out, zlib_consumed);
   endfunction
 
+  // FLEVEL of a zlib header and XFL of a gzip header follow the effort. The expected bytes are
+  // taken from the table of the specification, not from the model.
+  function void check_level(abz_job job, const ref bytes_t out);
+    byte unsigned zlib_second[5] = '{8'h05, 8'h43, 8'h81, 8'hde, 8'hde};
+    byte unsigned zlib_dict_second[5] = '{8'h24, 8'h62, 8'ha0, 8'hfd, 8'hfd};
+    byte unsigned gzip_xfl[5] = '{8'h04, 8'h00, 8'h00, 8'h00, 8'h02};
+    byte unsigned want;
+    if (job.cont || job.effort > EffortMax) return;
+    if (job.framing == FrameZlib && out.size() >= 2) begin
+      want = job.dict_buf != null ? zlib_dict_second[job.effort] : zlib_second[job.effort];
+      if (out[0] != 8'h68 || out[1] != want) begin
+        fail(job, $sformatf("zlib header %02h %02h at effort %0d, expected 68 %02h", out[0], out[1], job.effort, want));
+      end
+      if (job.effort != 0) deep_headers++;
+    end
+    if (job.framing == FrameGzip && out.size() >= 10) begin
+      if (out[8] != gzip_xfl[job.effort]) begin
+        fail(job, $sformatf("gzip XFL %02h at effort %0d, expected %02h", out[8], job.effort, gzip_xfl[job.effort]));
+      end
+      if (job.effort != 0) deep_headers++;
+    end
+  endfunction
+
   function void check_compress(abz_job job, cqe_t cqe);
     bytes_t inflated;
     bytes_t stream;
@@ -492,6 +529,7 @@ class abz_scoreboard;
     // Round trip through zlib, with the job's dictionary
     rc = zlib_inflate_job(job, job.out, job.src.size() + 64, inflated, consumed);
     inflate_checked++;
+    if (job.effort != 0) deep_inflated++;
     if (rc < 0) begin
       fail(job, $sformatf("zlib cannot inflate the output (rc %0d, %0d bytes)", rc, job.out.size()));
     end else begin
@@ -500,22 +538,25 @@ class abz_scoreboard;
       if (consumed != job.out.size()) fail(job, $sformatf("zlib used %0d of %0d output bytes", consumed, job.out.size()));
     end
 
+    check_level(job, job.out);
+
     // Code invariants, then the exact stream from the reference model
     if (job.skip_model) return;
     void'(check_stream(job, job.out));
     if (job.dict_buf == null) begin
-      if (!model_stream(job.src, job.framing, stream)) begin
+      if (!model_stream(job.src, job.framing, stream, job.effort)) begin
         model_not_run++;
         return;
       end
     end else begin
-      if (!model_stream_dict(job.src, job.framing, job.dict, stream)) begin
+      if (!model_stream_dict(job.src, job.framing, job.dict, stream, job.effort)) begin
         model_not_run++;
         return;
       end
       dict_model_compared++;
     end
     model_compared++;
+    if (job.effort != 0) deep_model_compared++;
     diff = abz_first_diff(job.out, stream);
     if (diff >= 0) begin
       string dir;
@@ -565,6 +606,10 @@ class abz_scoreboard;
     if (dict_jobs != 0) begin
       abz_info($sformatf("scoreboard: %0d dictionary jobs checked, %0d zlib inflations with a dictionary, %0d streams against the model with a dictionary",
                          dict_jobs, dict_inflated, dict_model_compared));
+    end
+    if (deep_jobs != 0) begin
+      abz_info($sformatf("scoreboard: %0d deep compress jobs checked, %0d inflated by zlib alone, %0d against the model, %0d framing headers checked",
+                         deep_jobs, deep_inflated, deep_model_compared, deep_headers));
     end
     if (stream_jobs != 0) begin
       abz_info($sformatf("scoreboard: %0d stream jobs checked, %0d saved contexts against the model, %0d compress streams inflated whole",

@@ -43,6 +43,9 @@ class abz_stream;
   abz_ctx_buf       bufs[2];
   abz_model_pkg::abz_stream_model model;
 
+  // Match effort of the compress jobs added from now on
+  int unsigned      effort;
+
   // Buffer that holds the context of the last job planned to succeed, -1 before the first
   int               current = -1;
   bytes_t           buf_state[2];
@@ -116,6 +119,7 @@ class abz_stream;
     job.more = more;
     job.cont = current >= 0;
     job.stream_seq = model.next_seq;
+    job.effort = opcode == OpCompress ? effort : 0;
     if (job.cont) job.ctx_in = bufs[current];
     if (more) job.ctx_out = bufs[current == 0 ? 1 : 0];
     if (!job.cont && dict.size() != 0) begin
@@ -139,6 +143,7 @@ class abz_stream;
     longint unsigned cap;
     job = new_job(more);
     job.src = src;
+    model.effort = job.effort;
     job.src_buf = host.plain_buf(src.size(), rng.chance(50) ? rng.range(0, 63) : 0);
     step = new();
     step.job = job;

@@ -203,6 +203,41 @@ class abz_test;
     job.label = $sformatf("%s%s%0d-byte dictionary", job.label, abz_pick(job.label == "", "", ", "), len);
   endfunction
 
+  // Give a share of the compress jobs a deep effort. The draw comes from a generator of its own,
+  // so the rest of a seed's jobs stay as they were.
+  abz_rng deep_rng;
+
+  function int unsigned deep_effort(int unsigned pct);
+    if (deep_rng == null) deep_rng = new(env.seed ^ 64'h6465_6570);
+    return deep_rng.chance(pct) ? deep_rng.range(1, EffortMax) : 0;
+  endfunction
+
+  function void maybe_deep(abz_job job, int unsigned pct = 30);
+    if (job.opcode == OpCompress) job.effort = deep_effort(pct);
+  endfunction
+
+  // Deep compress jobs spread among the given ones, wholly from a fixed generator
+  function void mix_deep(longint unsigned seed, int unsigned count, ref abz_job jobs[$]);
+    abz_rng fixed;
+    fixed = new(seed);
+    for (int i = 0; i < count; i++) begin
+      abz_job job;
+      bytes_t plain;
+      job = new();
+      job.qid = fixed.range(0, 3);
+      job.opcode = OpCompress;
+      job.framing = framing_e'(fixed.range(0, 2));
+      job.effort = fixed.range(1, EffortMax);
+      abz_data::make(abz_data::kind_e'(fixed.range(0, 4)), fixed, fixed.range(1, 6000), plain);
+      job.src = plain;
+      job.plain = plain;
+      job.src_buf = env.host.plain_buf(job.src.size(), fixed.range(0, 63));
+      job.dst_buf = env.host.plain_buf(dst_bound(job.src.size()), fixed.range(0, 63));
+      job.label = "deep job among the damaged streams";
+      jobs.insert(fixed.range(0, jobs.size()), job);
+    end
+  endfunction
+
   // zlib stream of the data with a sync flush after every given input offset. ends gets the
   // stream offset just after each flush.
   function void sync_stream(const ref bytes_t plain, input framing_e framing, input int level,
@@ -268,6 +303,7 @@ class abz_test;
         int unsigned from;
         int unsigned to;
         int position;
+        stream.effort = deep_effort(40);
         from = i == 0 ? 0 : ends[i-1];
         to = i < pieces - 1 ? ends[i] : source.size();
         piece = new[to - from];

@@ -574,6 +574,9 @@ class abz_test_fuzz extends abz_test;
       if ((only < 0 && i >= first) || i == only) foreach (split[k]) jobs.push_back(split[k]);
     end
 
+    // Deep compress jobs run among them, from a generator of their own again
+    if (only < 0) mix_deep(64'h5eed_dee9, 12, jobs);
+
     // One stream at a time when a failure has to be pinned to its stream
     if ($test$plusargs("FUZZ_SERIAL")) begin
       foreach (jobs[i]) begin
@@ -1232,6 +1235,7 @@ class abz_test_random extends abz_test;
                                       rng.range(1, 24)));
       end
       maybe_dict(jobs[$]);
+      maybe_deep(jobs[$]);
     end
     mix_streams(jobs, 3);
     run_jobs(jobs, "random jobs");

@@ -398,6 +398,11 @@ function automatic abz_test abz_make_test(string name);
   abz_test_stream_reset stream_reset;
   abz_test_stream_queue stream_queue;
   abz_test_perf_stream perf_stream;
+  abz_test_deep_compress deep_compress;
+  abz_test_deep_verify deep_verify;
+  abz_test_deep_errors deep_errors;
+  abz_test_perf_deep perf_deep_class;
+  abz_test_perf_deep_mix perf_deep;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -453,6 +458,14 @@ function automatic abz_test abz_make_test(string name);
     "stream_reset": begin stream_reset = new(); return stream_reset; end
     "stream_queue": begin stream_queue = new(); return stream_queue; end
     "perf_stream", "perf_stream_load": begin perf_stream = new(name); return perf_stream; end
+    "deep_compress": begin deep_compress = new(); return deep_compress; end
+    "deep_verify": begin deep_verify = new(); return deep_verify; end
+    "deep_errors": begin deep_errors = new(); return deep_errors; end
+    "perf_deep": begin perf_deep = new(); return perf_deep; end
+    "perf_deep_text": begin perf_deep_class = new(name, "text"); return perf_deep_class; end
+    "perf_deep_source": begin perf_deep_class = new(name, "source"); return perf_deep_class; end
+    "perf_deep_binary": begin perf_deep_class = new(name, "binary"); return perf_deep_class; end
+    "perf_deep_synthetic": begin perf_deep_class = new(name, "synthetic"); return perf_deep_class; end
     default: return null;
   endcase
 endfunction
