@@ -7,7 +7,8 @@ reported the faults they could show. A second reading of the architecture later
 added four cases (R2 rows), and a reading of the move of storage into RAM
 macros added five (R3 rows). The preset-dictionary feature had a review of its
 own, with the same rules, before its design work (DR-13 to DR-19), and so
-did streams across jobs (DR-20 to DR-27). Every fix below is part of the
+did streams across jobs (DR-20 to DR-27) and the deep match mode (DR-28 to
+DR-33). Every fix below is part of the
 design you receive.
 The last column names the test or run that covers the case. A test name is a
 top-level test selected with ``+TEST`` unless it names a unit testbench.
@@ -407,3 +408,66 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - The context is a second destination of the job, bounded by the write
        engine and known to the memory model.
      - ``stream_errors`` (a context save next to guarded memory on both sides)
+   * - DR-28
+     - Lane 0 of group *g* follows a link to position 8\ *g* - 16,384 at its
+       second step, after group *g*'s own write has replaced that window word.
+       The compare then checks group *g* against itself and returns at least 8
+       bytes at distance 16,384. A walk of a job's last group meets the same
+       while the next job writes its first groups. Inflate gives wrong bytes.
+     - serious
+     - No group after *g* + 1 is written before the walks of group *g* end,
+       and no first group of a job before the walks of the job before it end.
+       A deep candidate is at most 16,368 bytes back.
+     - ``deep_compress`` (repeats 16,360 to 16,384 bytes back at every effort,
+       data of those periods, full 16 KiB dictionaries and histories, and deep
+       jobs back to back, each inflated by zlib and compared with the model)
+   * - DR-29
+     - 32 fast 64 KiB jobs beside one 64 KiB job at effort 2 share the match
+       finder in dispatch order, and the fast figure falls to about 6.1 bytes
+       a cycle (3.5 with a deep job in every round of the queues).
+     - serious
+     - Beside deep jobs the fast figures are reported and are not targets.
+       Every earlier target holds for fast jobs alone and beside decompress
+       jobs.
+     - ``perf_deep`` (the fast figure beside one and beside four deep jobs,
+       reported)
+   * - DR-30
+     - In a job over 64 KiB, position 70,000 inserts into a row whose way 0
+       holds position 1,000. With 16-bit positions its link leads to 66,536,
+       while a rule of true distances gives none.
+     - serious
+     - A link is (*p* - *pos*) mod 65,536 to way 0 of the row, and none when
+       that is 0 or over 16,368.
+     - ``deep_compress`` (jobs of 64 KiB plus 1 byte to 200 KiB with repeats
+       across the 65,536-byte boundary, among them that case, compared with
+       the model)
+   * - DR-31
+     - A group wholly covered by an open match can skip its walks. A double-bit
+       error in a word that only such a walk reads then fails the job or not,
+       depending on memory timing.
+     - serious
+     - An uncorrectable window word met by a walk ends that walk and pulses
+       the event without failing the job. Only a continuation compare that
+       meets one fails it.
+     - ``deep_errors`` (double-bit errors in words and links that only walks
+       inside an open match read, and in a word that a continuation reads,
+       each under memory latencies of 40, 150 and 400 cycles with the same
+       record each time)
+   * - DR-32
+     - A match is open with next = *g* and its continuation finds 0 bytes. If
+       lane 0 also walks in group *g*, position 8\ *g* can get a match where
+       the fast rule makes a literal.
+     - minor
+     - In a group with a continuation read, lane 0 has no candidate and does
+       not walk.
+     - ``deep_compress`` (matches from every lane that end exactly at a group
+       boundary, with a match for lane 0 elsewhere, compared with the model)
+   * - DR-33
+     - Two positions of one group share a row. A walk may go on by links or
+       by way 1, and a linked candidate has no stored tag, so depth and
+       candidate differ between two readings of the rule.
+     - minor
+     - A walk takes way 0 and then links. Way 1 is not used and only way 0's
+       tag is tested.
+     - ``deep_compress`` (runs, short periods and repeated words at effort 1
+       in every framing and at efforts 2 to 4, compared with the model)

@@ -623,6 +623,11 @@ its CQ slot unchanged. The model can be reset together with the engine,
 which drops every request in flight, or left running while the engine is reset
 alone.
 
+A test can also hold back every read beat of an address range (``hold_lo`` to
+``hold_hi``). Beats of other IDs keep flowing, and ``hold_reached()`` tells the
+test when the engine waits for a held beat. ``deep_errors`` uses it to arm an
+injection at a known byte of a job's source.
+
 Host driver
 ^^^^^^^^^^^
 
@@ -707,6 +712,14 @@ job without a dictionary is an error. The ``bytes_consumed`` of a
 it. At the end of a test the scoreboard prints how many dictionary jobs it
 checked, how many it inflated with zlib and how many it compared with the
 model.
+
+A compress job carries its ``effort`` in the descriptor, and the scoreboard asks
+the model for the stream at that effort, in streams too. zlib inflates every
+deep output like any other. The scoreboard also checks the second byte of a zlib
+header and the XFL byte of a gzip header against the effort table of the
+compression specification (section Framing), independently of the model. At the
+end of a test it prints how many deep jobs it checked, inflated and compared
+with the model.
 
 The memory model counts the bytes that each job writes into its destination.
 A job that succeeds must have written exactly ``bytes_produced`` bytes, an
@@ -846,6 +859,9 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (10 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
+   * - ``+PERF_EFFORT=<n>``
+     - The one effort that a ``perf_deep_<class>`` test measures (all four by
+       default)
 
 Tests
 ~~~~~
@@ -882,7 +898,11 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        stays as it was. A decompress job then gets a new stream made with that
        dictionary. Three streams of two to five jobs follow, from another
        generator of their own, in random direction, framing and queue, with
-       their jobs spread among the others in order
+       their jobs spread among the others in order. About 30% of the compress
+       jobs run at an effort of 1 to 4, and each job of a compress stream at
+       one with a chance of 40%. The effort is a new draw from a third
+       generator of its own, so a seed keeps its jobs and only their effort
+       is new
    * - ``ring_wrap``
      - SQ and CQ rings of 2 to 8 slots wrapped many times, the phase bit, and
        ``Q_CQ_TAIL`` and ``Q_SQ_HEAD`` against the host's view
@@ -940,7 +960,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        follow, made by zlib with a sync flush at each piece boundary. One
        piece has bits flipped, or is cut short, or one boundary is moved a
        byte before or after its flush. Every job of these streams is judged
-       by zlib fed the same pieces
+       by zlib fed the same pieces. 12 compress jobs of 1 to 6,000 bytes at
+       efforts 1 to 4 are spread among the streams, from a generator of their
+       own, and checked against the model
    * - ``reset_traffic``
      - Reset in mid-traffic with the memory model reset too, twice, each time
        followed by bring-up and a round of jobs that must pass
@@ -1084,7 +1106,8 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        dictionary, a zlib stream without FDICT given a dictionary, the
        dynamic header, a block header and a cut at a structure boundary. The
        stream checker must accept every undamaged stream with its dictionary. 10 split
-       streams follow in each slice, made and damaged as in ``fuzz``
+       streams follow in each slice, made and damaged as in ``fuzz``. 10 deep
+       compress jobs per slice are spread among them, as in ``fuzz``
    * - ``verify_compare``
      - The testbench forces the decompressor's CRC-32 to a wrong value while
        two verify jobs (raw and zlib) run alone. Both must complete with
@@ -1263,6 +1286,62 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        The history must be saved while the state block and the record wait.
        After the clear both are written, and after a disable neither is,
        ``Q_DISCARD`` reads 1, and the job runs again from the context before it
+   * - ``deep_compress``
+     - Compress jobs at efforts 1 to 4, each against the model and inflated
+       by zlib. A 4 KiB piece of each corpus class (text, source, binary and
+       synthetic, cut from the whole files of the class joined end to end) at
+       every effort in raw, zlib and gzip framing, and in raw and zlib framing
+       behind a dictionary taken from the bytes before the piece (16,384 bytes
+       in a quarter of them). Repeats at every distance from 16,360 to 16,384
+       bytes, each at another lane and some only 4 to 7 bytes long, at every
+       effort, and data whose period is 16,360, 16,368, 16,369, 16,376 or
+       16,384 bytes. Dictionaries of 16,384, 16,383 and 16,376 bytes whose
+       bytes the data repeats at those distances. Compress streams in each
+       framing whose first job of 17,000 bytes fills the window and whose
+       effort changes from job to job (one job at effort 0), and raw and zlib
+       streams behind a 16 KiB dictionary. Deep and fast jobs in turn on queue
+       0 and deep jobs back to back on queues 1 to 3, each of 17,500 to 20,000
+       bytes and ending with repeats at the edge of the window. Jobs of 65,537,
+       70,008 and 165,536 to 270,336 bytes of zeros with marker bytes that recur
+       16,368, 65,536, 69,000, 81,536, 81,904, 81,905 and 131,172 bytes later,
+       and a text job over 64 KiB with copies from 65,536 to 81,936 bytes back.
+       Matches from every lane that end exactly at a group boundary, among
+       them full matches whose continuation finds nothing while the next group
+       matches elsewhere. Runs, short periods and repeated words with 3% of the
+       bytes changed, so that many positions of one group share a row, at
+       effort 1 in every framing and at efforts 2 to 4
+   * - ``deep_verify``
+     - Verify jobs at every effort in each framing (1 to 40,000 bytes of five
+       data classes), and in raw and zlib framing with dictionaries of up to
+       16,384 bytes. Verified compress streams in each framing, the raw and
+       zlib ones behind a dictionary, whose effort changes from job to job
+       with a job at effort 0 in the middle. Decompress jobs on queue 7 keep
+       the inflate passes waiting. Every job must pass against the model and
+       zlib
+   * - ``deep_errors``
+     - Every ``DESC_FIELD`` case of the effort, each followed by a good deep
+       job: efforts 5, 6 and 7 on compress jobs, 5 with verify and 6 with a
+       dictionary, efforts 1, 4 and 7 on decompress jobs and 1 and 7 on
+       no-operation jobs, and opcode 0x03 at effort 5, which must give
+       ``DESC_OPCODE``. Then injections into the window words and links that
+       deep walks read, in a 7,680-byte job of three parts 2,560 bytes apart:
+       random bytes R1, a copy R2 with lane 4 of every group changed, and
+       either R1 again or R1 with lane 7 of every group changed. The memory
+       model holds the source at a chosen byte, and the test arms
+       ``ECC_INJECT`` while the match finder waits, so that the injection
+       lands in a group after that byte. With the changed third part no match
+       is full and every walk runs, and its lane 0 positions walk to R2 and on
+       through R2's links to R1. A single-bit error in an R2 link or word must
+       be counted as corrected and leave the stream equal to the model's. A
+       double-bit error there must be counted as uncorrectable and leave the
+       job good. With R1 again in the third part, the R2 word or link is read
+       only by walks of groups inside an open match. A double-bit error there
+       must leave the job good whatever the walks skip, and its count is
+       printed. A double-bit error in an R1 word that the continuation of the
+       third part reads must fail the job with ``ECC_UNCORR`` and be counted.
+       Each case runs at memory latencies of 40, 150 and 400 cycles and must
+       give the same record and the same stream each time, and the counters of
+       the other memories must not move
 
 A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
 functional tests from ``smoke`` to ``match_wrap`` in the order of the test list
@@ -1389,6 +1468,17 @@ target of their own.
        jobs on queue 4. The figures are split from ``perf_stream`` to keep
        each run short
      - At least 7 for the last figure
+   * - ``perf_deep_text``, ``_source``, ``_binary``, ``_synthetic``
+     - Compressor input bytes per cycle over 32 jobs of 64 KiB at each effort
+       from 1 to 4, spread over the eight queues. The jobs are cut from the
+       whole corpus files of the class joined end to end
+     - At least 1 at effort 2, the other efforts reported
+   * - ``perf_deep``
+     - Cycles from doorbell to record of a 4 KiB text job at each effort, and
+       the fast jobs' input bytes per cycle over 32 jobs of 64 KiB of text
+       beside one 64 KiB job at effort 2 and beside four, one in each round of
+       the eight queues (reported)
+     - At most 3,000 at effort 0, the others reported
 
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make
 test-top`` on the same tests gave the same figures at 0f70912 (``make perf``
