@@ -197,19 +197,23 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "full dictionaries");
   endtask
 
-  // Streams whose effort changes from job to job, with full histories and dictionaries
+  // Streams of each corpus class whose effort changes from job to job, with full histories and
+  // dictionaries
   task streams();
     abz_job jobs[$];
-    for (int f = 0; f < 3; f++) begin
+    foreach (class_names[c]) begin
       abz_stream stream;
       int unsigned lengths[$];
       int unsigned efforts[$];
+      bytes_t joined;
       bytes_t plain;
       lengths = '{17000, rng.range(2000, 6000), rng.range(1, 3000), 4096};
-      efforts = '{f + 1, EffortMax - f, 0, rng.range(1, EffortMax)};
-      stream_data(total(lengths), plain);
+      efforts = '{1 + c, EffortMax - c, 0, rng.range(1, EffortMax)};
+      class_data(class_names[c], joined);
+      class_piece(joined, rng.range(0, joined.size() - 1), total(lengths), plain);
       near_window(plain, 17000 + rng.range(0, 7), 61);
-      stream = new_stream(OpCompress, framing_e'(f), f, $sformatf("efforts %s", efforts_text(efforts)));
+      stream = new_stream(OpCompress, framing_e'(c % 3), c, $sformatf("%s, efforts %s", class_names[c],
+                                                                     efforts_text(efforts)));
       deep_lengths(stream, plain, lengths, efforts, jobs);
     end
     for (int f = 0; f < 2; f++) begin
@@ -228,7 +232,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
       foreach (plain[k]) both[dict.size()+k] = plain[k];
       near_window(both, dict.size() + rng.range(0, 7), 71);
       foreach (plain[k]) plain[k] = both[dict.size()+k];
-      stream = new_stream(OpCompress, framing_e'(f), 3 + f, $sformatf("16 KiB dictionary, efforts %s",
+      stream = new_stream(OpCompress, framing_e'(f), 4 + f, $sformatf("16 KiB dictionary, efforts %s",
                                                                      efforts_text(efforts)));
       stream.set_dict(dict);
       deep_lengths(stream, plain, lengths, efforts, jobs);
@@ -251,6 +255,11 @@ class abz_test_deep_compress extends abz_test_deep_base;
       data(abz_data::kind_e'(rng.range(0, 4)), rng.range(17500, 19000), plain);
       near_window(plain, plain.size() - 25 * 43 - 8, 43);
       jobs.push_back(deep_job(1 + i % 3, plain, framing_e'(i % 3), 1 + i % EffortMax, "deep back to back"));
+    end
+    for (int i = 0; i < 6; i++) begin
+      bytes_t plain;
+      data(abz_data::kind_e'(rng.range(0, 4)), rng.range(4000, 16000), plain);
+      jobs.push_back(deep_job(4, plain, framing_e'(i % 3), 0, "fast beside deep queues"));
     end
     run_all(jobs, "deep jobs back to back");
   endtask
@@ -537,8 +546,8 @@ class abz_test_deep_errors extends abz_test_deep_base;
     void'(env.sb.model_stream(plain, FrameRaw, model_out, effort));
     foreach (latencies[r]) begin
       abz_job job;
-      bit [31:0] before[NumMemIds];
-      bit [31:0] after[NumMemIds];
+      bit [31:0] counts_before[NumMemIds];
+      bit [31:0] counts_after[NumMemIds];
       int unsigned corrected;
       int unsigned uncorrectable;
       int unsigned waited;
@@ -564,7 +573,7 @@ class abz_test_deep_errors extends abz_test_deep_base;
       // change it, so the stream is compared between the runs instead.
       job.skip_model = dual;
 
-      read_integrity(before);
+      read_integrity(counts_before);
       env.mem.hold_lo = job.src_buf.addr + hold_at;
       env.mem.hold_hi = job.src_buf.addr + plain.size();
       env.host.submit(job);
@@ -579,16 +588,16 @@ class abz_test_deep_errors extends abz_test_deep_base;
       env.mem.hold_lo = 0;
       env.mem.hold_hi = 0;
       env.host.wait_all(label);
-      read_integrity(after);
+      read_integrity(counts_after);
 
       // Counters
-      foreach (before[m]) begin
-        if (m != counter && after[m] != before[m]) begin
-          abz_error($sformatf("%s: ECC_COUNT[%0d] moved from 0x%08h to 0x%08h", label, m, before[m], after[m]));
+      foreach (counts_before[m]) begin
+        if (m != counter && counts_after[m] != counts_before[m]) begin
+          abz_error($sformatf("%s: ECC_COUNT[%0d] moved from 0x%08h to 0x%08h", label, m, counts_before[m], counts_after[m]));
         end
       end
-      corrected = after[counter][15:0] - before[counter][15:0];
-      uncorrectable = after[counter][31:16] - before[counter][31:16];
+      corrected = counts_after[counter][15:0] - counts_before[counter][15:0];
+      uncorrectable = counts_after[counter][31:16] - counts_before[counter][31:16];
       counts_seen = $sformatf("%s%s%0d/%0d", counts_seen, abz_pick(r == 0, "", ", "), corrected, uncorrectable);
       abz_info($sformatf("deep_errors: %s, job %s, ECC_COUNT[%0d] %0d corrected, %0d uncorrectable", label,
                          abz_err_name(job.cqe.err), counter, corrected, uncorrectable));
