@@ -608,7 +608,7 @@ class abz_scoreboard;
                          dict_jobs, dict_inflated, dict_model_compared));
     end
     if (deep_jobs != 0) begin
-      abz_info($sformatf("scoreboard: %0d deep compress jobs checked, %0d inflated by zlib alone, %0d against the model, %0d framing headers checked",
+      abz_info($sformatf("scoreboard: %0d deep compress jobs checked, %0d inflated by zlib, %0d against the model, %0d framing headers checked",
                          deep_jobs, deep_inflated, deep_model_compared, deep_headers));
     end
     if (stream_jobs != 0) begin
