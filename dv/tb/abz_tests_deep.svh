@@ -60,15 +60,14 @@ class abz_test_deep_base extends abz_test_stream_base;
     return job;
   endfunction
 
-  // Copy count bytes from distance back at each of several places, so that a 4-byte prefix or
-  // more repeats at that distance and the byte after the copy differs
+  // Copy count bytes from distance back and make the byte after the copy differ
   function void plant(ref bytes_t plain, input int unsigned at, input int unsigned distance, input int unsigned count);
     for (int unsigned k = 0; k < count && at + k < plain.size(); k++) plain[at+k] = plain[at+k-distance];
     if (at + count < plain.size() && plain[at+count] == plain[at+count-distance]) plain[at+count] ^= 8'h5a;
   endfunction
 
-  // Repeats at every distance from 16,360 to 16,384, each at a new lane, some only 4 to 7 bytes
-  // long so that a stale window word would claim more than the data holds
+  // Plant repeats at every distance from 16,360 to 16,384, each at a new lane. Some are only 4 to
+  // 7 bytes long, so that a stale window word would claim more than the data holds.
   function void near_window(ref bytes_t plain, input int unsigned from, input int unsigned step = 89);
     int unsigned at;
     at = from;
@@ -118,8 +117,8 @@ class abz_test_deep_compress extends abz_test_deep_base;
     same_row();
   endtask
 
-  // Every effort and framing on 4 KiB pieces of each corpus class, and with dictionaries taken
-  // from the bytes before the piece
+  // Compress 4 KiB pieces of each corpus class at every effort and framing, and behind
+  // dictionaries taken from the bytes before the piece
   task corpus_classes();
     abz_job jobs[$];
     foreach (class_names[c]) begin
@@ -144,7 +143,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
         end
       end
 
-      // The fast mode beside them, unchanged
+      // Keep a fast job among them
       begin
         bytes_t plain;
         class_piece(joined, rng.range(0, joined.size() - 1), 4096, plain);
@@ -154,7 +153,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "corpus classes at every effort and framing");
   endtask
 
-  // Repeats 16,360 to 16,384 bytes back, and data whose period is one of those distances
+  // Repeat data 16,360 to 16,384 bytes back, and with one of those distances as its period
   task window_edge();
     abz_job jobs[$];
     int unsigned periods[5] = '{16360, 16368, 16369, 16376, 16384};
@@ -173,7 +172,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "repeats at the edge of the deep window");
   endtask
 
-  // 16 KiB dictionaries whose first bytes the data repeats at the edge of the window
+  // Repeat the first bytes of 16 KiB dictionaries at the edge of the window
   task full_dictionary();
     abz_job jobs[$];
     int unsigned lengths[3] = '{16384, 16383, 16376};
@@ -197,7 +196,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "full dictionaries");
   endtask
 
-  // Streams of each corpus class whose effort changes from job to job, with full histories and
+  // Change the effort from job to job in streams of each corpus class, with full histories and
   // dictionaries
   task streams();
     abz_job jobs[$];
@@ -240,8 +239,8 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "deep streams");
   endtask
 
-  // Deep jobs back to back and between fast jobs on one queue, and deep jobs on other queues,
-  // each ending with repeats at the edge of the window
+  // Run deep jobs back to back and between fast jobs on one queue, and on other queues beside a
+  // fast one, each ending with repeats at the edge of the window
   task back_to_back();
     abz_job jobs[$];
     for (int i = 0; i < 8; i++) begin
@@ -264,7 +263,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "deep jobs back to back");
   endtask
 
-  // Zeros with marker bytes that repeat across multiples of 65,536, so that row entries are
+  // Fill zeros with marker bytes that recur across multiples of 65,536, so that row entries are
   // older than 64 KiB when they are met again
   function void wrap_data(int unsigned len, ref bytes_t plain);
     int unsigned pairs[$];
@@ -282,7 +281,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     end
   endfunction
 
-  // Jobs of 64 KiB plus 1 byte to 200 KiB with repeats across the 65,536-byte boundary
+  // Compress 64 KiB plus 1 byte to 200 KiB with repeats across the 65,536-byte boundary
   task past_64k();
     abz_job jobs[$];
     int unsigned extra[3];
@@ -301,8 +300,8 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "deep jobs over 64 KiB");
   endtask
 
-  // Matches that end exactly at a group boundary, among them full matches whose continuation
-  // finds nothing, with bytes at the next group that match elsewhere
+  // End matches exactly at a group boundary, among them full matches whose continuation finds
+  // nothing, and let the next group match elsewhere
   function void boundary_data(int unsigned len, ref bytes_t plain);
     int unsigned at;
     data(abz_data::DataRandom, len, plain);
@@ -317,7 +316,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
       for (int k = 0; k < count; k++) plain[at+k] = plain[from+k];
       if (plain[at+count] == plain[from+count]) plain[at+count] ^= 8'h33;
 
-      // The next group starts a copy of another place, whose first byte ends the match
+      // Start the next group with a copy of another place, whose first byte ends the match
       begin
         int unsigned other;
         do other = rng.range(0, 900); while (plain[other] == plain[from+count]);
@@ -339,7 +338,7 @@ class abz_test_deep_compress extends abz_test_deep_base;
     run_all(jobs, "matches ending at group boundaries");
   endtask
 
-  // Runs, short periods and repeated words, so that many positions of a group share a row
+  // Build runs, short periods and repeated words, so that many positions of a group share a row
   function void row_data(int unsigned len, ref bytes_t plain);
     int unsigned at;
     plain = new[len];
@@ -401,7 +400,7 @@ class abz_test_deep_verify extends abz_test_deep_base;
       end
     end
 
-    // Verified streams whose effort changes between jobs
+    // Add verified streams whose effort changes between jobs
     for (int f = 0; f < 3; f++) begin
       abz_stream stream;
       int unsigned lengths[$];
@@ -420,7 +419,7 @@ class abz_test_deep_verify extends abz_test_deep_base;
       foreach (jobs[i]) if (jobs[i].stream == stream) jobs[i].verify = 1;
     end
 
-    // Decompress jobs keep the inflate pass waiting
+    // Keep the inflate pass waiting with decompress jobs
     for (int i = 0; i < 6; i++) begin
       bytes_t plain;
       data(abz_data::DataText, rng.range(4000, 12000), plain);
@@ -443,21 +442,21 @@ class abz_test_deep_errors extends abz_test_deep_base;
     bring_up(8'h0f);
     descriptors();
 
-    // Links and window words read by walks in groups that always walk
+    // Inject into links and window words that walks of uncovered groups read
     hold_case("link, single-bit, read by a walk", MemLink, 0, 0, 2560 + 1152, 1);
     hold_case("link, double-bit, read by a walk", MemLink, 1, 0, 2560 + 1152, 2);
     hold_case("window word, single-bit, read by a walk", MemWindow, 0, 0, 2560 + 1152, 3);
     hold_case("window word, double-bit, read by a walk", MemWindow, 1, 0, 2560 + 1152, 4);
 
-    // Words that only walks of groups inside an open match read
+    // Inject where only walks of groups inside an open match read
     hold_case("window word, double-bit, read by covered walks", MemWindow, 1, 1, 2560 + 1152, 2);
     hold_case("link, double-bit, read by covered walks", MemLink, 1, 1, 2560 + 1152, 1);
 
-    // A word that a continuation compare reads
+    // Inject into a word that a continuation compare reads
     hold_case("window word, double-bit, read by a continuation", MemWindow, 1, 1, 1152, 3);
   endtask
 
-  // Every DESC_FIELD case of the effort, each followed by a good deep job on its queue
+  // Send every DESC_FIELD case of the effort, each followed by a good deep job on its queue
   task descriptors();
     abz_job jobs[$];
     bytes_t plain;
@@ -515,10 +514,10 @@ class abz_test_deep_errors extends abz_test_deep_base;
     run_all(jobs, "effort descriptor checks");
   endtask
 
-  // R1 random, R2 a copy of R1 with lane 4 of every group changed, R3 either R1 again or R1
-  // with lane 7 of every group changed, with random gaps. In the changed form no match is full,
-  // so no group is covered and every walk runs. A lane 0 position of R3 then walks to R2 (4
-  // bytes), follows R2's link to R1 (7 bytes) and stops.
+  // Lay out R1 random, R2 a copy of R1 with lane 4 of every group changed, and R3 either R1
+  // again or R1 with lane 7 of every group changed, with random gaps. In the changed form no
+  // match is full, so no group is covered and every walk runs. A lane 0 position of R3 then
+  // walks to R2 (4 bytes), follows R2's link to R1 (7 bytes) and stops.
   function void chain_data(bit exact, ref bytes_t plain);
     data(abz_data::DataRandom, 7680, plain);
     for (int p = 0; p < 2048; p++) begin
@@ -569,8 +568,8 @@ class abz_test_deep_errors extends abz_test_deep_base;
         job.expect_err = ErrEccUncorr;
       end
 
-      // A corrected word leaves the stream as the model gives it. An uncorrectable one may
-      // change it, so the stream is compared between the runs instead.
+      // Compare a corrected job with the model. An uncorrectable word may change the stream, so
+      // it is compared between the runs instead.
       job.skip_model = dual;
 
       read_integrity(counts_before);
@@ -590,7 +589,7 @@ class abz_test_deep_errors extends abz_test_deep_base;
       env.host.wait_all(label);
       read_integrity(counts_after);
 
-      // Counters
+      // Check the counters
       foreach (counts_before[m]) begin
         if (m != counter && counts_after[m] != counts_before[m]) begin
           abz_error($sformatf("%s: ECC_COUNT[%0d] moved from 0x%08h to 0x%08h", label, m, counts_before[m], counts_after[m]));
@@ -604,12 +603,12 @@ class abz_test_deep_errors extends abz_test_deep_base;
       if (dual && corrected != 0) abz_error($sformatf("%s: %0d double-bit errors counted as corrected", label, corrected));
       if (!dual && uncorrectable != 0) abz_error($sformatf("%s: %0d single-bit errors counted as uncorrectable", label, uncorrectable));
 
-      // Walks of groups outside every match always run, so their errors must be counted
+      // Count every error of an uncovered walk, because such a walk always runs
       if (!exact && !dual && corrected == 0) abz_error($sformatf("%s: no corrected error counted", label));
       if (!exact && dual && uncorrectable == 0) abz_error($sformatf("%s: no uncorrectable error counted", label));
       if (continuation && uncorrectable == 0) abz_error($sformatf("%s: no uncorrectable error counted", label));
 
-      // The same stream every time
+      // Expect the same stream every time
       if (!continuation && job.cqe.err == ErrNone) begin
         if (r == 0) begin
           first_out = job.out;
@@ -711,8 +710,8 @@ class abz_test_perf_deep_mix extends abz_test_deep_base;
     beside(4);
   endtask
 
-  // 32 fast 64 KiB jobs over the eight queues with effort 2 jobs of 64 KiB among them, one
-  // per round of the eight queues at most
+  // Measure 32 fast 64 KiB jobs over the eight queues with effort 2 jobs of 64 KiB among them,
+  // one per round of the eight queues at most
   task beside(int unsigned deep_count);
     abz_job jobs[$];
     longint unsigned cycles;
