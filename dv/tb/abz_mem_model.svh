@@ -821,7 +821,7 @@ class abz_mem_model;
     return beat_addr < hold_hi && beat_addr + 32 > hold_lo;
   endfunction
 
-  // Whether the engine waits for a beat that is held back
+  // Tell whether the engine waits for a beat that is held back
   function bit hold_reached();
     foreach (rd_q[i]) begin
       if (rd_q[i].size() != 0 && rd_q[i][0].due <= now() && beat_held(rd_q[i][0])) return 1'b1;

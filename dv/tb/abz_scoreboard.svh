@@ -493,8 +493,8 @@ class abz_scoreboard;
     else check_decompress(job, cqe, zlib_out, zlib_consumed);
   endfunction
 
-  // FLEVEL of a zlib header and XFL of a gzip header follow the effort. The expected bytes are
-  // taken from the table of the specification, not from the model.
+  // Check FLEVEL of a zlib header and XFL of a gzip header against the effort. The expected
+  // bytes come from the table of the specification, not from the model.
   function void check_level(abz_job job, const ref bytes_t out);
     byte unsigned zlib_second[5] = '{8'h05, 8'h43, 8'h81, 8'hde, 8'hde};
     byte unsigned zlib_dict_second[5] = '{8'h24, 8'h62, 8'ha0, 8'hfd, 8'hfd};

@@ -216,7 +216,7 @@ class abz_test;
     if (job.opcode == OpCompress) job.effort = deep_effort(pct);
   endfunction
 
-  // Deep compress jobs spread among the given ones, wholly from a fixed generator
+  // Spread deep compress jobs among the given ones, wholly from a fixed generator
   function void mix_deep(longint unsigned seed, int unsigned count, ref abz_job jobs[$]);
     abz_rng fixed;
     fixed = new(seed);

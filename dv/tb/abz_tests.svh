@@ -574,7 +574,7 @@ class abz_test_fuzz extends abz_test;
       if ((only < 0 && i >= first) || i == only) foreach (split[k]) jobs.push_back(split[k]);
     end
 
-    // Deep compress jobs run among them, from a generator of their own again
+    // Run deep compress jobs among them, from a generator of their own again
     if (only < 0) mix_deep(64'h5eed_dee9, 12, jobs);
 
     // One stream at a time when a failure has to be pinned to its stream

@@ -75,7 +75,7 @@ class abz_test_fuzz_wide extends abz_test;
       if (only < 0 || i == only) foreach (split[k]) jobs.push_back(split[k]);
     end
 
-    // Deep compress jobs run among them, from a generator of their own again
+    // Run deep compress jobs among them, from a generator of their own again
     if (only < 0) mix_deep(64'h5eed_dee0 + env.seed, 10, jobs);
     run_jobs(jobs, "damaged streams");
 
