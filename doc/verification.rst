@@ -124,13 +124,14 @@ so a test can predict a job from a context that it planted as easily as from the
        block checks of a cont job, and ``diff()`` names the first field or history byte that
        differs from another context
    * - ``abz_stream_job``
-     - One job: its descriptor fields (cont, more, ``stream_seq``, source, the first job's
-       dictionary, ``dst_len``, the context it loads) and what the engine must give (error code,
+     - One job: its descriptor fields (cont, more, ``stream_seq``, ``effort``, source, the first
+       job's dictionary, ``dst_len``, the context it loads) and what the engine must give (error code,
        output, record counts and running checksums, the history in force, the context it saves)
    * - ``abz_stream_model``
      - The running state of one stream. ``next()`` predicts the next job and advances when the
        job succeeds, so a failed job can be given again. ``predict()`` predicts a job from any
-       context without advancing
+       context without advancing. Both give a compress job the member ``effort``, which a
+       test can change between jobs
 
 A cont job whose state block fails a check is predicted as CTX without entering a datapath, and
 one whose history does not give ``hist_adler32`` as CTX in the datapath. The model also predicts

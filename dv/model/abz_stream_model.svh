@@ -160,6 +160,7 @@ class abz_stream_job;
   // Descriptor side
   opcode_e opcode;
   framing_e framing;
+  int unsigned effort;
   bit cont;
   bit more;
   int unsigned stream_seq;
@@ -204,6 +205,9 @@ class abz_stream_model;
   opcode_e opcode;
   framing_e framing;
   abz_deflate_model deflate;
+
+  // Match effort of the compress jobs predicted from now on
+  int unsigned effort = 0;
 
   // Number of the current stream, and the last number given out
   int unsigned stream_id;
@@ -269,6 +273,7 @@ class abz_stream_model;
     job.stream_id       = stream_id;
     job.opcode          = opcode;
     job.framing         = framing;
+    job.effort          = (opcode == OpCompress) ? effort : 0;
     job.cont            = ctx_in != null;
     job.more            = more;
     job.stream_seq      = stream_seq;
@@ -366,7 +371,7 @@ class abz_stream_model;
     if (!job.cont) job.history = job.dict;
     seeds(job, crc32_seed, adler32_seed, total_seed);
     deflate.compress_stream(job.src, int'(framing), stream, job.history, job.cont, job.more,
-                            crc32_seed, adler32_seed, total_seed);
+                            crc32_seed, adler32_seed, total_seed, job.effort);
     job.out            = stream;
     job.bytes_consumed = job.src.size();
     job.bytes_produced = job.out.size();
