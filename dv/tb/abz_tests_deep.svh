@@ -581,7 +581,8 @@ class abz_test_deep_errors extends abz_test_deep_base;
         env.wait_cycles(10);
         if (++waited > 20000) abz_fatal($sformatf("%s: the source read never reached byte %0d", label, hold_at));
       end
-      env.wait_cycles(3000);
+      // Give the walks of a slow effort time to reach the held byte before arming
+      env.wait_cycles(8000);
       env.axil.write(RegEccInject, {23'h0, dual, 5'h0, 3'(memory)});
       env.wait_cycles(100);
       env.mem.hold_lo = 0;
