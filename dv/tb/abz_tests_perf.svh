@@ -458,7 +458,7 @@ function automatic abz_test abz_make_test(string name);
     "stream_reset": begin stream_reset = new(); return stream_reset; end
     "stream_queue": begin stream_queue = new(); return stream_queue; end
     "perf_stream", "perf_stream_load": begin perf_stream = new(name); return perf_stream; end
-    "deep_compress": begin deep_compress = new(); return deep_compress; end
+    "deep_compress", "deep_window", "deep_wrap": begin deep_compress = new(name); return deep_compress; end
     "deep_verify": begin deep_verify = new(); return deep_verify; end
     "deep_errors": begin deep_errors = new(); return deep_errors; end
     "perf_deep": begin perf_deep = new(); return perf_deep; end
