@@ -418,9 +418,10 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - No group after *g* + 1 is written before the walks of group *g* end,
        and no first group of a job before the walks of the job before it end.
        A deep candidate is at most 16,368 bytes back.
-     - ``deep_compress`` (repeats 16,360 to 16,384 bytes back at every effort,
-       data of those periods, full 16 KiB dictionaries and histories, and deep
-       jobs back to back, each inflated by zlib and compared with the model)
+     - ``deep_window`` (repeats 16,360 to 16,384 bytes back at every effort,
+       data of those periods, full 16 KiB dictionaries and histories);
+       ``deep_wrap`` (deep jobs back to back that end with such repeats), each
+       job inflated by zlib and compared with the model
    * - DR-29
      - 32 fast 64 KiB jobs beside one 64 KiB job at effort 2 share the match
        finder in dispatch order, and the fast figure falls to about 6.1 bytes
@@ -438,7 +439,7 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
      - serious
      - A link is (*p* - *pos*) mod 65,536 to way 0 of the row, and none when
        that is 0 or over 16,368.
-     - ``deep_compress`` (jobs of 64 KiB plus 1 byte to 200 KiB with repeats
+     - ``deep_wrap`` (jobs of 64 KiB plus 1 byte to 200 KiB with repeats
        across the 65,536-byte boundary, among them that case, compared with
        the model)
    * - DR-31

@@ -1289,29 +1289,35 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        ``Q_DISCARD`` reads 1, and the job runs again from the context before it
    * - ``deep_compress``
      - Compress jobs at efforts 1 to 4, each against the model and inflated by
-       zlib. A 4 KiB piece of each corpus class (text, source, binary and
-       synthetic, cut from the whole files of the class joined end to end) at
-       every effort in raw, zlib and gzip framing, and in raw and zlib framing
-       behind a dictionary taken from the bytes before the piece (16,384 bytes
-       in a quarter of them). Repeats at every distance from 16,360 to 16,384
-       bytes, each at another lane and some only 4 to 7 bytes long, at every
-       effort, and data whose period is 16,360, 16,368, 16,369, 16,376 or
-       16,384 bytes. Dictionaries of 16,384, 16,383 and 16,376 bytes whose
-       bytes the data repeats at those distances. A compress stream of each
-       corpus class, in raw, zlib, gzip and raw framing, whose first job of
-       17,000 bytes fills the window and whose effort changes from job to job
-       (one job at effort 0), and raw and zlib streams behind a 16 KiB
-       dictionary. Deep and fast jobs in turn on queue 0, deep jobs back to
-       back on queues 1 to 3 and fast jobs on queue 4, the deep ones of 17,500
-       to 20,000 bytes and ending with repeats at the edge of the window. Jobs
-       of 65,537, 70,008 and 165,536 to 270,336 bytes of zeros with marker
-       bytes that recur 16,368, 65,536, 69,000, 81,536, 81,904, 81,905 and
-       131,172 bytes later, and a text job over 64 KiB with copies from 65,536
-       to 81,936 bytes back. Matches from every lane that end exactly at a
+       zlib, as in the two tests below. A 4 KiB piece of each corpus class
+       (text, source, binary and synthetic, cut from the whole files of the
+       class joined end to end) at every effort in raw, zlib and gzip framing,
+       and in raw and zlib framing behind a dictionary taken from the bytes
+       before the piece (16,384 bytes in a quarter of them), with a fast job of
+       each class among them. Matches from every lane that end exactly at a
        group boundary, among them full matches whose continuation finds nothing
-       while the next group matches elsewhere. Runs, short periods and repeated
-       words with 3% of the bytes changed, so that many positions of one group
-       share a row, at effort 1 in every framing and at efforts 2 to 4
+       while the next group matches elsewhere, at every effort. Runs, short
+       periods and repeated words with 3% of the bytes changed, so that many
+       positions of one group share a row, at effort 1 in every framing and at
+       efforts 2 to 4
+   * - ``deep_window``
+     - Repeats at every distance from 16,360 to 16,384 bytes, each at another
+       lane and some only 4 to 7 bytes long, at every effort, and data whose
+       period is 16,360, 16,368, 16,369, 16,376 or 16,384 bytes. Dictionaries
+       of 16,384, 16,383 and 16,376 bytes whose bytes the data repeats at those
+       distances. A compress stream of each corpus class, in raw, zlib, gzip
+       and raw framing, whose first job of 17,000 bytes fills the window, whose
+       second job repeats the history at those distances and whose effort
+       changes from job to job (one job at effort 0), and raw and zlib streams
+       behind a 16 KiB dictionary
+   * - ``deep_wrap``
+     - Deep and fast jobs in turn on queue 0, deep jobs back to back on queues
+       1 to 3 and fast jobs on queue 4, the deep ones of 17,500 to 20,000 bytes
+       and ending with repeats at the edge of the window. Jobs of 65,537,
+       70,008 and 165,536 to 270,336 bytes of zeros with marker bytes that
+       recur 16,368, 65,536, 69,000, 81,536, 81,904, 81,905 and 131,172 bytes
+       later, at efforts 1 to 3, and a text job of 85,536 to 95,536 bytes at
+       effort 2 with copies from 65,536 to 81,936 bytes back
    * - ``deep_verify``
      - Verify jobs at every effort in each framing (1 to 40,000 bytes of five
        data classes), and in raw and zlib framing with dictionaries of up to
