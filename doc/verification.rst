@@ -860,9 +860,10 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (10 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
-   * - ``+PERF_EFFORT=<n>``
-     - The one effort that a ``perf_deep_<class>`` test measures (all four by
-       default)
+   * - ``+PERF_EFFORT=<n>``, ``+PERF_ALL_EFFORTS``
+     - The one effort that a ``perf_deep_<class>`` test measures (2 by
+       default), or every effort from 1 to 4. Every effort over 32 jobs takes
+       about 9 million cycles a class, so give ``+MAX_CYCLES`` with it
 
 Tests
 ~~~~~
@@ -1477,10 +1478,11 @@ target of their own.
        each run short
      - At least 7 for the last figure
    * - ``perf_deep_text``, ``_source``, ``_binary``, ``_synthetic``
-     - Compressor input bytes per cycle over 32 jobs of 64 KiB at each effort
-       from 1 to 4, spread over the eight queues. The jobs are cut from the
-       whole corpus files of the class joined end to end
-     - At least 1 at effort 2, the other efforts reported
+     - Compressor input bytes per cycle over 32 jobs of 64 KiB at effort 2,
+       spread over the eight queues, and at efforts 1, 3 and 4 with
+       ``+PERF_ALL_EFFORTS`` (reported). The jobs are cut from the whole
+       corpus files of the class joined end to end
+     - At least 1 at effort 2
    * - ``perf_deep``
      - Cycles from doorbell to record of a 4 KiB text job at each effort, and
        the fast jobs' input bytes per cycle over 32 jobs of 64 KiB of text

@@ -634,7 +634,8 @@ class abz_test_deep_errors extends abz_test_deep_base;
   endtask
 endclass
 
-// Compressor input bytes per cycle at every effort on one corpus class
+// Compressor input bytes per cycle on one corpus class. The regression measures the effort of
+// the target alone, because 32 jobs at every effort take about 9 million cycles a class.
 class abz_test_perf_deep extends abz_test_deep_base;
   string kind;
 
@@ -654,9 +655,10 @@ class abz_test_perf_deep extends abz_test_deep_base;
     int unsigned count;
     int only;
     count = 32;
-    only = -1;
+    only = 2;
     void'($value$plusargs("PERF_JOBS=%d", count));
     void'($value$plusargs("PERF_EFFORT=%d", only));
+    if ($test$plusargs("PERF_ALL_EFFORTS")) only = -1;
     class_data(kind, joined);
     bring_up('1);
     for (int unsigned effort = 1; effort <= EffortMax; effort++) begin
