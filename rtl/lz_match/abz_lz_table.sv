@@ -304,8 +304,8 @@ module abz_lz_table
   end
 
   // Look up every lane of the pass in hand, the first pass from the staged rows and the others
-  // from the pass register. A row that one of the two groups ahead writes is taken from its
-  // insert, which all lanes of that row hold alike.
+  // from the pass register. A row that one of the two groups ahead writes is taken from the
+  // insert kept for it, which only the inserting lane of that row holds.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic      [BankBits-1:0] bank;
