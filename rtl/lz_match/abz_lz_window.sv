@@ -6,31 +6,31 @@ module abz_lz_window
 #(
     parameter int unsigned WindowSize = WindowBytes
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        adv_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         adv_i,
     // Each stage reads a few fields of the shared control word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lz_ctl_t                                     wrd_ctl_i,
-    input  lz_ctl_t                                     cmp_ctl_i,
+    input  lz_ctl_t                                      wrd_ctl_i,
+    input  lz_ctl_t                                      cmp_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lane_cand_t [       Lanes-1:0]               cand_i,
-    input  lane_chain_t [      Lanes-1:0]               chain_i,
-    input  cont_req_t                                   cont_i,
-    input  logic                                        cmp_cut_i,
-    input  ecc_inj_t                                    inj_i,
-    input  ecc_inj_t                                    link_inj_i,
-    output lane_len_t  [       Lanes-1:0]               len_o,
-    output logic                                        cont_o,
-    output logic                                        ecc_err_o,
-    output ecc_evt_t                                    evt_o,
-    output logic                                        walk_busy_o,
-    output ecc_evt_t                                    link_evt_o,
-    input  logic                                        save_sel_i,
-    input  logic       [WinBankAddrW-1:0]               save_row_i,
-    output logic       [    WinBanks-1:0][WinWordW-1:0] save_data_o,
-    output logic       [    WinBanks-1:0]               save_corrected_o,
-    output logic       [    WinBanks-1:0]               save_uncorrectable_o
+    input  lane_cand_t  [       Lanes-1:0]               cand_i,
+    input  lane_chain_t [       Lanes-1:0]               chain_i,
+    input  cont_req_t                                    cont_i,
+    input  logic                                         cmp_cut_i,
+    input  ecc_inj_t                                     inj_i,
+    input  ecc_inj_t                                     link_inj_i,
+    output lane_len_t   [       Lanes-1:0]               len_o,
+    output logic                                         cont_o,
+    output logic                                         ecc_err_o,
+    output ecc_evt_t                                     evt_o,
+    output logic                                         walk_busy_o,
+    output ecc_evt_t                                     link_evt_o,
+    input  logic                                         save_sel_i,
+    input  logic        [WinBankAddrW-1:0]               save_row_i,
+    output logic        [    WinBanks-1:0][WinWordW-1:0] save_data_o,
+    output logic        [    WinBanks-1:0]               save_corrected_o,
+    output logic        [    WinBanks-1:0]               save_uncorrectable_o
 );
 
   `include "abz_assert.svh"
@@ -59,61 +59,63 @@ module abz_lz_window
     logic                  ecc_err;
   } cmp_res_t;
 
-  lane_rd_t  [    Lanes-1:0]                             rd_d;
-  logic                                                  wrd_deep;
-  logic                                                  wrd_walks;
-  logic      [WalkDepthW-1:0]                            depth;
-  logic      [JobGroupsW-1:0]                            job_groups_q;
-  logic      [    LaneW-1:0]                             job_pad_q;
-  logic      [JobGroupsW-1:0]                            groups_before;
-  logic      [    LaneW-1:0]                             pad_now;
-  logic      [    Lanes-1:0][LinkW-1:0]                  room;
-  logic      [    Lanes-1:0]                             walk;
-  logic      [    Lanes-1:0][AddrBits-1:0]               head_addr;
-  logic      [Lanes*LinkW-1:0]                           wrd_links;
-  logic      [Lanes*LinkW-1:0]                           cmp_links_q;
-  logic                                                  cmp_deep;
-  logic      [    Lanes-1:0]                             walking;
-  logic      [    Lanes-1:0]                             link_corrected;
-  logic      [    Lanes-1:0]                             link_uncorrectable;
-  logic                                                  sbe_sent_q;
-  logic                                                  dbe_sent_q;
-  logic                                                  link_sbe_sent_q;
-  logic                                                  link_dbe_sent_q;
-  logic                                                  pulse_sbe;
-  logic                                                  pulse_dbe;
-  logic                                                  pulse_link_sbe;
-  logic                                                  pulse_link_dbe;
-  logic                                                  link_inj_armed_q;
-  ecc_inj_t                                              link_inj_kind_q;
-  logic                                                  cmp_cont_q;
-  logic      [MatchLenW-1:0]                             cmp_rem_q;
-  logic      [    LaneW+1:0]                             span;
-  logic      [    Lanes-1:0][ CmpLenW-1:0]               limit;
-  lane_len_t [    Lanes-1:0]                             lens;
-  logic      [    Lanes-1:0]                             corrected;
-  logic      [    Lanes-1:0]                             uncorrectable;
-  logic                                                  fresh_q;
-  cmp_res_t                                              res_d;
-  cmp_res_t                                              res_hold_q;
-  cmp_res_t                                              res_now;
-  cmp_res_t                                              sel_res_q;
-  logic                                                  res_sbe;
-  logic                                                  res_dbe;
-  logic                                                  wr_en;
-  logic                                                  inj_armed_q;
-  ecc_inj_t                                              inj_kind_q;
+  lane_rd_t  [      Lanes-1:0]                             rd_d;
+  logic                                                    wrd_deep;
+  logic                                                    wrd_walks;
+  logic      [ WalkDepthW-1:0]                             depth;
+  logic      [ JobGroupsW-1:0]                             job_groups_q;
+  logic      [      LaneW-1:0]                             job_pad_q;
+  logic      [ JobGroupsW-1:0]                             groups_before;
+  logic      [      LaneW-1:0]                             pad_now;
+  logic      [      Lanes-1:0][   LinkW-1:0]               room;
+  logic      [      Lanes-1:0]                             walk;
+  logic      [      Lanes-1:0][AddrBits-1:0]               head_addr;
+  logic      [Lanes*LinkW-1:0]                             wrd_links;
+  logic      [Lanes*LinkW-1:0]                             cmp_links_q;
+  logic                                                    cmp_deep;
+  logic      [      Lanes-1:0]                             walking;
+  logic      [      Lanes-1:0]                             link_corrected;
+  logic      [      Lanes-1:0]                             link_uncorrectable;
+  logic                                                    sbe_sent_q;
+  logic                                                    dbe_sent_q;
+  logic                                                    link_sbe_sent_q;
+  logic                                                    link_dbe_sent_q;
+  logic                                                    pulse_sbe;
+  logic                                                    pulse_dbe;
+  logic                                                    pulse_link_sbe;
+  logic                                                    pulse_link_dbe;
+  logic                                                    link_inj_armed_q;
+  ecc_inj_t                                                link_inj_kind_q;
+  logic                                                    cmp_cont_q;
+  logic      [  MatchLenW-1:0]                             cmp_rem_q;
+  logic      [      LaneW+1:0]                             span;
+  logic      [      Lanes-1:0][ CmpLenW-1:0]               limit;
+  lane_len_t [      Lanes-1:0]                             lens;
+  logic      [      Lanes-1:0]                             corrected;
+  logic      [      Lanes-1:0]                             uncorrectable;
+  logic                                                    fresh_q;
+  cmp_res_t                                                res_d;
+  cmp_res_t                                                res_hold_q;
+  cmp_res_t                                                res_now;
+  cmp_res_t                                                sel_res_q;
+  logic                                                    res_sbe;
+  logic                                                    res_dbe;
+  logic                                                    wr_en;
+  logic                                                    inj_armed_q;
+  ecc_inj_t                                                inj_kind_q;
   // Only the copy of lane 0 is read for a history save
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    Lanes-1:0][WinBanks-1:0][WinWordW-1:0] save_data;
-  logic      [    Lanes-1:0][WinBanks-1:0]               save_corrected;
-  logic      [    Lanes-1:0][WinBanks-1:0]               save_uncorrectable;
+  logic      [      Lanes-1:0][WinBanks-1:0][WinWordW-1:0] save_data;
+  logic      [      Lanes-1:0][WinBanks-1:0]               save_corrected;
+  logic      [      Lanes-1:0][WinBanks-1:0]               save_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Count the groups of the job written so far, to know how far back its first byte lies
+  // Decode the deep mode of the group written
   assign wrd_deep      = wrd_ctl_i.valid && (wrd_ctl_i.effort != '0);
   assign wrd_walks     = wrd_deep && !wrd_ctl_i.dict && (wrd_ctl_i.err == ErrNone);
   assign depth         = WalkDepthW'(4) << (wrd_ctl_i.effort - 1'b1);
+
+  // Count the groups of the job written so far, to know how far back its first byte lies
   assign groups_before = wrd_ctl_i.first ? '0 : job_groups_q;
   assign pad_now       = wrd_ctl_i.first ? wrd_ctl_i.pad : job_pad_q;
 
@@ -134,7 +136,7 @@ module abz_lz_window
   // Start a walk at way 0 of each served data lane whose head lies within reach
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_walk
     logic [JobGroupsW+LaneW-1:0] earlier;
-    logic [        PosW-1:0] head_dist;
+    logic [            PosW-1:0] head_dist;
 
     assign earlier = {groups_before, LaneW'(lane)} - (JobGroupsW + LaneW)'(pad_now);
     assign room[lane] = (earlier > (JobGroupsW + LaneW)'(MaxWalkDist)) ? LinkW'(MaxWalkDist)
@@ -142,8 +144,7 @@ module abz_lz_window
     assign head_dist = chain_i[lane].head_dist;
     assign walk[lane] = wrd_walks && chain_i[lane].head_valid && !((lane == 0) && cont_i.valid)
                       && (head_dist != '0) && (head_dist <= PosW'(room[lane]));
-    assign head_addr[lane] = {wrd_ctl_i.slot[SlotBits-1:0], LaneW'(lane)}
-                           - head_dist[AddrBits-1:0];
+    assign head_addr[lane] = {wrd_ctl_i.slot[SlotBits-1:0], LaneW'(lane)} - head_dist[AddrBits-1:0];
     assign wrd_links[lane*LinkW+:LinkW] = chain_i[lane].link;
   end
 
@@ -161,17 +162,17 @@ module abz_lz_window
     assign own_distance = wrd_deep ? chain_i[lane].head_dist[MatchDistW-1:0]
                                    : cand_i[lane].distance;
     if (lane == 0) begin : g_cont
-      assign rd_d[lane].valid = wrd_ctl_i.valid && (cont_i.valid || own_valid);
-      assign rd_d[lane].addr = cont_i.valid ? cont_i.addr[AddrBits-1:0] : own_addr;
+      assign rd_d[lane].valid    = wrd_ctl_i.valid && (cont_i.valid || own_valid);
+      assign rd_d[lane].addr     = cont_i.valid ? cont_i.addr[AddrBits-1:0] : own_addr;
       assign rd_d[lane].distance = cont_i.valid ? cont_i.distance : own_distance;
 
       // Take the continuation's next row precomputed, to keep the increment off the selection path
-      assign rd_d[lane].row_inc = cont_i.valid ? cont_i.row_inc[BankAddrBits-1:0] : row + 1'b1;
+      assign rd_d[lane].row_inc  = cont_i.valid ? cont_i.row_inc[BankAddrBits-1:0] : row + 1'b1;
     end else begin : g_own
-      assign rd_d[lane].valid = wrd_ctl_i.valid && own_valid;
-      assign rd_d[lane].addr = own_addr;
+      assign rd_d[lane].valid    = wrd_ctl_i.valid && own_valid;
+      assign rd_d[lane].addr     = own_addr;
       assign rd_d[lane].distance = own_distance;
-      assign rd_d[lane].row_inc = row + 1'b1;
+      assign rd_d[lane].row_inc  = row + 1'b1;
     end
   end
 
@@ -244,7 +245,7 @@ module abz_lz_window
         .walking_o           (walking[lane]),
         .link_corrected_o    (link_corrected[lane]),
         .link_uncorrectable_o(link_uncorrectable[lane]),
-        .save_sel_i         ((lane == 0) && save_sel_i),
+        .save_sel_i          ((lane == 0) && save_sel_i),
         .save_row_i          (save_row_i[BankAddrBits-1:0]),
         .save_data_o         (save_data[lane]),
         .save_corrected_o    (save_corrected[lane]),

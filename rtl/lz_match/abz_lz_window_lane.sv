@@ -10,37 +10,37 @@ module abz_lz_window_lane
     localparam int unsigned SlotBits   = AddrBits - LaneW,
     localparam int unsigned RowBits    = $clog2(WindowSize / (WinBanks * WinWordBytes))
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     adv_i,
-    input  logic                                     read_valid_i,
-    input  logic      [  AddrBits-1:0]               read_addr_i,
-    input  logic      [   RowBits-1:0]               read_row_next_i,
-    input  logic      [MatchDistW-1:0]               read_distance_i,
-    input  logic                                     deep_i,
-    input  logic                                     walk_i,
-    input  logic      [WalkDepthW-1:0]               depth_i,
-    input  logic      [     LinkW-1:0]               room_i,
-    input  logic                                     write_i,
-    input  logic      [  SlotBits-1:0]               write_slot_i,
-    input  logic      [   Lanes*8-1:0]               write_group_i,
-    input  logic      [Lanes*LinkW-1:0]              write_links_i,
-    input  ecc_inj_t                                 inject_i,
-    input  ecc_inj_t                                 link_inject_i,
-    input  logic      [   Lanes*8-1:0]               compare_group_i,
-    input  logic      [Lanes*LinkW-1:0]              compare_links_i,
-    input  logic      [   CmpLenW-1:0]               limit_i,
-    output lane_len_t                                result_o,
-    output logic                                     corrected_o,
-    output logic                                     uncorrectable_o,
-    output logic                                     walking_o,
-    output logic                                     link_corrected_o,
-    output logic                                     link_uncorrectable_o,
-    input  logic                                     save_sel_i,
-    input  logic      [   RowBits-1:0]               save_row_i,
-    output logic      [  WinBanks-1:0][WinWordW-1:0] save_data_o,
-    output logic      [  WinBanks-1:0]               save_corrected_o,
-    output logic      [  WinBanks-1:0]               save_uncorrectable_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      adv_i,
+    input  logic                                      read_valid_i,
+    input  logic      [   AddrBits-1:0]               read_addr_i,
+    input  logic      [    RowBits-1:0]               read_row_next_i,
+    input  logic      [ MatchDistW-1:0]               read_distance_i,
+    input  logic                                      deep_i,
+    input  logic                                      walk_i,
+    input  logic      [ WalkDepthW-1:0]               depth_i,
+    input  logic      [      LinkW-1:0]               room_i,
+    input  logic                                      write_i,
+    input  logic      [   SlotBits-1:0]               write_slot_i,
+    input  logic      [    Lanes*8-1:0]               write_group_i,
+    input  logic      [Lanes*LinkW-1:0]               write_links_i,
+    input  ecc_inj_t                                  inject_i,
+    input  ecc_inj_t                                  link_inject_i,
+    input  logic      [    Lanes*8-1:0]               compare_group_i,
+    input  logic      [Lanes*LinkW-1:0]               compare_links_i,
+    input  logic      [    CmpLenW-1:0]               limit_i,
+    output lane_len_t                                 result_o,
+    output logic                                      corrected_o,
+    output logic                                      uncorrectable_o,
+    output logic                                      walking_o,
+    output logic                                      link_corrected_o,
+    output logic                                      link_uncorrectable_o,
+    input  logic                                      save_sel_i,
+    input  logic      [    RowBits-1:0]               save_row_i,
+    output logic      [   WinBanks-1:0][WinWordW-1:0] save_data_o,
+    output logic      [   WinBanks-1:0]               save_corrected_o,
+    output logic      [   WinBanks-1:0]               save_uncorrectable_o
 );
 
   `include "abz_assert.svh"
@@ -61,48 +61,48 @@ module abz_lz_window_lane
     logic [FetchWords-1:0] fwd_next;
   } lane_rd_t;
 
-  lane_rd_t                                        rd_d;
-  lane_rd_t                                        cmp_rd_q;
-  lane_rd_t                                        walk_rd;
-  logic     [          MatchDistW:0]               back;
-  logic     [    MatchDistW-LaneW:0]               back_words;
-  logic     [           RowBits-1:0]               sel_row_next;
-  logic     [          SlotBits-1:0]               first_word;
-  logic     [           RowBits-1:0]               row;
-  logic     [         ByteCodeW-1:0]               byte_code;
-  logic     [             Lanes-1:0][LinkCodeW-1:0] link_code;
-  logic     [             WordW-1:0]               wr_word;
-  logic     [          WinBanks-1:0][    WordW-1:0] rd_word;
-  logic     [          WinBanks-1:0][ WinWordW-1:0] rd_data;
-  logic     [          WinBanks-1:0]               byte_corrected;
-  logic     [          WinBanks-1:0]               byte_uncorrectable;
-  logic     [          WinBanks-1:0]               rd_corrected;
-  logic     [          WinBanks-1:0]               rd_uncorrectable;
-  logic                                            rd_en;
-  logic                                            rd_valid_q;
-  logic     [    CmpBytes*8-1:0]                   cur;
-  lane_len_t                                       step;
-  logic                                            whole;
+  lane_rd_t                                      rd_d;
+  lane_rd_t                                      cmp_rd_q;
+  lane_rd_t                                      walk_rd;
+  logic      [      MatchDistW:0]                back;
+  logic      [MatchDistW-LaneW:0]                back_words;
+  logic      [       RowBits-1:0]                sel_row_next;
+  logic      [      SlotBits-1:0]                first_word;
+  logic      [       RowBits-1:0]                row;
+  logic      [     ByteCodeW-1:0]                byte_code;
+  logic      [         Lanes-1:0][LinkCodeW-1:0] link_code;
+  logic      [         WordW-1:0]                wr_word;
+  logic      [      WinBanks-1:0][    WordW-1:0] rd_word;
+  logic      [      WinBanks-1:0][ WinWordW-1:0] rd_data;
+  logic      [      WinBanks-1:0]                byte_corrected;
+  logic      [      WinBanks-1:0]                byte_uncorrectable;
+  logic      [      WinBanks-1:0]                rd_corrected;
+  logic      [      WinBanks-1:0]                rd_uncorrectable;
+  logic                                          rd_en;
+  logic                                          rd_valid_q;
+  logic      [    CmpBytes*8-1:0]                cur;
+  lane_len_t                                     step;
+  logic                                          whole;
 
   // Walk state of the group in the compare stage
-  logic                                            deep_q;
-  logic                                            walking_q;
-  logic                                            step_q;
-  logic     [        WalkDepthW-1:0]               step_num_q;
-  logic     [        WalkDepthW-1:0]               depth_q;
-  logic     [             LinkW-1:0]               room_q;
-  lane_len_t                                       best_q;
-  logic     [       WinBankSelW-1:0]               link_bank;
-  logic     [             LaneW-1:0]               link_offset;
-  logic     [         LinkCodeW-1:0]               link_code_rd;
-  logic     [             LinkW-1:0]               link_ram;
-  logic                                            link_sbe;
-  logic                                            link_dbe;
-  logic     [             LinkW-1:0]               link;
-  logic                                            link_checked;
-  logic                                            link_used;
-  logic                                            go;
-  logic                                            better;
+  logic                                          deep_q;
+  logic                                          walking_q;
+  logic                                          step_q;
+  logic      [    WalkDepthW-1:0]                step_num_q;
+  logic      [    WalkDepthW-1:0]                depth_q;
+  logic      [         LinkW-1:0]                room_q;
+  lane_len_t                                     best_q;
+  logic      [   WinBankSelW-1:0]                link_bank;
+  logic      [         LaneW-1:0]                link_offset;
+  logic      [     LinkCodeW-1:0]                link_code_rd;
+  logic      [         LinkW-1:0]                link_ram;
+  logic                                          link_sbe;
+  logic                                          link_dbe;
+  logic      [         LinkW-1:0]                link;
+  logic                                          link_checked;
+  logic                                          link_used;
+  logic                                          go;
+  logic                                          better;
 
   // Mark the fetched words that hold the group itself or the next, which are not in the RAM yet
   assign back       = (MatchDistW + 1)'(read_distance_i) + (MatchDistW + 1)'(Lanes - 1 - Lane);
@@ -120,8 +120,8 @@ module abz_lz_window_lane
 
   // Split the copy in four word banks so three consecutive words come back. A walking lane reads
   // its next step in place of the group's own read.
-  assign first_word   = walking_q ? walk_rd.addr[AddrBits-1:LaneW] : read_addr_i[AddrBits-1:LaneW];
-  assign sel_row_next = walking_q ? walk_rd.addr_up[AddrBits-1-:RowBits] : read_row_next_i;
+  assign first_word    = walking_q ? walk_rd.addr[AddrBits-1:LaneW] : read_addr_i[AddrBits-1:LaneW];
+  assign sel_row_next  = walking_q ? walk_rd.addr_up[AddrBits-1-:RowBits] : read_row_next_i;
   assign row           = first_word[SlotBits-1:WinBankSelW];
   assign rd_en         = adv_i || walking_q;
 
@@ -145,12 +145,12 @@ module abz_lz_window_lane
   // Flip one or two bits of the bytes, or of the first link, for an armed injection
   always_comb begin
     logic [LinkCodeW-1:0] first_link;
-    first_link = link_code[0];
+    first_link    = link_code[0];
     first_link[0] = first_link[0] ^ (link_inject_i.single || link_inject_i.dual);
     first_link[1] = first_link[1] ^ link_inject_i.dual;
-    wr_word = {link_code[Lanes-1:1], first_link, byte_code};
-    wr_word[0] = wr_word[0] ^ (inject_i.single || inject_i.dual);
-    wr_word[1] = wr_word[1] ^ inject_i.dual;
+    wr_word       = {link_code[Lanes-1:1], first_link, byte_code};
+    wr_word[0]    = wr_word[0] ^ (inject_i.single || inject_i.dual);
+    wr_word[1]    = wr_word[1] ^ inject_i.dual;
   end
 
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_bank
@@ -199,7 +199,7 @@ module abz_lz_window_lane
   assign save_uncorrectable_o = rd_uncorrectable;
 
   // Line up the compared group and its successor from this lane's first byte
-  assign cur = (CmpBytes * 8)'({write_group_i, compare_group_i} >> (Lane * 8));
+  assign cur                  = (CmpBytes * 8)'({write_group_i, compare_group_i} >> (Lane * 8));
 
   // Compare the candidate with the group and its successor
   always_comb begin
@@ -226,7 +226,7 @@ module abz_lz_window_lane
         fetch[word*WinWordW+:WinWordW] = rd_data[first_bank+WinBankSelW'(word)];
       end
     end
-    cand = fetch[offset*8+:CmpBytes*8];
+    cand  = fetch[offset*8+:CmpBytes*8];
 
     // A deep group compares only in the cycle after each of its reads
     limit = (cmp_rd_q.valid && (step_q || !deep_q)) ? limit_i : '0;
@@ -276,7 +276,7 @@ module abz_lz_window_lane
   assign link_offset  = cmp_rd_q.addr[LaneW-1:0];
   assign link_code_rd = rd_word[link_bank][ByteCodeW+link_offset*LinkCodeW+:LinkCodeW];
   assign link_checked = !cmp_rd_q.fwd_cur[0];
-  assign link = link_checked ? link_ram : compare_links_i[link_offset*LinkW+:LinkW];
+  assign link         = link_checked ? link_ram : compare_links_i[link_offset*LinkW+:LinkW];
 
   abz_secded_dec #(
       .DataW(LinkW)
@@ -310,7 +310,7 @@ module abz_lz_window_lane
     walk_rd.valid = go;
   end
 
-  assign link_corrected_o     = link_used && link_checked && link_sbe;
+  assign link_corrected_o = link_used && link_checked && link_sbe;
   assign link_uncorrectable_o = link_used && link_checked && link_dbe;
 
   // Keep the longest candidate of the walk, the nearest on a tie. A continuation read is taken
@@ -318,7 +318,7 @@ module abz_lz_window_lane
   assign better = step_q && (!walking_q
                 || (cmp_rd_q.valid && !uncorrectable_o && (step.len > best_q.len)));
 
-  assign result_o  = (deep_q && !better) ? best_q : step;
+  assign result_o = (deep_q && !better) ? best_q : step;
   assign walking_o = walking_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,8 +365,8 @@ module abz_lz_window_lane
   `ABZ_ASSERT(WalkDistance_A,
               walking_q |-> cmp_rd_q.distance != '0 && cmp_rd_q.distance <= MatchDistW'(room_q))
   `ABZ_ASSERT(BestDistance_A,
-              deep_q && walking_q && best_q.len != '0 |-> best_q.distance != '0
-                  && best_q.distance <= MatchDistW'(DeepMaxDist))
+              deep_q && best_q.len != '0
+              |-> best_q.distance != '0 && best_q.distance <= MatchDistW'(DeepMaxDist))
   `ABZ_ASSERT(RoomBound_A, deep_q |-> room_q <= LinkW'(DeepMaxDist))
   `ABZ_COVER(WalkAtDepth_C, walking_q && step_num_q == depth_q)
   `ABZ_COVER(WalkLaterWins_C, walking_q && step_num_q > 1 && better)
