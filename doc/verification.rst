@@ -1490,6 +1490,50 @@ target of their own.
        the eight queues (reported)
      - At most 3,000 at effort 0, the others reported
 
+The deep mode figures below were measured on the RTL of a6e1b85 with the
+model of 13cf57c and this testbench, by ``make test-top`` with ``perf_deep``
+alone and by the ``Vtb_top`` that it builds, run with the plusargs given. Each
+throughput job is cut from the whole corpus files of its class joined end to
+end, so the four-job figures cover only the first 256 KiB of a class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Figure (test)
+     - Measured
+     - Target
+   * - Compressor, 32 jobs of 64 KiB at effort 2, text, source, binary and
+       synthetic (``perf_deep_<class>``)
+     - 1.079, 1.099, 1.244 and 1.514 B/cycle (1,943,505, 1,907,495, 1,685,598
+       and 1,385,315 cycles)
+     - At least 1
+   * - Compressor, 4 jobs of 64 KiB at efforts 1 to 4, text
+       (``perf_deep_text +PERF_JOBS=4 +PERF_ALL_EFFORTS``)
+     - 1.614, 1.041, 0.682 and 0.470 B/cycle
+     - Reported
+   * - The same, source
+     - 1.642, 1.042, 0.661 and 0.439 B/cycle
+     - Reported
+   * - The same, binary
+     - 1.747, 1.185, 0.810 and 0.558 B/cycle
+     - Reported
+   * - The same, synthetic
+     - 2.267, 2.147, 2.010 and 1.841 B/cycle
+     - Reported
+   * - 4 KiB text job at efforts 0 to 4, doorbell to record (``perf_deep``)
+     - 2,201, 4,006, 5,155, 6,104 and 6,437 cycles
+     - At most 3,000 at effort 0
+   * - Fast jobs, 32 of 64 KiB, beside one and beside four 64 KiB jobs at
+       effort 2 (``perf_deep``)
+     - 6.005 and 3.739 B/cycle (349,212 and 560,916 cycles)
+     - Reported
+
+The regression runs each ``perf_deep_<class>`` test at effort 2 only. With
+``+PERF_ALL_EFFORTS`` and 32 jobs a class takes about 9 million cycles, which
+is past the default watchdog and about half an hour of CPU time in this build.
+The figures at efforts 1, 3 and 4 are therefore given for four jobs.
+
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make
 test-top`` on the same tests gave the same figures at 0f70912 (``make perf``
 runs them too). Each job's data is text that copies pieces of its dictionary.
