@@ -862,8 +862,8 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
    * - ``+PERF_EFFORT=<n>``, ``+PERF_ALL_EFFORTS``
      - The one effort that a ``perf_deep_<class>`` test measures (2 by
-       default), or every effort from 1 to 4. Every effort over 32 jobs takes
-       about 9 million cycles a class, so give ``+MAX_CYCLES`` with it
+       default), or every effort from 1 to 4. Every effort over 32 jobs takes up
+       to 11 million cycles a class, so give ``+MAX_CYCLES`` with it
 
 Tests
 ~~~~~
@@ -1530,7 +1530,7 @@ end, so the four-job figures cover only the first 256 KiB of a class.
      - Reported
 
 The regression runs each ``perf_deep_<class>`` test at effort 2 only. With
-``+PERF_ALL_EFFORTS`` and 32 jobs a class takes about 9 million cycles, which
+``+PERF_ALL_EFFORTS`` and 32 jobs a class takes up to 11 million cycles, which
 is past the default watchdog and about half an hour of CPU time in this build.
 The figures at efforts 1, 3 and 4 are therefore given for four jobs.
 

@@ -635,7 +635,7 @@ class abz_test_deep_errors extends abz_test_deep_base;
 endclass
 
 // Compressor input bytes per cycle on one corpus class. The regression measures the effort of
-// the target alone, because 32 jobs at every effort take about 9 million cycles a class.
+// the target alone, because 32 jobs at every effort take up to 11 million cycles a class.
 class abz_test_perf_deep extends abz_test_deep_base;
   string kind;
 
