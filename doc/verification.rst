@@ -1629,6 +1629,7 @@ model of 13cf57c and this testbench, by ``make test-top`` with ``perf_deep``
 alone and by the ``Vtb_top`` that it builds, run with the plusargs given. Each
 throughput job is cut from the whole corpus files of its class joined end to
 end, so the four-job figures cover only the first 256 KiB of a class.
+``perf_deep`` printed the same figures again on the RTL of 93ba100.
 
 .. list-table::
    :header-rows: 1
