@@ -598,13 +598,15 @@ it compares, so a chain step costs one read of one port. The link fields of a fa
 written as none and never read.
 
 **Rate.** Each lane walks its own position on its own window copy, and all eight lanes step
-together, one step a cycle. A group takes as many steps as its longest walk, and its extra
-front-end cycles for bank conflicts can overlap the walks of the group before. A group that the open
+together, one step a cycle. A group that walks stays in the compare stage for its longest walk
+and one cycle more (see `Window lanes`_), and its extra front-end cycles for bank conflicts hold
+the pipeline as well. A group that the open
 match covers wholly has no selection of its own, and its walks may be skipped where that is known
 in time. Skipping changes the timing and the ECC events of walks only, never the output or the
 record. Deep and fast jobs share the match finder in job order.
 
-**ECC in deep mode.** A link is used when its walk goes on from the step that read it. A corrected
+**ECC in deep mode.** A link is used when the step that read it does not end the walk by the
+depth, by a compare that reaches the bound or by an uncorrectable window word. A corrected
 link pulses ``hash_ecc_evt_o.corrected``. An uncorrectable link ends its walk after the step that
 read it, whose length still counts, and pulses ``hash_ecc_evt_o.uncorrectable``. An uncorrectable
 window word in a walk compare ends that walk without a length for that step and pulses
