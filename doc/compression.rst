@@ -600,9 +600,9 @@ written as none and never read.
 **Rate.** Each lane walks its own position on its own window copy, and all eight lanes step
 together, one step a cycle. A group that walks stays in the compare stage for its longest walk
 and one cycle more (see `Window lanes`_), and its extra front-end cycles for bank conflicts hold
-the pipeline as well. A group that the open
-match covers wholly has no selection of its own, and its walks may be skipped where that is known
-in time. Skipping changes the timing and the ECC events of walks only, never the output or the
+the pipeline as well. A group that the open match covers wholly has no selection of its own, and
+its walks may be skipped where that is known in time (the match finder does not skip them).
+Skipping would change the timing and the ECC events of walks only, never the output or the
 record. Deep and fast jobs share the match finder in job order.
 
 **ECC in deep mode.** A link is used when the step that read it does not end the walk by the
