@@ -14,11 +14,11 @@ YOSYS        ?= yosys
 VLT_WAIVERS  := rtl/lint/verilator.vlt
 TIMED        := dv/scripts/timed.sh
 
-# Every simulation is built with line and cover-point coverage, so make coverage needs no run
-# of its own
+# Every simulation is built with line and cover-point coverage of the RTL, so make coverage
+# needs no run of its own. The testbench code is left out of the instrumentation.
 SIM_FLAGS    := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-                -Irtl/include -Idv/tb -Idv/model -O2 -j $(JOBS) -LDFLAGS -lz \
-                --coverage-line --coverage-user
+                -Irtl/include -Idv/tb -Idv/model -O2 -LDFLAGS -lz \
+                --output-groups 2 --coverage-line --coverage-user dv/coverage/rtl_only.vlt
 RUN_FLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Compile the simulations through ccache when it is installed, so that the Verilator runtime is
@@ -34,14 +34,17 @@ endif
 # Mutant rows run one per core, because a row spends most of its time in Verilator's front end
 # and in the simulation, which use one core each
 MUTANT_PARALLEL ?= $(shell nproc)
-TARGET_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
+
+# Builds and runs of the tests share one queue of TEST_SLOTS jobs, longest first
+TEST_SLOTS   ?= $(JOBS)
+RUN_TESTS    := dv/scripts/run_tests.py $(BUILD)
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
 
 # Macro build of the top level, with the ASAP7 RAM macro models in place of the flop arrays. The
-# model pattern is expanded by run_top.sh, which fails the build when it matches no file. Its
+# model pattern is expanded by run_tests.py, which fails the build when it matches no file. Its
 # coverage data is merged with the rest, because only these runs reach the macro arms of the
 # RAM wrappers, and the lines they share with the flop build only gain hits.
 MACRO_TESTS  := smoke:1 ecc:16 random:18
@@ -55,8 +58,24 @@ TOP_FLAGS    := $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=-O1
 # The inflate testbench runs its whole stimulus in one coroutine of about 84,000 lines of C++, the
 # first file of its module. That file is compiled without optimization, like the files that run
 # once, because gcc spends more than 8 minutes on it at -Os or -O1 and 40 s at -O0. The design's
-# files keep -Os, since the test runs ten times longer at -O0.
-UNIT_FLAGS_inflate := -MAKEFLAGS --file=$(CURDIR)/dv/unit/inflate/build.mk
+# files keep -Os, since the test runs ten times longer at -O0. The build is split into one file
+# per module, because the joined files of --output-groups would take the stimulus file back
+# into an -Os group.
+UNIT_FLAGS_inflate := --output-groups 0 -MAKEFLAGS --file=$(CURDIR)/dv/unit/inflate/build.mk
+
+# Unit testbenches that run for a few seconds compile their model without optimization, which
+# about halves their build time and adds a few seconds to the run. The Verilator runtime keeps
+# -Os, so that ccache shares it with the other builds.
+QUICK_FLAGS  := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+UNIT_FLAGS_cksum      := $(QUICK_FLAGS)
+UNIT_FLAGS_dma_rd     := $(QUICK_FLAGS)
+UNIT_FLAGS_dma_wr     := $(QUICK_FLAGS)
+UNIT_FLAGS_enc        := $(QUICK_FLAGS)
+UNIT_FLAGS_formal_sva := $(QUICK_FLAGS)
+UNIT_FLAGS_huff_tree  := $(QUICK_FLAGS)
+UNIT_FLAGS_prim       := $(QUICK_FLAGS)
+
+export SIM_FLAGS TOP_FLAGS MACRO_FLAGS RUN_FLAGS $(filter UNIT_FLAGS_%,$(.VARIABLES))
 
 .PHONY: all lint lint-verilator lint-slang lint-halo elab test test-all test-unit test-top test-top-macro perf \
         corpus formal coverage \
@@ -102,24 +121,25 @@ $(BUILD)/corpus/manifest.txt: $(wildcard dv/tests/cases/*.py dv/tests/cases/*.tx
 test:
 	@$(TIMED) test $(MAKE) --no-print-directory test-all
 
-test-all:
+test-all: corpus
 	@rm -rf $(BUILD)/results $(BUILD)/coverage/data
 	@mkdir -p $(BUILD)/results $(BUILD)/coverage/data
-	@$(MAKE) --no-print-directory -k -j $(TARGET_PARALLEL) test-top test-top-macro test-unit || true
+	@$(RUN_TESTS) $(addprefix unit:,$(UNIT_TESTS)) $(addprefix top:,$(TOP_TESTS)) \
+	  $(addprefix top_macro:,$(MACRO_TESTS)) || true
 	@dv/scripts/summarize.sh $(BUILD)/results README.md; status=$$?; \
 	  date > $(BUILD)/coverage/data/complete; exit $$status
 
-test-unit: $(addprefix test-,$(UNIT_TESTS))
+test-unit: corpus
+	@$(RUN_TESTS) $(addprefix unit:,$(UNIT_TESTS))
 
 $(addprefix test-,$(UNIT_TESTS)): test-%: corpus
-	@dv/scripts/run_unit.sh $* $(BUILD) "$(SIM_FLAGS) $(UNIT_FLAGS_$*)" "$(RUN_FLAGS)"
+	@$(RUN_TESTS) unit:$*
 
 test-top: corpus
-	@dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS)" "$(RUN_FLAGS)" $(TOP_TESTS)
+	@$(RUN_TESTS) $(addprefix top:,$(TOP_TESTS))
 
 test-top-macro: corpus
-	@TOP_NAME=top_macro dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS) $(MACRO_FLAGS)" "$(RUN_FLAGS)" \
-	  $(MACRO_TESTS)
+	@$(RUN_TESTS) $(addprefix top_macro:,$(MACRO_TESTS))
 
 # Prove the formal properties with SymbiYosys
 formal:
@@ -141,7 +161,7 @@ coverage-report:
 
 # Measure the performance figures alone
 perf: corpus
-	@dv/scripts/run_top.sh $(BUILD) "$(TOP_FLAGS)" "$(RUN_FLAGS)" $(PERF_TESTS)
+	@$(RUN_TESTS) $(addprefix top:,$(PERF_TESTS))
 
 # Apply each deliberate fault of the mutant table to a copy and run its test
 mutants: corpus

@@ -2299,7 +2299,8 @@ Coverage is measured in Verilator over the whole regression: every unit testbenc
 testbenches are built with the options of ``make test`` and two more, ``--coverage-line`` and
 ``--coverage-user``. Each run writes its own data file. The files are merged with
 ``verilator_coverage`` and scored per RTL unit, which is one folder under ``rtl/`` (for example
-``rtl/inflate/``). Code under ``dv/`` is measured but never scored.
+``rtl/inflate/``). Code under ``dv/`` is not instrumented (``dv/coverage/rtl_only.vlt``), so it
+adds no counters to the simulations and no points to the data.
 
 The target is 90% of the lines and 90% of the branches of every unit, with every cover point
 in the RTL hit at least once. A unit below the target is reported as missed, with its gaps
@@ -2844,6 +2845,31 @@ M57 M58 M59 M60 M61" make mutants MUTANT_PARALLEL=2``. Eight were killed, M58 wa
 equivalent and M52 survived ``stream_compress``, in 4,338 s, most of it M56 in the ``inflate``
 unit testbench. After M52 was pointed at ``ecc`` and M56 at ``stream_decompress`` (f356ca6),
 ``MUTANT_ONLY="M52 M56" make mutants MUTANT_PARALLEL=2`` killed both in 655 s.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages that the checks use and runs ``make lint test elab coverage
+formal mutants`` in one make call, so the targets run one after another. The whole run must
+take at most 60 minutes on two cores.
+
+``make test`` puts every build and every run of the regression on one queue
+(``dv/scripts/run_tests.py``), and ``TEST_SLOTS`` jobs run at once (``JOBS`` by default, one per
+core). When a slot is free, the ready job with the most work behind it starts. A build counts
+its own time and the time of its runs, so the builds start ahead of the runs and each
+testbench is built once. The times are read from ``dv/scripts/run_times.txt``. A job that is
+not listed there counts as 120 s for a build and 60 s for a run, so a new long test should be
+added to the file. A build compiles with one job while other jobs run, and with every slot
+when nothing else is ready. ``make test-top``, ``make test-top-macro``, ``make test-unit``,
+``make test-<folder>`` and ``make perf`` use the same queue, and each run leaves its verdict in
+``build/results`` as before.
+
+The simulations compile through ccache in ``build/ccache`` when it is installed. The C++ of a
+testbench is joined into two files (``--output-groups 2``), except in the inflate testbench,
+whose stimulus file must stay on its own to be compiled without optimization. The unit
+testbenches that run for a few seconds (``cksum``, ``dma_rd``, ``dma_wr``, ``enc``,
+``formal_sva``, ``huff_tree`` and ``prim``) compile their model at -O0, because their build takes
+far longer than their run.
 
 Synthesis and layout
 --------------------
