@@ -74,6 +74,11 @@ UNIT_FLAGS_enc        := $(QUICK_FLAGS)
 UNIT_FLAGS_formal_sva := $(QUICK_FLAGS)
 UNIT_FLAGS_huff_tree  := $(QUICK_FLAGS)
 UNIT_FLAGS_prim       := $(QUICK_FLAGS)
+UNIT_FLAGS_prim_macro := $(QUICK_FLAGS)
+
+# The match finder testbench is built at -O0 too. Its build took 280 s of CPU at -Os and 83 s
+# at -O0, and its run 7 s and 100 s.
+UNIT_FLAGS_lz_match   := $(QUICK_FLAGS)
 
 export SIM_FLAGS TOP_FLAGS MACRO_FLAGS RUN_FLAGS $(filter UNIT_FLAGS_%,$(.VARIABLES))
 

@@ -2867,9 +2867,9 @@ when nothing else is ready. ``make test-top``, ``make test-top-macro``, ``make t
 The simulations compile through ccache in ``build/ccache`` when it is installed. The C++ of a
 testbench is joined into two files (``--output-groups 2``), except in the inflate testbench,
 whose stimulus file must stay on its own to be compiled without optimization. The unit
-testbenches that run for a few seconds (``cksum``, ``dma_rd``, ``dma_wr``, ``enc``,
-``formal_sva``, ``huff_tree`` and ``prim``) compile their model at -O0, because their build takes
-far longer than their run.
+testbenches other than ``inflate`` and ``model`` compile their model at -O0, because their
+build takes far longer than their run. The Verilator runtime keeps -Os, so that ccache shares it
+between the builds.
 
 Synthesis and layout
 --------------------
