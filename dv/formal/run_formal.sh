@@ -42,11 +42,13 @@ for file in "${files[@]}"; do
 done
 
 # Start the longest proofs first, so that no long one is left alone at the end. The list
-# holds the tasks of over a minute, longest first, and the others follow in file order.
-first=("cmd -" "dma_rd_stream bursts" "dma_rd progress" "dma_rd_stream data" "dma_rd_dict data" "dma_rd_sg data"
-  "dma_rd_sg ends" "dma_rd shape" "dma_rd flight" "dma_rd_sg walk" "dma_wr shape"
-  "dma_rd_stream ends" "dma_rd_sg progress" "dma_rd_sg lists" "dma_rd_sg walk_order"
-  "dma_rd_sg cover" "dma_wr cover" "dma_wr strobe")
+# holds the tasks of over 40 s of CPU time in a two-core run, longest first, and the others
+# follow in file order.
+first=("dma_wr ctx" "dma_rd_dict data" "dma_rd_sg data" "dma_wr ctx_done" "cmd_stream -"
+  "dma_rd_sg walk" "cmd -" "dma_rd_sg lists" "dma_rd_sg progress" "dma_rd_sg walk_order"
+  "dma_rd_sg ends" "dma_rd_stream data" "dma_rd_dict bursts" "dma_wr ctx_cover"
+  "dma_rd_stream bursts" "dma_rd_dict ends" "dma_rd_dict flight" "dma_rd shape" "dma_rd progress"
+  "dma_rd_stream ends")
 declare -A known placed
 for entry in "${entries[@]}"; do
   known[$entry]=1
