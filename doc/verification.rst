@@ -2862,9 +2862,11 @@ not listed there counts as 120 s for a build and 60 s for a run, so a new long t
 added to the file. A build compiles with one job while other jobs run, and with every slot
 when nothing else is ready. ``make test-top``, ``make test-top-macro``, ``make test-unit``,
 ``make test-<folder>`` and ``make perf`` use the same queue, and each run leaves its verdict in
-``build/results`` as before.
+``build/results``.
 
-The simulations compile through ccache in ``build/ccache`` when it is installed. The C++ of a
+The simulations compile through ccache in ``build/ccache`` when it is installed. The smallest
+build then starts first, so that the Verilator runtime is in the cache before the larger builds
+need it. The C++ of a
 testbench is joined into two files (``--output-groups 2``), except in the inflate testbench,
 whose stimulus file must stay on its own to be compiled without optimization. The unit
 testbenches other than ``inflate`` and ``model`` compile their model at -O0, because their
