@@ -42,6 +42,7 @@ RUN_TESTS    := dv/scripts/run_tests.py $(BUILD)
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
 TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
+PERF_DEEP_TESTS := $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/perf_deep.list | awk '{print $$1 ":" $$2}')
 
 # Macro build of the top level, with the ASAP7 RAM macro models in place of the flop arrays. The
 # model pattern is expanded by run_tests.py, which fails the build when it matches no file. Its
@@ -82,7 +83,7 @@ UNIT_FLAGS_lz_match   := $(QUICK_FLAGS)
 
 export SIM_FLAGS TOP_FLAGS MACRO_FLAGS RUN_FLAGS $(filter UNIT_FLAGS_%,$(.VARIABLES))
 
-.PHONY: all lint lint-verilator lint-slang lint-halo elab test test-all test-unit test-top test-top-macro perf \
+.PHONY: all lint lint-verilator lint-slang lint-halo elab test test-all test-unit test-top test-top-macro perf perf-deep \
         corpus formal coverage \
         coverage-report mutants clean format \
         $(addprefix test-,$(UNIT_TESTS))
@@ -167,6 +168,11 @@ coverage-report:
 # Measure the performance figures alone
 perf: corpus
 	@$(RUN_TESTS) $(addprefix top:,$(PERF_TESTS))
+
+# Measure the deep-mode throughput, which takes too long for make test. PERF_ARGS adds plusargs,
+# for example +PERF_JOBS=4 +PERF_ALL_EFFORTS +MAX_CYCLES=20000000 for every effort.
+perf-deep: corpus
+	@RUN_FLAGS="$(RUN_FLAGS) $(PERF_ARGS)" $(RUN_TESTS) $(addprefix top:,$(PERF_DEEP_TESTS))
 
 # Apply each deliberate fault of the mutant table to a copy and run its test
 mutants: corpus

@@ -1664,10 +1664,13 @@ end, so the four-job figures cover only the first 256 KiB of a class.
      - 6.005 and 3.739 B/cycle (349,212 and 560,916 cycles)
      - Reported
 
-The regression runs each ``perf_deep_<class>`` test at effort 2 only. With
+The ``perf_deep_<class>`` tests are listed in ``dv/tb/perf_deep.list`` and run by
+``make perf-deep``, not by ``make test``, because each takes about two million
+cycles and four to five minutes of CPU time. They measure effort 2 only. With
 ``+PERF_ALL_EFFORTS`` and 32 jobs a class takes up to 11 million cycles, which
 is past the default watchdog and about half an hour of CPU time in this build.
-The figures at efforts 1, 3 and 4 are therefore given for four jobs.
+The figures at efforts 1, 3 and 4 are therefore given for four jobs, with
+``make perf-deep PERF_ARGS="+PERF_JOBS=4 +PERF_ALL_EFFORTS"``.
 
 The dictionary figures below come from ``make test`` at b05a9e2, and ``make
 test-top`` on the same tests gave the same figures at 0f70912 (``make perf``
