@@ -120,3 +120,19 @@ bind abz_dma_rd abz_dma_rd_sva #(
     .m_axi_rresp_i   (m_axi_rresp_i),
     .m_axi_rlast_i   (m_axi_rlast_i)
 );
+
+bind abz_lz_window_lane abz_lz_walk_sva u_walk_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .adv_i       (adv_i),
+    .write_i     (write_i),
+    .walking_q   (walking_q),
+    .deep_q      (deep_q),
+    .step_q      (step_q),
+    .step_num_q  (step_num_q),
+    .depth_q     (depth_q),
+    .room_q      (room_q),
+    .read_valid_q(cmp_rd_q.valid),
+    .distance_q  (cmp_rd_q.distance),
+    .result_o    (result_o)
+);

@@ -950,6 +950,131 @@ module tb_formal_sva;
     end
   end
 
+  // Window lane with random deep walks
+  import abz_lz_match_pkg::*;
+
+  localparam int unsigned LaneWindow = 256;
+  localparam int unsigned LaneAddrW = $clog2(LaneWindow);
+  localparam int unsigned LaneRowW = $clog2(LaneWindow / (WinBanks * WinWordBytes));
+
+  logic                       lane_adv_req;
+  logic                       lane_adv;
+  logic                       lane_read_valid;
+  logic [      LaneAddrW-1:0] lane_read_addr;
+  logic [       LaneRowW-1:0] lane_read_row;
+  logic [     MatchDistW-1:0] lane_read_distance;
+  logic                       lane_deep;
+  logic                       lane_walk;
+  logic [     WalkDepthW-1:0] lane_depth;
+  logic [          LinkW-1:0] lane_room;
+  logic                       lane_write_req;
+  logic [LaneAddrW-LaneW-1:0] lane_write_slot;
+  logic [        Lanes*8-1:0] lane_write_group;
+  logic [    Lanes*LinkW-1:0] lane_write_links;
+  logic [        Lanes*8-1:0] lane_compare_group;
+  logic [    Lanes*LinkW-1:0] lane_compare_links;
+  logic [        CmpLenW-1:0] lane_limit;
+  lane_len_t                  lane_result;
+  logic                       lane_walking;
+  int unsigned                lane_walks;
+
+  // Hold the advance while the lane walks, as the window and top do
+  assign lane_adv = lane_adv_req && !lane_walking;
+
+  abz_lz_window_lane #(
+      .WindowSize(LaneWindow),
+      .Lane      (2)
+  ) u_lane (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .adv_i               (lane_adv),
+      .read_valid_i        (lane_read_valid),
+      .read_addr_i         (lane_read_addr),
+      .read_row_next_i     (lane_read_row),
+      .read_distance_i     (lane_read_distance),
+      .deep_i              (lane_deep),
+      .walk_i              (lane_walk),
+      .depth_i             (lane_depth),
+      .room_i              (lane_room),
+      .write_i             (lane_write_req && lane_adv),
+      .write_slot_i        (lane_write_slot),
+      .write_group_i       (lane_write_group),
+      .write_links_i       (lane_write_links),
+      .inject_i            ('0),
+      .link_inject_i       ('0),
+      .compare_group_i     (lane_compare_group),
+      .compare_links_i     (lane_compare_links),
+      .limit_i             (lane_limit),
+      .result_o            (lane_result),
+      .corrected_o         (),
+      .uncorrectable_o     (),
+      .walking_o           (lane_walking),
+      .link_corrected_o    (),
+      .link_uncorrectable_o(),
+      .save_sel_i          (1'b0),
+      .save_row_i          ('0),
+      .save_data_o         (),
+      .save_corrected_o    (),
+      .save_uncorrectable_o()
+  );
+
+  // Draw a group each cycle, with short links and distances so that walks go deep
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_adv_req       <= 1'b0;
+      lane_read_valid    <= 1'b0;
+      lane_read_addr     <= '0;
+      lane_read_row      <= '0;
+      lane_read_distance <= '0;
+      lane_deep          <= 1'b0;
+      lane_walk          <= 1'b0;
+      lane_depth         <= '0;
+      lane_room          <= '0;
+      lane_write_req     <= 1'b0;
+      lane_write_slot    <= '0;
+      lane_write_group   <= '0;
+      lane_write_links   <= '0;
+      lane_compare_group <= '0;
+      lane_compare_links <= '0;
+      lane_limit         <= '0;
+    end else begin
+      logic [MatchDistW-1:0] room;
+      logic [MatchDistW-1:0] distance;
+      logic                  deep;
+      logic                  walk;
+      deep     = ($urandom_range(0, 3) != 0);
+      room     = MatchDistW'($urandom_range(1, LaneWindow - 2 * Lanes));
+      distance = MatchDistW'($urandom_range(1, room));
+      walk     = deep && ($urandom_range(0, 3) != 0);
+      lane_adv_req       <= ($urandom_range(0, 3) != 0);
+      lane_deep          <= deep;
+      lane_walk          <= walk;
+      lane_depth         <= WalkDepthW'(4) << $urandom_range(0, EffortMax - 1);
+      lane_room          <= LinkW'(room);
+      lane_read_valid    <= walk ? ($urandom_range(0, 3) != 0) : ($urandom_range(0, 1) != 0);
+      lane_read_distance <= distance;
+      lane_read_addr     <= LaneAddrW'($urandom);
+      lane_read_row      <= LaneRowW'($urandom);
+      lane_write_req     <= ($urandom_range(0, 1) != 0);
+      lane_write_slot    <= (LaneAddrW - LaneW)'($urandom);
+      lane_write_group   <= {$urandom, $urandom} & 64'h0303_0303_0303_0303;
+      for (int slot = 0; slot < Lanes; slot++) begin
+        lane_write_links[slot*LinkW+:LinkW]   <= LinkW'($urandom_range(0, 40));
+        lane_compare_links[slot*LinkW+:LinkW] <= LinkW'($urandom_range(0, 40));
+      end
+      lane_compare_group <= {$urandom, $urandom} & 64'h0303_0303_0303_0303;
+      lane_limit         <= CmpLenW'($urandom_range(0, CmpBytes - 2));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_walks <= 0;
+    end else if (lane_walking && (u_lane.step_num_q > WalkDepthW'(1))) begin
+      lane_walks <= lane_walks + 1;
+    end
+  end
+
   // Run, then reset in mid-traffic and run again
   initial begin
     rst_n      = 1'b0;
@@ -972,11 +1097,13 @@ module tb_formal_sva;
              rd_bursts, rd_dicts);
     $display("formal_sva: SG streams %0d, SG walks %0d, short lists %0d, failed lists %0d",
              sg_streams, sg_walks, sg_short, sg_failed);
+    $display("formal_sva: lane walk steps past the first %0d", lane_walks);
     if ((fifo_pops < Cycles / 8) || (skid_pops < Cycles / 8) || (arb_grants < Cycles / 8)
         || (wr_jobs < Cycles / 200) || (ctx_saves < Cycles / 1000) || (rd_bursts < Cycles / 100)
         || (rd_dicts < Cycles / 4000)
         || (sg_streams < Cycles / 400)
-        || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)) begin
+        || (sg_walks < Cycles / 400) || (sg_short == 0) || (sg_failed == 0)
+        || (lane_walks < Cycles / 100)) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
