@@ -2570,6 +2570,14 @@ and 175 s for that task.
      - Cover, smtbmc yices, depth 22
      - Reached
      - 53 s
+   * - ``abz_lz_window_lane`` (full window size, lane 3, RAM read data free)
+     - A walk takes at most its depth of steps, walk cycles and compares. Every
+       walk step lies 1 to ``room`` bytes back, every deep compare and every
+       deep result of non-zero length 1 to 16,368 bytes back. A walk holds the
+       advance and the window write, and its depth, room and mode stay fixed
+     - Bounded, abc bmc3, depth 72
+     - Proved to depth 72
+     - 8 s
 
 The two rows of the command processor cut were timed by
 ``dv/formal/run_formal.sh``, the script of ``make formal``, with
@@ -2588,8 +2596,26 @@ bound for it counts only cycles in which the compressor source has no open
 job, and the checker stops following a client that opens more than two jobs
 at once. The command processor's harness sends no descriptor with a
 dictionary, so the dictionary checks of the descriptor are covered by the
-``bad_desc`` and ``dict_errors`` simulations only. The decompressor and the
-match finder have no formal harness.
+``bad_desc`` and ``dict_errors`` simulations only. The decompressor has no
+formal harness, and of the match finder only one window lane has.
+
+The window lane proof (``lz_walk.sby``) runs the lane at the product's window
+size of 16 KiB, so the distance, link, room and step widths are those of the
+product. Only the lane's four RAMs are cut, and their read data is free in
+every cycle, which covers any window contents and any link. The harness drives
+the lane as the window does: the depth is 4, 8, 16 or 32, ``room_i`` is at
+most 16,368, a walk starts 1 to ``room_i`` bytes back, a deep continuation
+lies 1 to 16,368 bytes back, and the advance is held while the lane walks, as
+the match finder top holds it on ``walk_busy_o``. These drive rules of the
+window and the top are not proved here. Depth 72 covers two walks of depth 32
+after reset. An unbounded proof did not close. abc pdr ran 8 minutes on the
+lane, and on the whole window, without a result, and k-induction at depth 40
+(smtbmc yices) failed its induction step, so the proof is bounded. The time was
+measured by ``dv/formal/run_formal.sh`` with ``FORMAL_JOBS=1`` on a copy of the
+tree whose ``dv/formal`` held only ``lz_walk.sby`` (8 s of CPU time). The
+concurrent version (``abz_lz_walk_sva``) is bound onto a lane of window size
+256 in ``make test-formal_sva``, which draws random walks with links of up to
+40 bytes. The test fails with fewer than 200 walk steps past the first.
 
 Same-cycle disable
 ~~~~~~~~~~~~~~~~~~
