@@ -339,6 +339,7 @@ module abz_lz_match
   `ABZ_ASSERT_HANDSHAKE(GrpHold_A, grp_valid_o, grp_ready_i, grp_o)
   `ABZ_ASSERT(NoEventMerge_A, !(table_ecc_evt.corrected && link_ecc_evt.corrected)
                               && !(table_ecc_evt.uncorrectable && link_ecc_evt.uncorrectable))
+  `ABZ_ASSERT(EffortRange_A, ctl_q[StIn].valid |-> ctl_q[StIn].effort <= EffortW'(EffortMax))
   `ABZ_ASSERT(DeepSameJobEffort_A,
               ctl_q[StCmp].valid && ctl_q[StWrd].valid && ctl_q[StCmp].job == ctl_q[StWrd].job
               |-> ctl_q[StCmp].effort == ctl_q[StWrd].effort)
