@@ -82,11 +82,11 @@ proc group_of {bit} {
 # Wrap a comment into lines of at most 100 characters
 proc comment_lines {text} {
   set lines [list]
-  set line "    #"
+  set line "  #"
   foreach word [split $text] {
     if {[string length "$line $word"] > 100} {
       lappend lines $line
-      set line "    #"
+      set line "  #"
     }
     append line " $word"
   }
@@ -94,15 +94,35 @@ proc comment_lines {text} {
   return $lines
 }
 
-# Print the block's section of syn/constraint.sdc. A combinational path is given with its delay
-# from budget_ports.tcl and the time its two budgets leave, a port without a budget counting
-# the default of 1,000 ps.
-proc print_section {block section untimed delays through_file} {
-  array set delay $delays
-  puts "\n== constraint.sdc section of $block"
-  puts "  $block \{"
-  foreach line $section {
-    puts $line
+# The key of a section is its module, followed by the parameters that its instances set to
+# other than their defaults (abz_rr_arb,N=8 in BUDGET_BLOCKS gives {abz_rr_arb N 8})
+proc section_key {key} {
+  set words [list]
+  foreach field [split $key ,] {
+    set words [concat $words [split $field =]]
+  }
+  return $words
+}
+
+# Print the section of one key. Where several instances share a key, each group takes the
+# largest delay and the smallest minimum of any of them, and each combinational path the
+# longest delay.
+proc print_section {key} {
+  set words [section_key $key]
+  set label [expr {[llength $words] > 1 ? "\{$words\}" : $words}]
+  puts "\n== constraint.sdc section of $words from [join $::key_paths($key) {, }]"
+  puts "dict set budget_sections $label \{"
+  set untimed [list]
+  foreach group [lsort $::key_groups($key)] {
+    if {![info exists ::merged($key,$group)]} {
+      lappend untimed $group
+      continue
+    }
+    lassign $::merged($key,$group) delay_max delay_min comment
+    foreach line [comment_lines $comment] {
+      puts $line
+    }
+    puts "  set_port_budget $group $delay_max $delay_min"
   }
   if {[llength $untimed] == 1} {
     puts [join [comment_lines "$untimed meets only engine ports or constants, so the default budget stays"] \n]
@@ -110,38 +130,53 @@ proc print_section {block section untimed delays through_file} {
     puts [join [comment_lines "[join $untimed {, }] meet only engine ports or constants, so the default budget stays"] \n]
   }
   set paths [list]
-  set through [open $through_file]
-  while {[gets $through line] >= 0} {
-    lassign $line from to path_delay
+  foreach pair [lsort [array names ::through_delay $key|*]] {
+    lassign [split $pair |] - from to
     set left [expr {int($::period)}]
     foreach port [list $from $to] {
-      set left [expr {$left - ([info exists delay($port)] ? $delay($port) : 1000)}]
+      if {[info exists ::merged($key,$port)]} {
+        set left [expr {$left - [lindex $::merged($key,$port) 0]}]
+      } else {
+        set left [expr {$left - 1000}]
+      }
     }
-    lappend paths "$from to $to $path_delay of $left ps"
+    lappend paths "$from to $to $::through_delay($pair) of $left ps"
   }
-  close $through
   if {[llength $paths] > 0} {
-    puts "    # Combinational paths, each with its delay in synthesis and the time its budgets leave:"
+    puts "  # Combinational paths, each with its delay in synthesis and the time its budgets leave:"
     puts [join [comment_lines [join $paths {, }]] \n]
   }
-  puts "  \}"
+  puts "\}"
+}
+
+# Name of the map and path files of one instance
+proc instance_file {path} {
+  return [string map {/ - . - [ - ] -} $path]
 }
 
 # Report each port group's worst figures at the block boundary
-foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
+set keys [list]
+foreach {key path} $::env(ABZ_BUDGET_BLOCKS) {
+  set block [lindex [split $key ,] 0]
   set prefix "$path/"
+  if {$key ni $keys} {
+    lappend keys $key
+    set key_paths($key) [list]
+    set key_groups($key) [list]
+  }
+  lappend key_paths($key) $path
   array unset worst
   array unset count
   array unset group_direction
   set missing 0
-  set map [open $::env(ABZ_BUDGET_MAPS)/$block.map]
+  set map [open $::env(ABZ_BUDGET_MAPS)/[instance_file $path].map]
   while {[gets $map line] >= 0} {
     lassign $line direction bit pins
     set group [group_of $bit]
     set group_direction($group) $direction
-    foreach key {bits timed} {
-      if {![info exists count($group,$key)]} {
-        set count($group,$key) 0
+    foreach name {bits timed} {
+      if {![info exists count($group,$name)]} {
+        set count($group,$name) 0
       }
     }
     incr count($group,bits)
@@ -202,14 +237,13 @@ foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
   puts "\n== port budgets of $block at $path ($::env(ABZ_BUDGET_RUN))"
   puts "| Port | Bits | Timed | Max | Min | Delay -max | Delay -min | Worst setup bit, pin |"
   puts "|---|---:|---:|---:|---:|---:|---:|---|"
-  set section [list]
-  set untimed [list]
-  array unset delay
   foreach group [lsort [array names group_direction]] {
     set direction $group_direction($group)
+    if {$group ni $key_groups($key)} {
+      lappend key_groups($key) $group
+    }
     if {![info exists worst($group,max)] || ![info exists worst($group,min)]} {
       puts "| `$group` | $count($group,bits) | $count($group,timed) | - | - | - | - | no path at the boundary |"
-      lappend untimed $group
       continue
     }
     lassign $worst($group,max) max bit name
@@ -226,19 +260,90 @@ foreach {block path} $::env(ABZ_BUDGET_BLOCKS) {
     puts [format "| `%s` | %d | %d | %.1f | %.1f | %d | %d | %s, %s |" $group $count($group,bits) \
       $count($group,timed) $max $min $delay_max $delay_min $bit $name]
 
-    # Keep the SDC lines of the group, with the instance that sets its budget
+    # Keep the worst figures of the key, with the instance that sets the maximum
     set instance [file dirname $name]
     if {$direction eq "input"} {
-      set section [concat $section [comment_lines "$group: latest $bit from $instance"]]
+      set comment "$group: latest $bit from $instance"
     } else {
-      set section [concat $section [comment_lines "$group: earliest required $bit at $instance"]]
+      set comment "$group: earliest required $bit at $instance"
     }
-    lappend section "    set_port_budget $group $delay_max $delay_min"
-    set delay($group) $delay_max
+    if {![info exists merged($key,$group)]} {
+      set merged($key,$group) [list $delay_max $delay_min $comment]
+    } else {
+      lassign $merged($key,$group) old_max old_min old_comment
+      if {$delay_max > $old_max} {
+        set merged($key,$group) [list $delay_max [expr {min($delay_min, $old_min)}] $comment]
+      } else {
+        set merged($key,$group) [list $old_max [expr {min($delay_min, $old_min)}] $old_comment]
+      }
+    }
   }
-  print_section $block $section $untimed [array get delay] $::env(ABZ_BUDGET_MAPS)/$block.thru
+
+  # Keep the longest delay of each combinational path of the key
+  set through [open $::env(ABZ_BUDGET_MAPS)/[instance_file $path].thru]
+  while {[gets $through line] >= 0} {
+    lassign $line from to path_delay
+    if {![info exists through_delay($key|$from|$to)] || $path_delay > $through_delay($key|$from|$to)} {
+      set through_delay($key|$from|$to) $path_delay
+    }
+  }
+  close $through
   if {$missing > 0} {
     puts "budget: FAIL, $missing pins of $block not found under $path"
   }
-  elapsed "reported $block"
+  elapsed "reported $block at $path"
 }
+
+foreach key $keys {
+  print_section $key
+}
+
+# Worst setup path ending in the own logic of each unit top, outside the blocks named above and
+# the units below it, with the top last
+proc quote_prefix {prefix} {
+  return [regsub -all {\W} $prefix {\\&}]
+}
+
+puts "\n== worst setup path (WC) ending in the own logic of each unit, outside the blocks above"
+foreach unit [concat $::env(ABZ_BUDGET_UNITS) {{}}] {
+  set others [list]
+  foreach {key path} $::env(ABZ_BUDGET_BLOCKS) {
+    if {$path ne $unit} {
+      lappend others [quote_prefix $path]
+    }
+  }
+  foreach other $::env(ABZ_BUDGET_UNITS) {
+    if {$other ne $unit && ![regexp "^[quote_prefix $other]\[/.\]" $unit]} {
+      lappend others [quote_prefix $other]
+    }
+  }
+  set outside "^([join $others |])\[/.\]"
+  if {$unit eq ""} {
+    set cells [get_cells *]
+    set label abz_top
+  } else {
+    set cells [concat [get_cells -quiet "$unit/*"] [get_cells -quiet "$unit.*"]]
+    set label $unit
+  }
+  set ends [list]
+  foreach cell $cells {
+    if {![regexp $outside [get_full_name $cell]]} {
+      lappend ends $cell
+    }
+  }
+  if {[llength $ends] == 0} {
+    puts [format "%-22s no own cells" $label]
+    continue
+  }
+  set paths [find_timing_paths -path_delay max -corner WC -path_group {clk_i vclk_i} -to $ends \
+    -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts [format "%-22s %8d own cells, no timed path ends there" $label [llength $ends]]
+    continue
+  }
+  set path [lindex $paths 0]
+  puts [format "%-22s %8d own cells %9.1f  %s -> %s" $label [llength $ends] \
+    [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+elapsed "done"
