@@ -188,11 +188,9 @@ and no run showed an RTL fault.
 
 ### Synthesis
 
-The release candidate is commit 7dde25e. Its RTL takes the floorplan's macro
-halo in the RAM rule, builds the match finder's window from eight lane modules
-and is otherwise that of the earlier runs (verification document, Earlier
-runs). Every layout of the release table (Layout) is of RTL that is the same
-at this commit.
+The release commit is ef8e3c7. Its RTL is the stream RTL of d8ce89f with cover
+points and simulation-only checks added, and the preprocessed text of each of
+the twelve changed files is the same at both commits under `SYNTHESIS`.
 
 `make synth` synthesizes the whole engine hierarchically at 3 ns on ASAP7 and
 times it at the slow corner after buffering nets to a fanout of 24. Every RAM
@@ -200,11 +198,43 @@ wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
 for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
 slack is that of the worst path ending in it. The cells are counted after
-buffering. At the release candidate, Yosys took 52 min at a peak of 5.9 GB and
-the timing report 14 min, 11 min of it buffering. No path fails: the worst
-setup slack is +362.2 ps at WC, on the header parse's path from the
-pending-symbol valid flag into the pending run count, and the worst hold slack
-before clock tree synthesis is +1.6 ps at BC.
+buffering. At the release commit, Yosys took 55 min at a peak of 6.5 GB and
+the timing report 31 min, 22 min of it buffering, beside layouts and
+simulations. No path fails: the worst setup slack is +333.0 ps at WC, on the
+header parse's path from the pending-symbol valid flag into the pending run
+count, and the worst hold slack before clock tree synthesis is +1.6 ps at BC,
+at a write enable of the token buffer's literal count RAM.
+
+| Unit | Cells | Area (um2) | Macros | Slack (ps), ef8e3c7 |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 310,312 | 147,201.7 | 387 | +1,192.8 |
+| `abz_tok_buf` | 87,215 | 113,156.5 | 368 | +1,581.8 |
+| `abz_huff_tree` | 251,370 | 30,420.7 | 4 | +1,156.9 |
+| `abz_enc` | 98,076 | 22,076.8 | 40 | +1,272.5 |
+| `abz_deflate` (the four above and the checksum) | 786,486 | 318,113.1 | 799 | +1,156.9 |
+| `abz_inf_dec` | 215,888 | 26,867.4 | 8 | +333.0 |
+| `abz_inf_copy` | 41,492 | 22,842.9 | 64 | +1,258.4 |
+| `abz_inflate` (decoder, copier, checksum) | 279,234 | 52,566.2 | 72 | +333.0 |
+| `abz_dma_rd` | 185,397 | 28,067.7 | 16 | +912.1 |
+| `abz_dma_wr` | 143,791 | 17,809.8 | 0 | +949.2 |
+| `abz_cmd` | 112,094 | 15,234.0 | 10 | +800.9 |
+| `abz_verify` | 47,671 | 6,416.7 | 0 | +1,553.5 |
+| `abz_integrity` | 1,212 | 159.9 | 0 | +1,534.6 |
+| `abz_top` | 1,556,208 | 438,406.8 | 897 | +333.0 |
+
+Every figure of the table is the same as in the run of the stream RTL at
+d8ce89f below. The port budgets of the blocks that are laid out apart come from
+this run (Layout).
+
+#### Earlier runs
+
+The earlier release candidate was commit 7dde25e. Its RTL takes the
+floorplan's macro halo in the RAM rule, builds the match finder's window from
+eight lane modules and is otherwise that of the earlier runs (verification
+document, Earlier runs). Yosys took 52 min at a peak of 5.9 GB and the timing
+report 14 min, 11 min of it buffering. No path failed: the worst setup slack
+was +362.2 ps at WC, on the same header-parse path, and the worst hold slack
+before clock tree synthesis +1.6 ps at BC.
 
 | Unit | Cells | Area (um2) | Macros | Slack (ps), 7dde25e |
 |---|---:|---:|---:|---:|
@@ -225,16 +255,15 @@ before clock tree synthesis is +1.6 ps at BC.
 
 The engine has 133,389 cells more and 54 macros fewer than at 76618b8, most of
 them the arrays that the RAM rule now keeps in flops. The whole-engine runs
-before the release candidate, among them the one at 76618b8, the unit runs
+before 7dde25e, among them the one at 76618b8, the unit runs
 that followed it and the two changes of the RAM rule are given in the
 verification document (Earlier runs).
 
-The preset-dictionary RTL was synthesized the same way at d88a5d4. The RTL of
-the head differs from it only in a simulation-only check of the match finder,
-so the synthesized design is the same. Yosys took 46 min at a peak of 6.0 GB
-and the timing report 16 min. No path fails: the worst setup slack is +341.2 ps
-at WC, on the same header-parse path as before, and the worst hold slack before
-clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
+The preset-dictionary RTL was synthesized the same way at d88a5d4. Yosys took
+46 min at a peak of 6.0 GB and the timing report 16 min. No path failed: the
+worst setup slack was +341.2 ps at WC, on the same header-parse path as before,
+and the worst hold slack before clock tree synthesis +1.6 ps at BC. The units
+whose RTL changed:
 
 | Unit | Cells, 7dde25e | Cells, d88a5d4 | Macros, d88a5d4 | Slack (ps), d88a5d4 |
 |---|---:|---:|---:|---:|
@@ -247,13 +276,10 @@ clock tree synthesis is +1.6 ps at BC. The units whose RTL changed:
 | `abz_verify` | 21,863 | 28,640 | 0 | +1,556.7 |
 | `abz_top` | 1,354,005 | 1,394,747 | 887 | +341.2 |
 
-The stream RTL was synthesized the same way at d8ce89f. The RTL of the head
-differs from it only in cover points, and the preprocessed text of every
-changed file is the same under `SYNTHESIS`, so the synthesized design is the
-same. Yosys took 120 min at a peak of 6.2 GB and the timing report 26 min, on a
-machine that ran layouts and simulations beside it. No path fails: the worst
-setup slack is +333.0 ps at WC, on the header-parse path of the earlier runs,
-and the worst hold slack before clock tree synthesis is +1.6 ps at BC. The
+The stream RTL was synthesized the same way at d8ce89f. Yosys took 120 min at a
+peak of 6.2 GB and the timing report 26 min, on a machine that ran layouts and
+simulations beside it. The worst setup and hold slack were those of the release
+commit. The
 write engine grew most, by its two context clients, one for the save of each
 datapath, each with a write channel of its own. The units whose RTL changed:
 
@@ -424,7 +450,7 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. The stream RTL at d8ce89f has +333.0 ps and +1.6 ps (Synthesis). These are synthesis figures with ideal clocks |
+| Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release commit ef8e3c7 (`make synth`) has +333.0 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis (Synthesis). These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
 | Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 16 blocks of the release commit f335484, and each passes `make pnr-check` under its routed insertion-delay line. Six blocks keep their rows of the earlier candidate and are not yet laid out at the release commit: the fetch block, whose run was stopped for memory at 11.98 GB in detailed routing (8% utilization), the completion block and the window lane, which fail there (-45.3, -52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there. Never laid out under this flow: the history copier, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The output queue still runs on the default budget, because it has no budget section from the release commit's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
