@@ -298,8 +298,9 @@ foreach key $keys {
   print_section $key
 }
 
-# Worst setup path ending in the own logic of each unit top, outside the blocks named above and
-# the units below it, with the top last
+# Worst setup path ending in the own logic of each unit top, outside the blocks named above, the
+# flattened blocks of BUDGET_FLAT and the units below it, with the top last. A flattened block
+# keeps its instance path in the names of its registers, which end every path timed here.
 proc quote_prefix {prefix} {
   return [regsub -all {\W} $prefix {\\&}]
 }
@@ -311,6 +312,9 @@ foreach unit [concat $::env(ABZ_BUDGET_UNITS) {{}}] {
     if {$path ne $unit} {
       lappend others [quote_prefix $path]
     }
+  }
+  foreach path $::env(ABZ_BUDGET_FLAT) {
+    lappend others [quote_prefix $path]
   }
   foreach other $::env(ABZ_BUDGET_UNITS) {
     if {$other ne $unit && ![regexp "^[quote_prefix $other]\[/.\]" $unit]} {
