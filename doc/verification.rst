@@ -3011,8 +3011,16 @@ a whole-engine run, which ``make synth-report`` keeps::
 
    make synth-budgets BUDGET_RUN=<results folder of the engine run>
 
-``BUDGET_BLOCKS`` lists the sub-blocks as pairs of module and instance path
-(``abz_inf_copy u_inflate/u_copy``, for example). For each pair the target cuts
+``BUDGET_BLOCKS`` lists the sub-blocks as pairs of key and instance path
+(``abz_inf_copy u_inflate/u_copy``, for example). The key is the module,
+followed by the parameters that the instance sets to values other than their
+defaults, joined by commas (``abz_rr_arb,N=8``). Instances with the same key
+share one section, which takes the largest maximum and the smallest minimum
+delay of every port group over them, so a single layout serves them all. The
+section is written under the module and parameters as ``PNR_PARAMS`` gives them
+(``{abz_rr_arb N 8}``). ``syn/constraint.sdc`` takes the section of the design
+at its parameters first and then the section of its module alone, as it does
+for the insertion delay. For each pair the target cuts
 the module and the modules kept inside it out of the hierarchical netlist, and
 ``syn/budget_ports.tcl`` (OpenSTA) lists the cell pins on every port bit. The
 engine netlist is then loaded once, and ``syn/report_budgets.tcl`` follows each
@@ -3101,7 +3109,8 @@ output hold are pessimistic by it, and input hold and output setup optimistic.
 The window lane and the completion block fail output hold under their lines
 for that reason (README, Layout).
 
-The budgets below came from the engine run at b672a3b. The run took
+The budgets below came from an earlier engine run, at b672a3b, and show how
+the figures read. The run took
 4 min 29 s at a peak of 5.8 GB, 3 min 19 s of it to load and time the engine.
 The later changes to the decompressor's checksum input register and table-build
 sort lie outside these boundaries. The registered checksum input can only
@@ -3394,22 +3403,49 @@ files. The tag and the bits driven straight from a flop of the selection arrive
 earlier than that at BC (-8.7 ps hold slack before layout), so the layout has
 to add delay on them.
 
-The other blocks that are laid out apart take their budgets from the engine run
-at 76618b8 with the same target: the read engine's read channel
-(``u_dma_rd.u_csrc.u_data``) and list walker (``u_dma_rd.u_csrc.u_walk``), the
-command processor's blocks, the encoder's control and pipeline, the match
-finder's table and window, the token buffer's history block and the decoder's
-blocks. Loading and timing the engine took under 2 min, and each block a few
-seconds more. These budgets are given only in ``syn/constraint.sdc``, each with
-the pin outside the block that sets it. The target prints each block's section
-of that file in ``budgets.log``, and it was copied from there. The section lists
-the block's combinational paths with their delay in synthesis against the time
-their budgets leave. ``syn/budget_ports.tcl`` times these paths on the block's
-netlist with zero port delays.
-The tightest are in the decoder's distance table, from ``window_i`` to
-``step_o`` (1,123 of 1,690 ps) and to ``rank_o`` (621 of 1,190 ps). A port that
-meets only the engine's own ports or a constant (``r_data_i`` of the read
-channel, the register interface of ``abz_cmd_regs``) keeps the default budget.
+Every section of ``syn/constraint.sdc`` comes from the engine run of the
+release commit ef8e3c7. On it, ``make synth-budgets`` cut and mapped the 78
+instances of ``BUDGET_BLOCKS`` in 5.4 min, and its report then took 8.6 min at
+a peak of 7.4 GB, 2.7 min of it to load and time the engine. The sections are given
+only in ``syn/constraint.sdc``, each with the pin outside the block that sets
+it. The target prints each section in ``budgets.log``, and it was copied from
+there. The section lists the block's combinational paths with their delay in
+synthesis against the time their budgets leave. ``syn/budget_ports.tcl`` times
+these paths on the block's netlist with zero port delays. The tightest are in
+the code-length decode of the header parse, from ``bits_i`` to ``count_o``
+(1,792 of 2,280 ps), and in the decoder's distance table, from ``window_i`` to
+``step_o`` (1,190 of 1,680 ps). The window lane's compare feedthrough, from
+``write_group_i`` to ``result_o``, has 575 of 1,760 ps in lane 0 and at most
+661 of 1,850 ps in the other lanes, each of which has a section of its own
+under its ``Lane`` parameter. A port that meets only the engine's own ports or
+a constant (the register interface of ``abz_cmd_regs``, the AXI ports of
+``abz_dma_wr``) keeps the default budget.
+
+The engine run flattens some modules into their parents
+(``SYNTH_MINIMUM_KEEP_SIZE``), and such a block has no ports in the netlist. The
+context client ``abz_dma_wr_ctx`` is a thin wrapper around its write channel,
+which the run keeps. Its ports other than ``req_i`` are wired straight to that
+channel, and ``req_i`` is driven straight by ``cctx_req_i`` and ``dctx_req_i``
+of the write engine. Its section is therefore put together from the figures
+that ``budgets.log`` gives for the two channels at
+``u_dma_wr/g_cctx.u_cctx.u_chan`` and ``u_dma_wr/g_dctx.u_dctx.u_chan`` and for
+those two groups of ``abz_dma_wr``, which costs no run of its own. The checksum
+unit ``abz_cksum`` is flattened in the same way and is wired straight to its
+CRC-32 and Adler-32 blocks. ``BUDGET_BLOCKS`` now lists those blocks, so that
+its section can be put together the same way, but the report of the release
+commit was made before they were listed, and ``abz_cksum`` has no section yet.
+Three kinds of block have logic of their own at their ports and no section: the
+match finder's output queue ``abz_lz_outq``, the tree builder's three builds
+``abz_huff_build`` and the ECC RAM wrappers ``abz_ram_1r1w_ecc`` (the token
+buffer's rings among them). Such a block gets its section only from a run that
+keeps it apart, for example a synthesis of its unit with ``SYNTH_KEEP_MODULES``
+naming it.
+
+``BUDGET_UNITS`` lists the unit tops, and the target also prints the worst
+setup path at WC that ends in the own logic of each, outside every block of
+``BUDGET_BLOCKS``, the units below it and the flattened blocks of
+``BUDGET_FLAT``. A path is placed by its endpoint, a register whose name keeps
+its instance path even where its module was flattened.
 The target looks up the pins of a macro with the brackets of its bus index left
 unescaped, because such a pin (``wdata_in[25]``) was not found otherwise. None
 of the four blocks in the table above has a macro pin at its boundary.
