@@ -29,8 +29,8 @@ dict set insertion_delay abz_cksum {102 60}
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
 dict set insertion_delay abz_cmd_fetch {233 141}
-# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
-dict set insertion_delay abz_cmd_queue {118 58}
+# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
+dict set insertion_delay abz_cmd_queue {126 66}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023

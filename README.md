@@ -271,61 +271,67 @@ datapath, each with a write channel of its own. The units whose RTL changed:
 
 ### Layout
 
-The release table gives the layouts of the release commit f335484. Each ran
+The release table gives the layouts of the release commit ef8e3c7. Each ran
 `make pnr` at 3 ns with `CORNERS = WC BC` on its own copy of the tree named in
-the table, whose RTL is that of f335484, and the last column gives the result
-of `make pnr-check` on it. Every block takes the budgets of its port groups
-from the release commit's engine run (`make synth-budgets`, verification
-document, Sub-block budgets), unless the table gives the default budget of a
-unit, a third of the cycle on each side. The ports are timed against a virtual
-clock at the block's own clock insertion delay, one figure at WC and one at BC.
+the table, whose RTL is that of ef8e3c7, and the last column gives the result
+of `make pnr-check` on it. The ports of a block carry the budgets of its port
+groups in `syn/constraint.sdc`, which `make synth-budgets` derived from the
+engine run named in the Budgets column (verification document, Sub-block
+budgets). A block with the default budget of a unit leaves a third of the
+cycle on each side. The ports are timed against a virtual clock at the
+block's own clock insertion delay, one figure at WC and one at BC.
 
-The flow of each block ran under the line it had in `syn/constraint.sdc` (a
-clock tree stage figure of an earlier layout, or none), and `make pnr-latency
-LATENCY_STAGE=6_final` then measured the routed line on the finished layout.
-`make pnr-report` timed the layout again under that line, and the table gives
-that sign-off. A block that missed hold under its routed line runs once more
-with that line as its flow figure. Cells are the placed cells without fill and
-tap cells, macros included. Time and peak are those of the flow, as `make
-pnr-check` reports them.
+The flow of each block ran under the line it had in `syn/constraint.sdc` (the
+routed line of an earlier layout, a clock tree stage figure, or none), and
+`make pnr-latency LATENCY_STAGE=6_final` then measured the routed line on the
+finished layout. `make pnr-report` timed the layout again under that line, and
+the table gives that sign-off. A block that missed hold under its routed line
+runs once more with that line as its flow figure. Cells are the placed cells
+without fill and tap cells, macros included. Time and peak are those of the
+flow, as `make pnr-check` reports them.
+
+A row with a commit before ef8e3c7 was laid out at f335484 or on the stream
+RTL at ca5d940, and it stands for the release because its block is the same at
+ef8e3c7. For each of these blocks, the text of each of its module files after
+the preprocessor with `SYNTHESIS` defined is the same at both commits, and
+Yosys (`read_slang`, then `proc`) elaborates the block with its packages into
+the same design at both. The match finder's hash and selection are not among
+them, although their files did not change, because `lz_ctl_t` gained a bit
+for the history save and their control ports grew with it.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
-| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
-| `abz_inf_frame`, block of `abz_inf_dec` | engine | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | af45930 | 21.7 min, 2.52 GB | passes |
-| `abz_lz_unpack`, block of `abz_lz_match` | engine | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | af45930 | 34.8 min, 3.44 GB | passes |
-| `abz_lz_select`, block of `abz_lz_match` | engine | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
-| `abz_integrity`, whole unit | engine | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
-| `abz_cmd_queue`, block of `abz_cmd` | engine | 2,222 | 0 | 2,322 of 2,322, 0 | +1,273.6, +1,413.2 | +89.6, +40.2 | 118, 58 | b159b99 | 11.3 min, 3.82 GB | passes |
-| `abz_lz_hash`, block of `abz_lz_match` | engine | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
+| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, f335484 | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
+| `abz_integrity`, whole unit | engine, f335484 | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
+| `abz_cmd_queue`, block of `abz_cmd` | engine, f335484 | 2,231 | 0 | 2,333 of 2,333, 0 | +543.4, +615.6 | +73.2, +37.0 | 126, 66 | ef8e3c7 | 9.6 min, 1.75 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
-| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
-| `abz_inf_src`, block of `abz_inf_dec` | engine | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
-| `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +437.5, +1,258.6 | +104.2, +46.0 | 102, 60 | a935023 | 20.4 min, 2.70 GB | passes |
-| `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,468 | 3 | 6,775 of 6,775, 0 | +985.4, +1,541.5 | +104.3, +18.4 | 188, 108 | a935023 | 21.4 min, 3.40 GB | passes |
-| `abz_enc_pack`, block of `abz_enc` | engine | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
-| `abz_huff_pass`, block of `abz_huff_tree` | engine | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
+| `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
+| `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine, d8ce89f | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
+| `abz_inf_save`, history save block of `abz_inf_copy` | engine, d8ce89f | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
 
-#### Layouts of the stream blocks
+#### Layouts of f335484 not yet repeated
 
-These layouts are of the stream RTL at the commit in the table, not of the
-release commit, and ran the same way as the release table. Their budgets come
-from the engine run of the stream RTL at d8ce89f.
+The blocks below changed for streams after f335484, and their layouts of that
+commit are kept until their layouts of ef8e3c7 are in the release table.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
-| `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
-| `abz_inf_save`, history save block of `abz_inf_copy` | engine | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine, f335484 | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | af45930 | 21.7 min, 2.52 GB | passes |
+| `abz_lz_unpack`, block of `abz_lz_match` | engine, f335484 | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | af45930 | 34.8 min, 3.44 GB | passes |
+| `abz_lz_select`, block of `abz_lz_match` | engine, f335484 | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
+| `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
+| `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
+| `abz_cksum`, whole unit | default | 5,346 | 0 | 5,403 of 5,403, 0 | +437.5, +1,258.6 | +104.2, +46.0 | 102, 60 | a935023 | 20.4 min, 2.70 GB | passes |
+| `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
 
 The other new blocks of the stream RTL have no layout yet. The save block
-`abz_lz_save` with its checksum block has 24,794 cells in the engine run and the
-context client `abz_dma_wr_ctx` about 25,000, too many for a layout that has
-to share the machine's memory with other jobs. The state load block `abz_cmd_load` has 11,328 cells but
-4,561 port bits, so its die needs about 9% utilization and a `UTILIZATION_`
-line in `syn/config.mk`, as the fetch and dispatch blocks do. The context client
-has no budget section, because the engine run flattened it into `abz_dma_wr`.
+`abz_lz_save` with its checksum block has 24,794 cells in the engine run of
+d8ce89f, and the context client `abz_dma_wr_ctx` about 25,000. The context
+client has no budget section, because that run flattened it into `abz_dma_wr`.
 
 #### Layouts of the earlier candidate
 
