@@ -41,8 +41,8 @@ dict set insertion_delay abz_huff_hdr {129 72}
 dict set insertion_delay abz_huff_pass {187 112}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
-# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930
-dict set insertion_delay abz_inf_frame {117 54}
+# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
+dict set insertion_delay abz_inf_frame {118 54}
 # abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_inf_save {164 93}
 # abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf

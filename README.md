@@ -312,6 +312,7 @@ for the history save and their control ports grew with it.
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine, d8ce89f | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
 | `abz_inf_save`, history save block of `abz_inf_copy` | engine, d8ce89f | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine, f335484 | 3,531 | 0 | 3,594 of 3,594, 0 | +590.4, +1,674.9 | +99.1, +43.7 | 118, 54 | ef8e3c7 | 18.3 min, 3.52 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
@@ -320,7 +321,6 @@ commit are kept until their layouts of ef8e3c7 are in the release table.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
-| `abz_inf_frame`, block of `abz_inf_dec` | engine, f335484 | 3,321 | 0 | 3,382 of 3,382, 0 | +601.2, +1,672.9 | +101.7, +44.5 | 117, 54 | af45930 | 21.7 min, 2.52 GB | passes |
 | `abz_lz_unpack`, block of `abz_lz_match` | engine, f335484 | 6,765 | 0 | 7,021 of 7,021, 0 | +1,408.0, +1,790.2 | +67.0, +30.6 | 134, 76 | af45930 | 34.8 min, 3.44 GB | passes |
 | `abz_lz_select`, block of `abz_lz_match` | engine, f335484 | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
