@@ -23,8 +23,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
 # and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
-# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at a935023
-dict set insertion_delay abz_cksum {102 60}
+# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at c89a145
+dict set insertion_delay abz_cksum {107 63}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
@@ -59,8 +59,8 @@ dict set insertion_delay abz_lz_save_sum {125 69}
 dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
-# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at af45930
-dict set insertion_delay abz_lz_unpack {134 76}
+# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at de4bd4c
+dict set insertion_delay abz_lz_unpack {135 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
