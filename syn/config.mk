@@ -55,8 +55,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # at 30%, and 15% leaves room for them in two rows.
 UTILIZATION_abz_inf_copy              = 20
 UTILIZATION_abz_cmd_dispatch          = 13
-UTILIZATION_abz_cmd_fetch             = 15
-UTILIZATION_abz_cmd_load              = 16
+UTILIZATION_abz_cmd_fetch             = 24
+UTILIZATION_abz_cmd_load              = 24
 UTILIZATION_abz_cmd_regs              = 20
 UTILIZATION_abz_lz_window_lane        = 20
 UTILIZATION_abz_ram_1r1w              = 15
@@ -64,9 +64,9 @@ export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),30)
 
 # Pin layers
 # The fetch, state load and dispatch blocks have 5,926, 4,561 and 6,059 port bits, and with pins
-# on M4 and M5 alone their dies would have to grow to about 8% utilization, where detailed
-# routing of the fetch block passed 11 GB. Their pins also go on M6 and M7, which nearly doubles
-# the pin places along each edge.
+# on M4 and M5 alone their dies would have to grow below 8% utilization, where detailed routing
+# of the fetch block passed 11 GB. Their pins also go on M6 and M7, which nearly doubles the pin
+# places along each edge (9,604 on the fetch block's die at 15%).
 PIN_LAYERS_abz_cmd_fetch              = 2
 PIN_LAYERS_abz_cmd_load               = 2
 PIN_LAYERS_abz_cmd_dispatch           = 2
