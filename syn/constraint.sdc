@@ -55,7 +55,7 @@ dict set insertion_delay abz_lz_hash {113 69}
 dict set insertion_delay abz_lz_outq {188 108}
 # abz_lz_save_sum: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_lz_save_sum {125 69}
-# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
+# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 84bf2c4
 dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}

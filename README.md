@@ -315,6 +315,7 @@ for the history save and their control ports grew with it.
 | `abz_inf_frame`, block of `abz_inf_dec` | engine, f335484 | 3,531 | 0 | 3,594 of 3,594, 0 | +590.4, +1,674.9 | +99.1, +43.7 | 118, 54 | ef8e3c7 | 18.3 min, 3.52 GB | passes |
 | `abz_lz_unpack`, block of `abz_lz_match` | engine, f335484 | 6,913 | 0 | 7,166 of 7,166, 0 | +1,331.0, +1,760.9 | +61.2, +26.0 | 135, 76 | de4bd4c | 48.4 min, 3.11 GB | passes |
 | `abz_cksum`, whole unit | default | 6,052 | 0 | 6,173 of 6,173, 0 | +367.3, +1,241.3 | +105.9, +46.0 | 107, 63 | c89a145 | 39.7 min, 2.75 GB | passes |
+| `abz_lz_select`, block of `abz_lz_match` | engine, f335484 | 4,842 | 0 | 5,272 of 5,272, 0 | +876.6, +1,619.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
@@ -323,7 +324,6 @@ commit are kept until their layouts of ef8e3c7 are in the release table.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
-| `abz_lz_select`, block of `abz_lz_match` | engine, f335484 | 4,765 | 0 | 5,195 of 5,195, 0 | +841.5, +1,608.7 | +81.4, +37.3 | 137, 70 | 63f8b48 | 22.7 min, 4.18 GB | passes |
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
