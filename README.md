@@ -290,43 +290,49 @@ runs once more with that line as its flow figure. Cells are the placed cells
 without fill and tap cells, macros included. Time and peak are those of the
 flow, as `make pnr-check` reports them.
 
-A row with a commit before ef8e3c7 was laid out at f335484 or on the stream
-RTL at ca5d940, and it stands for the release because its block is the same at
-ef8e3c7. For each of these blocks, the text of each of its module files after
-the preprocessor with `SYNTHESIS` defined is the same at both commits, and
-Yosys (`read_slang`, then `proc`) elaborates the block with its packages into
-the same design at both. The match finder's hash and selection are not among
-them, although their files did not change, because `lz_ctl_t` gained a bit
-for the history save and their control ports grew with it.
+The sections of the engine run of ef8e3c7 (commit 3cded39) came after the
+first layouts of this table, which were then timed again under them with `make
+pnr-report` and checked with `make pnr-check`. A row with a commit before
+ef8e3c7 was laid out at f335484 or on the stream RTL at ca5d940, and it stands
+for the release because its block and its budgets are the same at ef8e3c7. For
+each of these blocks, the text of each of its module files after the
+preprocessor with `SYNTHESIS` defined is the same at both commits, and Yosys
+(`read_slang`, then `proc`) elaborates the block with its packages into the
+same design at both. The match finder's hash and selection are not among them,
+although their files did not change, because `lz_ctl_t` gained a bit for the
+history save and their control ports grew with it. The output queue keeps the
+default budget, and the save checksum block and the history save block have
+the same sections in the engine runs of d8ce89f and ef8e3c7.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
-| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, f335484 | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
-| `abz_integrity`, whole unit | engine, f335484 | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
-| `abz_cmd_queue`, block of `abz_cmd` | engine, f335484 | 2,231 | 0 | 2,333 of 2,333, 0 | +543.4, +615.6 | +73.2, +37.0 | 126, 66 | ef8e3c7 | 9.6 min, 1.75 GB | passes |
-| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
-| `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
-| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
-| `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
+| `abz_cmd_queue`, block of `abz_cmd` | engine, ef8e3c7 | 2,231 | 0 | 2,333 of 2,333, 0 | +908.8, +1,045.0 | +73.2, +37.0 | 126, 66 | ef8e3c7 | 9.6 min, 1.75 GB | passes |
 | `abz_lz_outq`, block of `abz_lz_match` | default | 6,468 | 3 | 6,775 of 6,775, 0 | +985.4, +1,541.5 | +104.3, +18.4 | 188, 108 | a935023 | 21.4 min, 3.40 GB | passes |
-| `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine, d8ce89f | 10,468 | 0 | 10,714 of 10,714, 0 | +1,258.1, +1,632.4 | +81.4, +36.5 | 125, 69 | ca5d940 | 18.9 min, 4.12 GB | passes |
 | `abz_inf_save`, history save block of `abz_inf_copy` | engine, d8ce89f | 13,812 | 0 | 14,038 of 14,038, 0 | +806.5, +1,524.2 | +82.2, +37.7 | 164, 93 | ca5d940 | 24.3 min, 5.02 GB | passes |
-| `abz_inf_frame`, block of `abz_inf_dec` | engine, f335484 | 3,531 | 0 | 3,594 of 3,594, 0 | +590.4, +1,674.9 | +99.1, +43.7 | 118, 54 | ef8e3c7 | 18.3 min, 3.52 GB | passes |
-| `abz_lz_unpack`, block of `abz_lz_match` | engine, f335484 | 6,913 | 0 | 7,166 of 7,166, 0 | +1,331.0, +1,760.9 | +61.2, +26.0 | 135, 76 | de4bd4c | 48.4 min, 3.11 GB | passes |
+| `abz_inf_frame`, block of `abz_inf_dec` | engine, ef8e3c7 | 3,531 | 0 | 3,594 of 3,594, 0 | +610.4, +1,714.9 | +99.1, +43.7 | 118, 54 | ef8e3c7 | 18.3 min, 3.52 GB | passes |
+| `abz_lz_unpack`, block of `abz_lz_match` | engine, ef8e3c7 | 6,913 | 0 | 7,166 of 7,166, 0 | +1,465.3, +1,722.2 | +61.2, +26.0 | 135, 76 | de4bd4c | 48.4 min, 3.11 GB | passes |
 | `abz_cksum`, whole unit | default | 6,052 | 0 | 6,173 of 6,173, 0 | +367.3, +1,241.3 | +105.9, +46.0 | 107, 63 | c89a145 | 39.7 min, 2.75 GB | passes |
-| `abz_lz_select`, block of `abz_lz_match` | engine, f335484 | 4,842 | 0 | 5,272 of 5,272, 0 | +876.6, +1,619.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
+| `abz_lz_select`, block of `abz_lz_match` | engine, ef8e3c7 | 4,842 | 0 | 5,272 of 5,272, 0 | +866.6, +1,589.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
-The blocks below changed for streams after f335484, and their layouts of that
-commit are kept until their layouts of ef8e3c7 are in the release table.
+The blocks below changed for streams after f335484, or their budget sections
+changed with the engine run of ef8e3c7. Their layouts of f335484 are kept until
+their layouts of ef8e3c7 are in the release table.
 
 | Block, parameters | Budgets | Cells | Macros | Routed nets, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Insertion delay WC, BC (ps) | Commit | Time, peak | Check |
 |---|---|---:|---:|---|---|---|---|---|---|---|
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
+| `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, f335484 | 267 | 0 | 277 of 277, 0 | +839.3, +1,132.7 | +95.0, +78.6 | 49, 24 | af45930 | 8.0 min, 1.26 GB | passes |
+| `abz_integrity`, whole unit | engine, f335484 | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
+| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
+| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
+| `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
 The other new blocks of the stream RTL have no layout yet. The save block
 `abz_lz_save` with its checksum block has 24,794 cells in the engine run of
