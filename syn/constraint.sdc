@@ -67,7 +67,7 @@ dict set insertion_delay abz_lz_window_lane {510 372}
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {115 71}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
-# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at af45930
+# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at f2c969c
 dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f
 dict set insertion_delay abz_tok_hist {387 266}
