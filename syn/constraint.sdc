@@ -47,7 +47,7 @@ dict set insertion_delay abz_inf_frame {118 54}
 dict set insertion_delay abz_inf_save {164 93}
 # abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_inf_src {118 66}
-# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
+# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
 dict set insertion_delay abz_lz_hash {113 69}

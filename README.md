@@ -315,6 +315,7 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_cksum`, whole unit | default | 6,052 | 0 | 6,173 of 6,173, 0 | +367.3, +1,241.3 | +105.9, +46.0 | 107, 63 | c89a145 | 39.7 min, 2.75 GB | passes |
 | `abz_lz_select`, block of `abz_lz_match` | engine, ef8e3c7 | 4,842 | 0 | 5,272 of 5,272, 0 | +866.6, +1,589.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, ef8e3c7 | 267 | 0 | 277 of 277, 0 | +808.7, +1,102.4 | +95.3, +79.8 | 49, 24 | f2c969c | 4.9 min, 1.17 GB | passes |
+| `abz_integrity`, whole unit | engine, ef8e3c7 | 1,566 | 0 | 1,578 of 1,578, 0 | +1,437.4, +1,621.2 | +72.0, +37.4 | 116, 60 | d84e6a6 | 6.0 min, 1.41 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
@@ -327,7 +328,6 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
-| `abz_integrity`, whole unit | engine, f335484 | 1,578 | 0 | 1,590 of 1,590, 0 | +1,448.2, +1,631.4 | +72.1, +37.6 | 116, 60 | e28ca89 | 3.8 min, 1.65 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
