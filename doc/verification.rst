@@ -2954,6 +2954,16 @@ one layout at a time on a shared machine. Detailed routing with three threads
 needed 3.6 GB for a unit of 4,700 cells and 10.2 GB for one of 29,000 cells,
 and it takes about an hour for 30,000 cells.
 
+The fetch, state load and dispatch blocks of the command processor are bound
+by their pins rather than their cells (5,926, 4,561 and 6,059 port bits at
+ef8e3c7). The pin placer puts a pin on every second track of the edge, and on
+M4 and M5 alone the fetch block would need a die below 8% utilization, where its
+earlier detailed routing passed 11 GB. ``syn/config.mk`` therefore places the
+pins of these blocks on M6 and M7 as well (``PIN_LAYERS_<module>``), which nearly
+doubles the pin places of an edge. The fetch block's die then has 9,604 places
+at 15% utilization (133 um square) and 7,600 at 24% (106 um square), and the
+fetch and state load blocks are laid out at 24%.
+
 Macros in the floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~
 
