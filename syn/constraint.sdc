@@ -23,14 +23,14 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
 # and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
-# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at a935023
-dict set insertion_delay abz_cksum {102 60}
+# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at c89a145
+dict set insertion_delay abz_cksum {107 63}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
 # abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
 dict set insertion_delay abz_cmd_fetch {233 141}
-# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at b159b99
-dict set insertion_delay abz_cmd_queue {118 58}
+# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
+dict set insertion_delay abz_cmd_queue {126 66}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
@@ -41,13 +41,13 @@ dict set insertion_delay abz_huff_hdr {129 72}
 dict set insertion_delay abz_huff_pass {187 112}
 # abz_inf_dtab: make pnr-latency at 2b4c847
 dict set insertion_delay abz_inf_dtab {160 104}
-# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at af45930
-dict set insertion_delay abz_inf_frame {117 54}
+# abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
+dict set insertion_delay abz_inf_frame {118 54}
 # abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_inf_save {164 93}
 # abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_inf_src {118 66}
-# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at e28ca89
+# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
 dict set insertion_delay abz_lz_hash {113 69}
@@ -55,19 +55,19 @@ dict set insertion_delay abz_lz_hash {113 69}
 dict set insertion_delay abz_lz_outq {188 108}
 # abz_lz_save_sum: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_lz_save_sum {125 69}
-# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 63f8b48
+# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 84bf2c4
 dict set insertion_delay abz_lz_select {137 70}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
-# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at af45930
-dict set insertion_delay abz_lz_unpack {134 76}
+# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at de4bd4c
+dict set insertion_delay abz_lz_unpack {135 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {115 71}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
-# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at af45930
+# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at f2c969c
 dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f
 dict set insertion_delay abz_tok_hist {387 266}
