@@ -50,6 +50,9 @@ design is written in SystemVerilog for one 333 MHz clock on ASAP7.
   memory that holds the last 16 KiB (compress) or 32 KiB (decompress) of
   history, the running checksums and the decoder's leftover bits. Compress
   jobs end with a sync flush, so a stream compressed in pieces inflates whole.
+- A deep match mode chosen per compress job (`effort` 1 to 4), in which the
+  match finder follows a hash chain for every position and compares up to 4,
+  8, 16 or 32 earlier candidates, for smaller output at a lower rate.
 - SECDED on the window, hash, raw-ring, match-ring and history memories and parity
   on the decode table, with error injection and counters.
 
@@ -185,6 +188,37 @@ outside the test list (52001 to 61003), each on the top-level build of `make
 test-top` at 29e2061 or with its later testbench fixes, some of them with 12 or
 60 streams mixed in. Every run passed after three testbench faults were fixed,
 and no run showed an RTL fault.
+
+### Deep match mode
+
+A compress job with `effort` 1 to 4 follows hash chains to a depth of 4, 8, 16
+or 32 candidates (compression specification, Deep match mode). The RTL matched
+the model bit for bit on every deep job of the `lz_match` unit testbench (304
+jobs) and of the top-level deep tests, and zlib inflated every deep output, so
+the model's ratio holds for the RTL on the same data. The fast figures above
+are unchanged at effort 0: `make test-top` printed the same `perf_*` figures on
+the deep RTL.
+
+| Figure | Measured | Target | Make target (test) |
+|---|---|---|---|
+| Compressed size over the corpus against zlib with a 16 KiB window (windowBits 14), levels 1, 6 and 9 | effort 0: 1.0283, 1.0696, 1.0784; effort 1: 0.9845, 1.0241, 1.0325; effort 2: 0.9815, 1.0210, 1.0293; effort 3: 0.9790, 1.0184, 1.0267; effort 4: 0.9779, 1.0172, 1.0255 times | effort 4 at most 1.05 times level 6, effort 1 smaller than effort 0 | `make test-model` (model) |
+| Worst file against zlib level 6 | `syn_runs_64k`, 1.971 at effort 0 to 1.510 at effort 4 | reported | `make test-model` (model) |
+| Compressor at effort 2, 32 jobs of 64 KiB over 8 queues | text 1.079, source 1.099, binary 1.244, synthetic 1.514 B/cycle | at least 1 on each class | `make perf-deep` (`perf_deep_<class>`) |
+| Compressor, 4 jobs of 64 KiB at efforts 1 to 4 | text 1.614, 1.041, 0.682, 0.470; source 1.642, 1.042, 0.661, 0.439; binary 1.747, 1.185, 0.810, 0.558; synthetic 2.267, 2.147, 2.010, 1.841 B/cycle | reported | `make perf-deep PERF_ARGS="+PERF_JOBS=4 +PERF_ALL_EFFORTS"` |
+| 4 KiB text job, doorbell to record, efforts 0 to 4 | 2,201, 4,006, 5,155, 6,104 and 6,437 cycles | at most 3,000 at effort 0 | `make test` (`perf_deep`) |
+| Fast jobs, 32 of 64 KiB, beside one and beside four effort-2 jobs of 64 KiB | 6.005 and 3.739 B/cycle | reported | `make test` (`perf_deep`) |
+| Match finder synthesis, `make synth SYN_TOP=abz_lz_match` | 458,353 cells, 236,006.5 um2, 643 macros, +822.3 ps at WC, against 310,312 cells, 387 macros and +1,192.8 ps in the engine run of ef8e3c7 | 3 ns | `make synth SYN_TOP=abz_lz_match` |
+
+The throughput figures were measured on the deep RTL before its last
+formatting commit, and the ratio figures on the model of the same tree. A
+walking group stays in the compare stage for its longest walk and one cycle
+more, and a group whose lanes share a bank with different rows holds the
+pipeline one cycle per extra pass and one more, so the rate falls with the
+depth on data with long chains. The walk loop, from the RAM's row select
+through the link correction and the subtract to the next read address,
+arrives at 1,800.6 ps with +1,149.4 ps of slack in the unit synthesis. Each
+window copy holds 232 bits a word (the bytes and eight links with their check
+bits), so the window's macros grew from 256 to 512.
 
 ### Synthesis
 
@@ -490,4 +524,8 @@ here as KNOWN and does not fail on it.
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
 | Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
 | Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
+| Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). No whole-engine run and no layout was made of the deep RTL. The blocks it changed are the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the unpacker, the encoder's control block, `abz_deflate`, the integrity unit and the command processor's fetch and dispatch blocks |
+| Deep match mode, checks | not complete | `lz_walk.sby` proves on one window lane at the full window size that a walk stays within its depth, that every compared step and every result is 1 to 16,368 bytes back and that a walk holds the pipeline, to depth 72 only: abc pdr and k-induction did not close. The proof frees the lane's RAM data and assumes how the window drives the lane (depth 4 to 32, room at most 16,368, no advance while a lane walks); the window and top keep these rules by assertions in simulation only. Walks of a group that the open match covers are not skipped. The table's unit testbench injects single-bit row errors only. `CAP` still reports six protected memories, because the links count in memory 1 |
+| Deep throughput tests | run outside CI | The four `perf_deep_<class>` tests take about two million cycles and four to five minutes of CPU each, so `make perf-deep` runs them and `make test` does not. `make test` runs `perf_deep` (the 4 KiB latencies and the fast jobs beside deep ones) |
+| Deep match mode, rate | reported | A group that walks stays in the compare stage for its longest walk and one cycle more, because the walking flags are registered to keep the stop decision off the advance net. A group whose rows need K passes of the table (K of 2 or more) holds the pipeline for K cycles. Effort 4 on text runs at about 0.47 B/cycle |
 | Streams of short jobs | reported | A stream job is dispatched only when its queue is idle, so one stream of 4 KiB jobs runs one job at a time: 0.953 B/cycle compressing and 0.563 B/cycle decompressing with full histories. Plain jobs beside compress streams on other queues run at 6.83 B/cycle, below the 7 B/cycle of plain jobs alone, because priming and saving hold the match finder (a figure the specification reports, not a target) |
