@@ -203,14 +203,17 @@ the deep RTL.
 |---|---|---|---|
 | Compressed size over the corpus against zlib with a 16 KiB window (windowBits 14), levels 1, 6 and 9 | effort 0: 1.0283, 1.0696, 1.0784; effort 1: 0.9845, 1.0241, 1.0325; effort 2: 0.9815, 1.0210, 1.0293; effort 3: 0.9790, 1.0184, 1.0267; effort 4: 0.9779, 1.0172, 1.0255 times | effort 4 at most 1.05 times level 6, effort 1 smaller than effort 0 | `make test-model` (model) |
 | Worst file against zlib level 6 | `syn_runs_64k`, 1.971 at effort 0 to 1.510 at effort 4 | reported | `make test-model` (model) |
-| Compressor at effort 2, 32 jobs of 64 KiB over 8 queues | text 1.079, source 1.099, binary 1.244, synthetic 1.514 B/cycle | at least 1 on each class | `make perf-deep` (`perf_deep_<class>`) |
+| Compressor at effort 2, 32 jobs of 64 KiB over 8 queues | text 1.078, source 1.099, binary 1.243, synthetic 1.514 B/cycle, at 4f2f9e8 | at least 1 on each class | `make perf-deep` (`perf_deep_<class>`) |
 | Compressor, 4 jobs of 64 KiB at efforts 1 to 4 | text 1.614, 1.041, 0.682, 0.470; source 1.642, 1.042, 0.661, 0.439; binary 1.747, 1.185, 0.810, 0.558; synthetic 2.267, 2.147, 2.010, 1.841 B/cycle | reported | `make perf-deep PERF_ARGS="+PERF_JOBS=4 +PERF_ALL_EFFORTS"` |
 | 4 KiB text job, doorbell to record, efforts 0 to 4 | 2,201, 4,006, 5,155, 6,104 and 6,437 cycles | at most 3,000 at effort 0 | `make test` (`perf_deep`) |
 | Fast jobs, 32 of 64 KiB, beside one and beside four effort-2 jobs of 64 KiB | 6.005 and 3.739 B/cycle | reported | `make test` (`perf_deep`) |
 | Match finder synthesis, `make synth SYN_TOP=abz_lz_match` | 458,353 cells, 236,006.5 um2, 643 macros, +822.3 ps at WC, against 310,312 cells, 387 macros and +1,192.8 ps in the engine run of ef8e3c7 | 3 ns | `make synth SYN_TOP=abz_lz_match` |
 
-The throughput figures were measured on the deep RTL before its last
-formatting commit, and the ratio figures on the model of the same tree. A
+The four-job figures at every effort and the `perf_deep` figures were
+measured on the deep RTL before its last formatting commit (a6e1b85, and
+`perf_deep` again at 93ba100 with the same figures), running the tests of the
+make target named with the plusargs given, and the ratio figures on the model
+of the same tree. A
 walking group stays in the compare stage for its longest walk and one cycle
 more, and a group whose lanes share a bank with different rows holds the
 pipeline one cycle per extra pass and one more, so the rate falls with the
