@@ -159,6 +159,97 @@
              bytes, cycle - start - 5, steps);
   endtask
 
+  // Link use: a pattern at position 0 and one copy of it in group 3 of a 48-byte job
+  localparam int unsigned LinkJobBytes = 48;
+  localparam int unsigned LinkCopyGroup = 3;
+
+  function automatic bit [31:0] word_at(const ref byte unsigned data[], input int unsigned p);
+    return {data[p+3], data[p+2], data[p+1], data[p]};
+  endfunction
+
+  // Redraw the job until no position but the copy hashes to the row of position 0, so the
+  // copy's walk is the only one that can read the link of group 0 lane 0.
+  function automatic lz_job link_use_job(string name, int unsigned lane, int unsigned copy_len,
+                                         output int unsigned bound,
+                                         output int unsigned compare_len);
+    lz_job       j;
+    int unsigned start = LinkCopyGroup * Lanes + lane;
+    int unsigned last_group = (LinkJobBytes - 1) / Lanes;
+    int unsigned stop;
+
+    forever begin
+      int unsigned bank;
+      int unsigned row;
+      int unsigned tag;
+      bit          shared = 0;
+
+      j = deep_job(name, 1, LinkJobBytes);
+      fill_random(j.data, 0, LinkJobBytes);
+      for (int unsigned k = 0; k < copy_len; k++) j.data[start+k] = j.data[k];
+      if (start + copy_len < LinkJobBytes) j.data[start+copy_len] = ~j.data[copy_len];
+
+      // Check the row of position 0 against every other hashed position
+      abz_lz_model::hash(word_at(j.data, 0), bank, row, tag);
+      for (int unsigned p = 1; p + 4 <= LinkJobBytes; p++) begin
+        int unsigned other_bank;
+        int unsigned other_row;
+        int unsigned other_tag;
+        if (p == start) continue;
+        abz_lz_model::hash(word_at(j.data, p), other_bank, other_row, other_tag);
+        if (other_bank == bank && other_row == row) shared = 1;
+      end
+      if (!shared) break;
+    end
+
+    // Work out the copy's bound and its compare against position 0
+    stop = LinkCopyGroup * Lanes + ((LinkCopyGroup == last_group) ? Lanes : 2 * Lanes);
+    if (stop > LinkJobBytes) stop = LinkJobBytes;
+    bound       = stop - start;
+    compare_len = 0;
+    while (compare_len < bound && j.data[compare_len] == j.data[start+compare_len]) compare_len++;
+    return j;
+  endfunction
+
+  // Arm a link injection on group 0 of one job and count the events the job gives
+  task automatic run_link_use(string name, int unsigned lane, int unsigned copy_len, bit dual,
+                              bit used);
+    lz_job       jobs[$];
+    int unsigned bound;
+    int unsigned compare_len;
+    int unsigned hash_corr_before = hash_corr_seen;
+    int unsigned hash_uncorr_before = hash_uncorr_seen;
+    int unsigned win_corr_before = win_corr_seen;
+    int unsigned win_uncorr_before = win_uncorr_seen;
+    int unsigned corrected;
+    int unsigned uncorrectable;
+
+    jobs.push_back(link_use_job(name, lane, copy_len, bound, compare_len));
+    if ((compare_len == bound) == used)
+      fail($sformatf("%s: copy compares %0d of %0d bytes", name, compare_len, bound));
+
+    // Pulse the request while the unit is idle, so the next group written is group 0 of the job
+    @(posedge clk);
+    link_inj <= '{single: !dual, dual: dual};
+    @(posedge clk);
+    link_inj <= '0;
+    repeat (2) @(posedge clk);
+
+    run_deep_list(name, jobs);
+    corrected     = hash_corr_seen - hash_corr_before;
+    uncorrectable = hash_uncorr_seen - hash_uncorr_before;
+    $display("  %s: copy at %0d compares %0d of %0d bytes, link events %0d/%0d", name,
+             LinkCopyGroup * Lanes + lane, compare_len, bound, corrected, uncorrectable);
+
+    // Check the events against the use of the link
+    if (corrected != ((used && !dual) ? 1 : 0))
+      fail($sformatf("%s: %0d corrected hash events, link used %0b", name, corrected, used));
+    if (uncorrectable != ((used && dual) ? 1 : 0))
+      fail($sformatf("%s: %0d uncorrectable hash events, link used %0b", name, uncorrectable,
+                     used));
+    if (win_corr_seen != win_corr_before || win_uncorr_seen != win_uncorr_before)
+      fail($sformatf("%s: window ECC events without a window injection", name));
+  endtask
+
   task automatic run_deep_cases();
     lz_job jobs[$];
     lz_job j;
@@ -340,4 +431,15 @@
                win_corr_seen - win_corr_before, win_uncorr_seen - win_uncorr_before,
                hash_corr_seen - hash_corr_before, hash_uncorr_seen - hash_uncorr_before);
     end
+
+    // Link of group 0 lane 0 flipped, read by one walk only
+    $display("Deep link use");
+    src_stall_pct = 10;
+    out_stall_pct = 10;
+    run_link_use("link_bound_sbe", 0, 16, 0, 0);
+    run_link_use("link_bound_lane5_sbe", 5, 11, 0, 0);
+    run_link_use("link_bound_dbe", 0, 16, 1, 0);
+    run_link_use("link_bound_lane5_dbe", 5, 11, 1, 0);
+    run_link_use("link_short_sbe", 0, 10, 0, 1);
+    run_link_use("link_short_dbe", 0, 10, 1, 1);
   endtask
