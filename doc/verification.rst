@@ -4379,12 +4379,37 @@ its 49 output bits known: the compile took 335 s at 11.9 GB and the run 94 s
 at 4.4 GB, and a Verilator build of the unit testbenches ran beside it. The
 record checker of the command processor is not bound in this run either.
 
+The netlist of the release commit ef8e3c7 (1,412,957 standard cells in 78
+types, 164,123 of them flops or latches, and 897 RAM macros, in 362 modules)
+was run by the same command with ``GATE_HIER_JOBS=1``, so that the block builds
+stayed within a 4 GB reservation beside layouts. A first start was stopped by
+the memory floor while a budget report of the same engine ran beside it, and
+only its block of the decoder was kept. The split made 39 blocks of 2,255 to
+196,653 cells and left 56,026 cells to the testbench build. The largest blocks,
+the decoder, the match finder's table and the read engine, took 231, 203 and
+163 s at a peak of at most 3.31 GB, and the testbench build 207 s and 1.49 GB.
+The whole run took 39 min. ``smoke:1`` passed in 54 s (7 jobs checked) and
+``verify_errors:22`` in 656 s (16 jobs checked). The build printed that
+``abz_cmd_sva`` is not bound: synthesis flattens ``abz_cmd`` into ``abz_top``,
+so the netlist has no module for the bind to name. Some of the signals that the
+checker reads are still nets of the netlist's top (``u_cmd.dispatch``, the
+internal dispatch bus, for example), so a bind written for that top might reach
+them, but no such bind exists and it was not tried. Reset from X in Icarus was not run on this netlist,
+because its 13 GB did not fit beside the layouts in the shared memory before
+the results were due.
+
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
 
    * - Netlist
      - Checks
      - Result, time, peak memory
+   * - ``abz_top``, commit ef8e3c7 (1,413,854 cells, 362 modules, 897
+       macros), hierarchical, 39 blocks
+     - ``smoke:1``, ``verify_errors:22``
+     - Passed. Blocks at most 231 s and 3.31 GB each, one at a time.
+       Testbench build 207 s and 1.49 GB, runs 54 s and 656 s. Reset from X
+       not run
    * - ``abz_top``, commit 76618b8 (1,100,746 cells, 343 modules, 935
        macros), hierarchical, 28 blocks
      - ``smoke:1``, ``verify_errors:22``, ``reset_x``
