@@ -3454,8 +3454,8 @@ Synthesis results
 ~~~~~~~~~~~~~~~~~
 
 The README gives the cells, area, macros and slack of every unit in the
-whole-engine run of the release candidate, and Earlier runs those of the runs
-before it. The timing report keeps its buffered netlist, so ``make
+whole-engine run of the release commit ef8e3c7 and of the earlier candidate
+7dde25e, and Earlier runs those of the runs before them. The timing report keeps its buffered netlist, so ``make
 synth-report SYN_REUSE=1`` prints it again in about 5 min.
 
 Blocks and reduced sizes were synthesized with ``SYN_PARAMS`` at the commits
