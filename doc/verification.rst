@@ -4394,9 +4394,10 @@ The whole run took 39 min. ``smoke:1`` passed in 54 s (7 jobs checked) and
 so the netlist has no module for the bind to name. Some of the signals that the
 checker reads are still nets of the netlist's top (``u_cmd.dispatch``, the
 internal dispatch bus, for example), so a bind written for that top might reach
-them, but no such bind exists and it was not tried. Reset from X in Icarus was not run on this netlist,
-because its 13 GB did not fit beside the layouts in the shared memory before
-the results were due.
+them, but no such bind exists and it was not tried. Reset from X in Icarus on this netlist passed, with its 49
+output bits known after reset (``make gate GATE_TESTS=reset_x``, in a work
+folder of its own). The compile took 486 s at a peak of 15.00 GB, above the
+12 GB of the earlier runs, and the run 177 s at 5.49 GB, beside one layout.
 
 .. list-table:: Gate-level runs of the current flow
    :header-rows: 1
@@ -4406,10 +4407,10 @@ the results were due.
      - Result, time, peak memory
    * - ``abz_top``, commit ef8e3c7 (1,413,854 cells, 362 modules, 897
        macros), hierarchical, 39 blocks
-     - ``smoke:1``, ``verify_errors:22``
+     - ``smoke:1``, ``verify_errors:22``, ``reset_x``
      - Passed. Blocks at most 231 s and 3.31 GB each, one at a time.
-       Testbench build 207 s and 1.49 GB, runs 54 s and 656 s. Reset from X
-       not run
+       Testbench build 207 s and 1.49 GB, runs 54 s and 656 s. Icarus
+       compile 486 s at 15.00 GB, run 177 s
    * - ``abz_top``, commit 76618b8 (1,100,746 cells, 343 modules, 935
        macros), hierarchical, 28 blocks
      - ``smoke:1``, ``verify_errors:22``, ``reset_x``

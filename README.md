@@ -463,7 +463,7 @@ here as KNOWN and does not fail on it.
 | Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 16 blocks of the release commit f335484, and each passes `make pnr-check` under its routed insertion-delay line. Six blocks keep their rows of the earlier candidate and are not yet laid out at the release commit: the fetch block, whose run was stopped for memory at 11.98 GB in detailed routing (8% utilization), the completion block and the window lane, which fail there (-45.3, -52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there. Never laid out under this flow: the history copier, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The output queue still runs on the default budget, because it has no budget section from the release commit's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of ef8e3c7 gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +729.0 ps (window to bit count), `abz_dma_wr` +949.2 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_huff_tree` +1,421.6 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,570.5 ps, `abz_tok_buf` +1,581.8 ps (at the match ring's macro, as the rings have no layout yet) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.3 ps. The worst paths found for `abz_lz_match`, `abz_deflate` and `abz_inflate` end in the output queue and the checksum unit, which are flattened blocks of the release table, so the figure of their own logic is not read yet. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
-| Gate-level checks (`make gate`) | done at ef8e3c7 for the tests, reset from X not run | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X in Icarus (about 12 GB to compile) was not run on this netlist, because the memory of the machine was held by layouts. It passed on the netlist of 76618b8 (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
+| Gate-level checks (`make gate`) | done at ef8e3c7 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X passed on it in Icarus (compile 486 s at 15.00 GB, run 177 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
 | CI on 2 cores | met at 657f78e, machine not idle | `.ci/run` on a clean clone of 657f78e (the stream RTL) with an empty HOME under `taskset -c 0,1`, every other process pinned to the other six cores, passed in 5,899 s, within the 100 minutes asked for two cores (lint 18 s, test 1,630 s, elab 53 s, coverage 7 s, formal 921 s, mutants 3,266 s). 102 tests passed, coverage was 99.6% of lines and 98.9% of branches with all 73 RTL cover points hit, and the mutants gave 51 killed, 7 proved equivalent and 2 waived. Layouts and simulations ran on the other cores, so the figure for an idle machine is likely lower. After it, `stream_errors` gained two cases (about 8 s of CPU), the mutant run counts a test stopped by an outside signal as not run, and only documents and layout constraints changed. No 8-core run was made of this tree. The last one, of 4fa0720, took 1,500 s |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M50 changes the room check of the dictionary-sum queue in `abz_deflate`, which cannot bind in the engine (at most 15 jobs in flight against 16 entries, checked by `DictNeverHolds_A` in every simulation); no test can reach it and a proof of the module alone cannot show it |
