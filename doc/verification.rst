@@ -3030,7 +3030,7 @@ Toggle and expression coverage are not collected. Coverage of the formal testben
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 60 deliberate one-line faults, each a test bug applied to a
+``dv/mutants/mutants.tsv`` holds 68 deliberate one-line faults, each a test bug applied to a
 copy of the tree and never a switch in the design. The first 30 rows were drawn once by
 ``dv/mutants/draw_mutants.py`` with ``shuf`` over the RTL lines that carry an operator, half of
 them in control logic. Ten rows were added by the same script over the command processor,
@@ -3039,8 +3039,12 @@ Each draw was committed before any of its rows ran. Each row names the file, the
 and the new text and the test that must fail. Later draws only add rows, and a row leaves the
 table only if it does not build or its line is gone. A row whose line has moved is applied at
 the one place its old text occurs, and four rows follow their line into a new form with the
-same operator change: M10, M14 and M37 into retimed code, and M22 into the hash line as the
-match finder's size parameters rewrote it. The stream RTL left the old text of M26, M30 and M33
+same operator change: M10, M14 and M37 into retimed code, M22 into the hash line as the
+match finder's size parameters rewrote it, and M40 into the injection loop whose bound the deep
+match mode renamed from ``NumMemIds`` to ``NumInjIds``. M12 (the hash table's uncorrectable
+event) and M14 (its forwarding from the group two ahead) left the table when the deep match mode
+rewrote those lines of ``abz_lz_table`` for its passes, and the line numbers of the other rows
+were moved to the lines that now hold their old text. The stream RTL left the old text of M26, M30 and M33
 in more than one place in its file, so that fallback no longer applies to them, and their line
 numbers were moved to the lines that now hold them. Draws after the first 40 rows pass over
 simulation-only code (``ifndef SYNTHESIS`` blocks and assertion and cover statements). The rows
@@ -3129,6 +3133,76 @@ row names ``stream_decompress``, which fails once no record has arrived for 400,
      - A zlib or gzip header is written at the start of every job, cont jobs and raw framing
        included
      - ``unit:enc``
+     - killed
+
+Rows M62 to M71 cover the deep match mode. They were drawn by the same script with ``--since
+ef8e3c7`` over the lines that the mode added or changed, with the ``lz_match`` unit testbench as
+the catching test of the match finder and deep top-level tests or the ``enc`` unit testbench for
+the other units. All ten fell in the match finder, five in control logic. M62 keeps a walk going
+after a compare that reaches its lane's bound, which changes no token, only the cycles of a walk
+and whether its link counts as used. It survived until the ``lz_match`` testbench gained the
+link-use cases, which inject an error into a link that only such a step reads and expect no
+event. M63 marks every valid window read as corrected. The ``lz_match`` testbench does not count
+corrected bytes words of clean jobs, so the row names ``ecc``, whose counter checks catch it.
+
+.. list-table:: Rows over the deep match mode
+   :header-rows: 1
+   :widths: 8 20 44 16 12
+
+   * - Row
+     - Module
+     - Fault
+     - Test
+     - Outcome
+   * - M62
+     - ``abz_lz_window_lane``
+     - A compare never counts as reaching the lane's bound
+     - ``unit:lz_match``
+     - M62_OUTCOME
+   * - M63
+     - ``abz_lz_window_lane``
+     - Every valid read reports a corrected bytes word
+     - ``top:ecc``
+     - killed
+   * - M64
+     - ``abz_lz_window_lane``
+     - Every valid walk step replaces the best candidate, longer or not
+     - ``unit:lz_match``
+     - killed
+   * - M65
+     - ``abz_lz_hash``
+     - Every lane of a deep group takes the pass of each lower lane
+     - ``unit:lz_match``
+     - killed
+   * - M66
+     - ``abz_lz_hash``
+     - A group is taken as deep when its effort is 0
+     - ``unit:lz_match``
+     - killed
+   * - M67
+     - ``abz_lz_table``
+     - An insert is written in every pass but its own
+     - ``unit:lz_match``
+     - killed
+   * - M68
+     - ``abz_lz_table``
+     - The merge of a pass's inserts runs one lane past the last
+     - ``unit:lz_match``
+     - M68_OUTCOME
+   * - M69
+     - ``abz_lz_table``
+     - The inserts of a bank are merged by AND
+     - ``unit:lz_match``
+     - killed
+   * - M70
+     - ``abz_lz_table``
+     - The bank loop of each insert runs one bank past the last
+     - ``unit:lz_match``
+     - M70_OUTCOME
+   * - M71
+     - ``abz_lz_table``
+     - An inserted position is its group's position ANDed with its lane
+     - ``unit:lz_match``
      - killed
 
 A row names the cheapest test that kills it. M05, M07 and M18 moved from top-level tests to the
