@@ -63,8 +63,8 @@ dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
 dict set insertion_delay abz_lz_unpack {135 76}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
-# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
-dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {115 71}
+# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
+dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {116 72}
 # abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
 # abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at f2c969c

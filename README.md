@@ -316,6 +316,7 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_lz_select`, block of `abz_lz_match` | engine, ef8e3c7 | 4,842 | 0 | 5,272 of 5,272, 0 | +866.6, +1,589.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, ef8e3c7 | 267 | 0 | 277 of 277, 0 | +808.7, +1,102.4 | +95.3, +79.8 | 49, 24 | f2c969c | 4.9 min, 1.17 GB | passes |
 | `abz_integrity`, whole unit | engine, ef8e3c7 | 1,566 | 0 | 1,578 of 1,578, 0 | +1,437.4, +1,621.2 | +72.0, +37.4 | 116, 60 | d84e6a6 | 6.0 min, 1.41 GB | passes |
+| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | engine, ef8e3c7 | 805 | 4 | 917 of 917, 0 | +1,978.6, +1,987.2 | +84.0, +30.6 | 116, 72 | d84e6a6 | 6.0 min, 3.29 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
@@ -330,7 +331,6 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
-| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
