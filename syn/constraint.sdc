@@ -27,8 +27,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_cksum {107 63}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
-# abz_cmd_fetch: provisional, make pnr-latency LATENCY_STAGE=6_final on its layout at fbad627
-dict set insertion_delay abz_cmd_fetch {233 141}
+# abz_cmd_fetch: make pnr-latency LATENCY_STAGE=6_final at 07526ec
+dict set insertion_delay abz_cmd_fetch {222 131}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
 dict set insertion_delay abz_cmd_queue {126 66}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf

@@ -317,6 +317,7 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, ef8e3c7 | 267 | 0 | 277 of 277, 0 | +808.7, +1,102.4 | +95.3, +79.8 | 49, 24 | f2c969c | 4.9 min, 1.17 GB | passes |
 | `abz_integrity`, whole unit | engine, ef8e3c7 | 1,566 | 0 | 1,578 of 1,578, 0 | +1,437.4, +1,621.2 | +72.0, +37.4 | 116, 60 | d84e6a6 | 6.0 min, 1.41 GB | passes |
 | `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | engine, ef8e3c7 | 805 | 4 | 917 of 917, 0 | +1,978.6, +1,987.2 | +84.0, +30.6 | 116, 72 | d84e6a6 | 6.0 min, 3.29 GB | passes |
+| `abz_cmd_fetch`, block of `abz_cmd`, pins on four layers | engine, ef8e3c7 | 23,625 | 0 | 24,421 of 24,421, 0 | +1,168.1, +1,257.8 | +83.2, +38.1 | 222, 131 | 07526ec | 61.8 min, 9.02 GB | passes |
 
 #### Layouts of f335484 not yet repeated
 
@@ -381,7 +382,6 @@ line as its flow figure.
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
-| `abz_cmd_fetch`, block of `abz_cmd` | engine | 15,841 | 0 | 16,627 of 16,627, 0 | +1,445.1, +1,658.7 | +1.3, -45.3 | 330, 228 | fbad627 | fails |
 
 The token buffer's history block was laid out later, on RTL that is the same
 at 7dde25e and at the head. Its first run, with the provisional figure, missed
