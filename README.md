@@ -335,10 +335,17 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
-The other new blocks of the stream RTL have no layout yet. The save block
-`abz_lz_save` with its checksum block has 24,794 cells in the engine run of
-d8ce89f, and the context client `abz_dma_wr_ctx` about 25,000. The context
-client has no budget section, because that run flattened it into `abz_dma_wr`.
+The fetch block places its pins on M6 and M7 as well as on M4 and M5, and its
+die is sized at 24% utilization instead of 8% (verification document, Running
+the flow). Its flow ran under the budget sections of f335484 and its earlier
+routed line, and the finished layout was timed again under the sections of
+ef8e3c7 and its own routed line.
+
+The other new blocks of the stream RTL have no layout yet: the save block
+`abz_lz_save` with its checksum block (24,794 cells in the engine run of
+d8ce89f), the context client `abz_dma_wr_ctx` (about 25,000 cells) and the
+state load block `abz_cmd_load`, which is set to 24% utilization with pins on
+four layers like the fetch block.
 
 #### Layouts of the earlier candidate
 
@@ -438,8 +445,8 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release candidate 7dde25e has +362.2 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis. The stream RTL at d8ce89f has +333.0 ps and +1.6 ps (Synthesis). These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 16 blocks of the release commit f335484, and each passes `make pnr-check` under its routed insertion-delay line. Six blocks keep their rows of the earlier candidate and are not yet laid out at the release commit: the fetch block, whose run was stopped for memory at 11.98 GB in detailed routing (8% utilization), the completion block and the window lane, which fail there (-45.3, -52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there. Never laid out under this flow: the history copier, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The output queue still runs on the default budget, because it has no budget section from the release commit's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
-| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
+| Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 12 blocks of the release commit ef8e3c7, each timed under the budget sections of the engine run of ef8e3c7 and its routed insertion-delay line, and each passes `make pnr-check`. Not yet laid out again at ef8e3c7, with their rows of f335484 kept: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the header word table, the bit source, the tree header block and the code pass, whose budget sections changed with the engine run of ef8e3c7. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
+| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Gate-level checks (`make gate`) | done at 76618b8 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the whole-engine run at 76618b8 (1.10 million cells), built hierarchically in 28 blocks of at most 3.30 GB each, and reset from X passed on it in Icarus (compile 335 s at 11.9 GB, run 94 s, 49 output bits known). The gate-level runs were not repeated on the netlist of the release candidate. The record checker of the command processor is not bound in the engine run (verification document, Gate-level checks) |
 | CI on 2 cores | met at 657f78e, machine not idle | `.ci/run` on a clean clone of 657f78e (the stream RTL) with an empty HOME under `taskset -c 0,1`, every other process pinned to the other six cores, passed in 5,899 s, within the 100 minutes asked for two cores (lint 18 s, test 1,630 s, elab 53 s, coverage 7 s, formal 921 s, mutants 3,266 s). 102 tests passed, coverage was 99.6% of lines and 98.9% of branches with all 73 RTL cover points hit, and the mutants gave 51 killed, 7 proved equivalent and 2 waived. Layouts and simulations ran on the other cores, so the figure for an idle machine is likely lower. After it, `stream_errors` gained two cases (about 8 s of CPU), the mutant run counts a test stopped by an outside signal as not run, and only documents and layout constraints changed. No 8-core run was made of this tree. The last one, of 4fa0720, took 1,500 s |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
@@ -448,8 +455,8 @@ here as KNOWN and does not fail on it.
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
-| Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
+| Preset dictionaries, layout | check not complete, version 1.1 not made | The release commit ef8e3c7 contains the dictionary RTL, and the blocks of the release table (Layout) were laid out on it, among them the fetch block, the read arbiter, the unpacker, the selection and the framing parser. The kept layouts of f335484 of `abz_lz_hash` and `abz_enc_ctrl` are of RTL without dictionaries, and the read engine, the window lanes, the copier and the verify path have no layout at ef8e3c7. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
-| Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
+| Streams across jobs, layout | check not complete, version 1.1 not made | Laid out at ef8e3c7 (Layout): the command processor's queue and fetch blocks, the match finder's unpacker and selection, the checksum unit, the decoder's framing parser, and the save checksum block and history save block. Not laid out: the command processor's state load and completion blocks, the write engine and its context client, the match finder's save block and window lanes, the compressor top, the encoder's control block and packer, the copier and the verify path |
 | Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
 | Streams of short jobs | reported | A stream job is dispatched only when its queue is idle, so one stream of 4 KiB jobs runs one job at a time: 0.953 B/cycle compressing and 0.563 B/cycle decompressing with full histories. Plain jobs beside compress streams on other queues run at 6.83 B/cycle, below the 7 B/cycle of plain jobs alone, because priming and saving hold the match finder (a figure the specification reports, not a target) |
