@@ -35,8 +35,8 @@ dict set insertion_delay abz_cmd_queue {126 66}
 dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_enc_pack {224 131}
-# abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at a935023
-dict set insertion_delay abz_huff_hdr {129 72}
+# abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at 0ec472b
+dict set insertion_delay abz_huff_hdr {128 72}
 # abz_huff_pass: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_huff_pass {187 112}
 # abz_inf_dtab: make pnr-latency at 2b4c847
