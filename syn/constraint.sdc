@@ -65,8 +65,8 @@ dict set insertion_delay abz_lz_unpack {135 76}
 dict set insertion_delay abz_lz_window_lane {510 372}
 # abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
 dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {116 72}
-# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 1a97820
-dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {93 49}
+# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at daf7eb4
+dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {98 56}
 # abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at f2c969c
 dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f
