@@ -321,6 +321,12 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine, ef8e3c7 | 7,274 | 0 | 7,419 of 7,419, 0 | +1,519.1, +1,768.8 | +75.4, +37.5 | 128, 72 | 0ec472b | 23.6 min, 3.11 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | engine, ef8e3c7 | 493 | 1 | 631 of 631, 0 | +1,809.8, +1,840.2 | +72.9, +41.5 | 98, 56 | daf7eb4 | 4.9 min, 1.73 GB | passes |
 
+The fetch block places its pins on M6 and M7 as well as on M4 and M5, and its
+die is sized at 24% utilization instead of 8% (verification document, Running
+the flow). Its flow ran under the budget sections of f335484 and its earlier
+routed line, and the finished layout was timed again under the sections of
+ef8e3c7 and its own routed line.
+
 #### Layouts of f335484 not yet repeated
 
 The blocks below changed for streams after f335484, or their budget sections
@@ -334,12 +340,6 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
 | `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
-
-The fetch block places its pins on M6 and M7 as well as on M4 and M5, and its
-die is sized at 24% utilization instead of 8% (verification document, Running
-the flow). Its flow ran under the budget sections of f335484 and its earlier
-routed line, and the finished layout was timed again under the sections of
-ef8e3c7 and its own routed line.
 
 The other new blocks of the stream RTL have no layout yet: the save block
 `abz_lz_save` with its checksum block (24,794 cells in the engine run of
