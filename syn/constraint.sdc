@@ -45,8 +45,8 @@ dict set insertion_delay abz_inf_dtab {160 104}
 dict set insertion_delay abz_inf_frame {118 54}
 # abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at ca5d940
 dict set insertion_delay abz_inf_save {164 93}
-# abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
-dict set insertion_delay abz_inf_src {118 66}
+# abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 7d2435f
+dict set insertion_delay abz_inf_src {117 66}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
 dict set insertion_delay abz_integrity {116 60}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175

@@ -320,6 +320,7 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_cmd_fetch`, block of `abz_cmd`, pins on four layers | engine, ef8e3c7 | 23,625 | 0 | 24,421 of 24,421, 0 | +1,168.1, +1,257.8 | +83.2, +38.1 | 222, 131 | 07526ec | 61.8 min, 9.02 GB | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine, ef8e3c7 | 7,274 | 0 | 7,419 of 7,419, 0 | +1,519.1, +1,768.8 | +75.4, +37.5 | 128, 72 | 0ec472b | 23.6 min, 3.11 GB | passes |
 | `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | engine, ef8e3c7 | 493 | 1 | 631 of 631, 0 | +1,809.8, +1,840.2 | +72.9, +41.5 | 98, 56 | daf7eb4 | 4.9 min, 1.73 GB | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine, ef8e3c7 | 4,482 | 0 | 4,728 of 4,728, 0 | +1,464.0, +1,752.3 | +102.5, +45.0 | 117, 66 | 7d2435f | 16.0 min, 2.37 GB | passes |
 
 The fetch block places its pins on M6 and M7 as well as on M4 and M5, and its
 die is sized at 24% utilization instead of 8% (verification document, Running
@@ -338,7 +339,6 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
-| `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
 The other new blocks of the stream RTL have no layout yet: the save block
