@@ -379,6 +379,17 @@ the same sections in the engine runs of d8ce89f and ef8e3c7.
 | `abz_lz_select`, block of `abz_lz_match` | engine, ef8e3c7 | 4,842 | 0 | 5,272 of 5,272, 0 | +866.6, +1,589.5 | +80.7, +37.3 | 137, 70 | 84bf2c4 | 17.5 min, 2.21 GB | passes |
 | `abz_rr_arb`, `N 8`, arbiter of `abz_dma_rd` | engine, ef8e3c7 | 267 | 0 | 277 of 277, 0 | +808.7, +1,102.4 | +95.3, +79.8 | 49, 24 | f2c969c | 4.9 min, 1.17 GB | passes |
 | `abz_integrity`, whole unit | engine, ef8e3c7 | 1,566 | 0 | 1,578 of 1,578, 0 | +1,437.4, +1,621.2 | +72.0, +37.4 | 116, 60 | d84e6a6 | 6.0 min, 1.41 GB | passes |
+| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | engine, ef8e3c7 | 805 | 4 | 917 of 917, 0 | +1,978.6, +1,987.2 | +84.0, +30.6 | 116, 72 | d84e6a6 | 6.0 min, 3.29 GB | passes |
+| `abz_cmd_fetch`, block of `abz_cmd`, pins on four layers | engine, ef8e3c7 | 23,625 | 0 | 24,421 of 24,421, 0 | +1,168.1, +1,257.8 | +83.2, +38.1 | 222, 131 | 07526ec | 61.8 min, 9.02 GB | passes |
+| `abz_huff_hdr`, block of `abz_huff_tree` | engine, ef8e3c7 | 7,274 | 0 | 7,419 of 7,419, 0 | +1,519.1, +1,768.8 | +75.4, +37.5 | 128, 72 | 0ec472b | 23.6 min, 3.11 GB | passes |
+| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | engine, ef8e3c7 | 493 | 1 | 631 of 631, 0 | +1,809.8, +1,840.2 | +72.9, +41.5 | 98, 56 | daf7eb4 | 4.9 min, 1.73 GB | passes |
+| `abz_inf_src`, block of `abz_inf_dec` | engine, ef8e3c7 | 4,482 | 0 | 4,728 of 4,728, 0 | +1,464.0, +1,752.3 | +102.5, +45.0 | 117, 66 | 7d2435f | 16.0 min, 2.37 GB | passes |
+
+The fetch block places its pins on M6 and M7 as well as on M4 and M5, and its
+die is sized at 24% utilization instead of 8% (verification document, Running
+the flow). Its flow ran under the budget sections of f335484 and its earlier
+routed line, and the finished layout was timed again under the sections of
+ef8e3c7 and its own routed line.
 
 #### Layouts of f335484 not yet repeated
 
@@ -391,19 +402,13 @@ their layouts of ef8e3c7 are in the release table.
 | `abz_lz_hash`, block of `abz_lz_match` | engine, f335484 | 16,797 | 0 | 16,894 of 16,894, 0 | +1,153.5, +1,762.7 | +82.7, +37.1 | 113, 69 | aa55175 | 38.2 min, 6.46 GB | passes |
 | `abz_enc_ctrl` with `abz_enc_fetch`, block of `abz_enc` | engine, f335484 | 16,896 | 0 | 17,356 of 17,356, 0 | +699.8, +1,731.4 | +68.5, +30.6 | 180, 102 | 3bdebdf | 74.7 min, 7.20 GB | passes |
 | `abz_enc_pack`, block of `abz_enc` | engine, f335484 | 18,523 | 6 | 19,069 of 19,069, 0 | +1,004.3, +1,455.0 | +88.2, +23.2 | 224, 131 | a935023 | 57.8 min, 6.86 GB | passes |
-| `abz_ram_1r1w`, `Width 64 Depth 128`, one header word table of `abz_enc` | default | 492 | 1 | 630 of 630, 0 | +1,512.7, +1,756.7 | +97.8, +62.4 | 93, 49 | 1a97820 | 2.6 min, 2.01 GB | passes |
-| `abz_inf_src`, block of `abz_inf_dec` | engine, f335484 | 4,478 | 0 | 4,726 of 4,726, 0 | +1,438.9, +1,719.7 | +101.5, +47.0 | 118, 66 | 3bdebdf | 17.2 min, 3.49 GB | passes |
-| `abz_ram_1r1w`, `Width 19 Depth 512`, one lane's literal table of `abz_enc` | default | 800 | 4 | 912 of 912, 0 | +1,444.7, +1,662.0 | +112.7, +57.5 | 115, 71 | 3bdebdf | 14.2 min, 3.35 GB | passes |
-| `abz_huff_hdr`, block of `abz_huff_tree` | engine, f335484 | 7,351 | 0 | 7,495 of 7,495, 0 | +1,430.0, +1,714.5 | +69.8, +37.3 | 129, 72 | a935023 | 20.1 min, 3.21 GB | passes |
 | `abz_huff_pass`, block of `abz_huff_tree` | engine, f335484 | 10,211 | 4 | 10,652 of 10,652, 0 | +708.5, +1,621.5 | +72.3, +15.4 | 187, 112 | a935023 | 26.2 min, 4.36 GB | passes |
 
-The other new blocks of the stream RTL have no layout yet. The save block
-`abz_lz_save` with its checksum block has 24,794 cells in the engine run and the
-context client `abz_dma_wr_ctx` about 25,000, too many for a layout that has
-to share the machine's memory with other jobs. The state load block `abz_cmd_load` has 11,328 cells but
-4,561 port bits, so its die needs about 9% utilization and a `UTILIZATION_`
-line in `syn/config.mk`, as the fetch and dispatch blocks do. The engine run of
-ef8e3c7 flattens the context client into `abz_dma_wr`, so it has no ports in
+The other new blocks of the stream RTL have no layout yet: the save block
+`abz_lz_save` with its checksum block (24,794 cells in the engine run of
+d8ce89f), the context client `abz_dma_wr_ctx` (about 25,000 cells) and the
+state load block `abz_cmd_load`, which is set to 24% utilization with pins on
+four layers like the fetch block. The engine run of ef8e3c7 flattens the context client into `abz_dma_wr`, so it has no ports in
 the netlist. Its section in `syn/constraint.sdc` takes the figures of its
 kept write channel at every port but `req_i`, which takes those of the write
 engine's `cctx_req_i` and `dctx_req_i`, because the client's ports are wired
@@ -455,7 +460,6 @@ line as its flow figure.
 | `abz_tok_hist`, history block of `abz_tok_buf` | engine | 26,678 | 16 | 27,586 of 27,586, 0 | +1,152.8, +1,507.8 | +77.9, +16.9 | 387, 266 | 7c5d995 | passes |
 | `abz_lz_window_lane`, one lane of the window of `abz_lz_match` | default | 13,732 | 32 | 15,012 of 15,012, 0 | -55.0, +429.8 | -12.0, -55.6 | 510, 372 | 27e96e0 | fails |
 | `abz_cmd_cpl`, block of `abz_cmd` | engine | 41,543 | 0 | 42,131 of 42,131, 0 | +593.9, +1,210.8 | -9.1, -52.1 | 356, 246 | 84cc615 | fails |
-| `abz_cmd_fetch`, block of `abz_cmd` | engine | 15,841 | 0 | 16,627 of 16,627, 0 | +1,445.1, +1,658.7 | +1.3, -45.3 | 330, 228 | fbad627 | fails |
 
 The token buffer's history block was laid out later, on RTL that is the same
 at 7dde25e and at the head. Its first run, with the provisional figure, missed
@@ -512,8 +516,8 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release commit ef8e3c7 (`make synth`) has +333.0 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis (Synthesis). These are synthesis figures with ideal clocks |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 16 blocks of the release commit f335484, and each passes `make pnr-check` under its routed insertion-delay line. Six blocks keep their rows of the earlier candidate and are not yet laid out at the release commit: the fetch block, whose run was stopped for memory at 11.98 GB in detailed routing (8% utilization), the completion block and the window lane, which fail there (-45.3, -52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there. Never laid out under this flow: the history copier, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The output queue still runs on the default budget, because it has no budget section from the release commit's engine run. The earlier misses stand: the history copier (-5.5 ps at WC after global routing at 2e994fd, detailed routing stopped at 16.2 GB) and the command processor whole at `Queues 1 Tags 2` (stopped twice for memory). Version 1.0 is not made |
-| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
+| Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 15 blocks of the release commit ef8e3c7, each timed under its budget section from the engine run of ef8e3c7 or the default budget and under its routed insertion-delay line, and each passes `make pnr-check`. Not yet laid out again at ef8e3c7, with their rows of f335484 kept: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the code pass, whose budget sections changed with the engine run of ef8e3c7. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
+| Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of ef8e3c7 gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +729.0 ps (window to bit count), `abz_dma_wr` +949.2 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_huff_tree` +1,421.6 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,570.5 ps, `abz_tok_buf` +1,581.8 ps (at the match ring's macro, as the rings have no layout yet) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.3 ps. The worst paths found for `abz_lz_match`, `abz_deflate` and `abz_inflate` end in the output queue and the checksum unit, which are flattened blocks of the release table, so the figure of their own logic is not read yet. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
 | Gate-level checks (`make gate`) | done at ef8e3c7 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X passed on it in Icarus (compile 486 s at 15.00 GB, run 177 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
 | CI on 2 cores | not measured on an idle machine | The last two-core figure is 9,089 s on a clean clone of ef8e3c7 pinned to two idle cores of another machine of this kind (lint 19, test 2,632, elab 105, coverage 14, formal 1,661, mutants 4,647 s), over the 60 minutes that two cores must take. Since then `make test` runs every build and run from one queue (`dv/scripts/run_tests.py`), the testbench is no longer instrumented for coverage, four more unit models compile without optimization, the formal tasks start in order of measured CPU time, and the deep match mode added tests (the four long deep throughput runs are in `make perf-deep`, outside CI), ten mutant rows and a proof. No run on idle cores was made of this tree, because layouts and simulations ran on the machine all the time. On the loaded 8-core machine, `.ci/run` on a clean clone of 4f2f9e8 took lint 15 s, test 1,685 s, elab 56 s, coverage 3 s and formal 783 s, with 110 of 110 runs passing; its mutant phase is given in the verification document (Continuous integration). A runner that takes the mutant baseline from `make test` and builds mutants with its flags was tried and not taken: it used about 180 CPU-s a row over 27 rows on the loaded machine, where the earlier runner's two-core run of all 60 rows comes to about 155, so no gain was shown |
@@ -523,9 +527,9 @@ here as KNOWN and does not fail on it.
 | Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
-| Preset dictionaries, layout | check not complete, version 1.1 not made | No block whose RTL changed for dictionaries has been laid out since: the command processor, the read engine, the match finder, the encoder, the decompressor and the verify path. The layouts of the release table of `abz_cmd_fetch`, `abz_rr_arb` (now 8 clients), `abz_lz_unpack`, `abz_lz_hash`, `abz_lz_select`, `abz_enc_ctrl` and `abz_inf_frame` are of RTL without dictionaries. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
+| Preset dictionaries, layout | check not complete, version 1.1 not made | The release commit ef8e3c7 contains the dictionary RTL, and the blocks of the release table (Layout) were laid out on it, among them the fetch block, the read arbiter, the unpacker, the selection and the framing parser. The kept layouts of f335484 of `abz_lz_hash` and `abz_enc_ctrl` are of RTL without dictionaries, and the read engine, the window lanes, the copier and the verify path have no layout at ef8e3c7. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
-| Streams across jobs, layout | check not complete, version 1.1 not made | No block whose RTL changed for streams has been laid out: the command processor (fetch, load, queue and completion blocks), the write engine and its new context client, the match finder (save block, unpacker, window lanes), the compressor top, the encoder's control block, the checksum unit, the decoder's frame and source blocks, the copier and its save block, and the verify path. The release table (Layout) is of the release commit, which has no stream RTL |
+| Streams across jobs, layout | check not complete, version 1.1 not made | Laid out at ef8e3c7 (Layout): the command processor's queue and fetch blocks, the match finder's unpacker and selection, the checksum unit, the decoder's framing parser, and the save checksum block and history save block. Not laid out: the command processor's state load and completion blocks, the write engine and its context client, the match finder's save block and window lanes, the compressor top, the encoder's control block and packer, the copier and the verify path |
 | Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
 | Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). No whole-engine run and no layout was made of the deep RTL. The blocks it changed are the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the unpacker, the encoder's control block, `abz_deflate`, the integrity unit and the command processor's fetch and dispatch blocks |
 | Deep match mode, checks | not complete | `lz_walk.sby` proves on one window lane at the full window size that a walk stays within its depth, that every compared step and every result is 1 to 16,368 bytes back and that a walk holds the pipeline, to depth 72 only: abc pdr and k-induction did not close. The proof frees the lane's RAM data and assumes how the window drives the lane (depth 4 to 32, room at most 16,368, no advance while a lane walks); the window and top keep these rules by assertions in simulation only. Walks of a group that the open match covers are not skipped. The table's unit testbench injects single-bit row errors only. `CAP` still reports six protected memories, because the links count in memory 1. The deep mode's 13 RTL cover points are hit in every run but are not yet in the test plan's list |
