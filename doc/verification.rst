@@ -3144,6 +3144,10 @@ and whether its link counts as used. It survived until the ``lz_match`` testbenc
 link-use cases, which inject an error into a link that only such a step reads and expect no
 event. M63 marks every valid window read as corrected. The ``lz_match`` testbench does not count
 corrected bytes words of clean jobs, so the row names ``ecc``, whose counter checks catch it.
+``MUTANT_ONLY="M62 M63 M64 M65 M66 M67 M68 M69 M70 M71" make mutants`` on the first draw killed
+seven rows. After the link-use cases and the change of M63's test, M62 and M63 were killed, and
+the two equivalence files of M68 and M70 were each run on their kept mutant copies, where they
+passed in about 300 s of CPU time.
 
 .. list-table:: Rows over the deep match mode
    :header-rows: 1
@@ -3158,7 +3162,7 @@ corrected bytes words of clean jobs, so the row names ``ecc``, whose counter che
      - ``abz_lz_window_lane``
      - A compare never counts as reaching the lane's bound
      - ``unit:lz_match``
-     - M62_OUTCOME
+     - killed
    * - M63
      - ``abz_lz_window_lane``
      - Every valid read reports a corrected bytes word
@@ -3188,7 +3192,7 @@ corrected bytes words of clean jobs, so the row names ``ecc``, whose counter che
      - ``abz_lz_table``
      - The merge of a pass's inserts runs one lane past the last
      - ``unit:lz_match``
-     - M68_OUTCOME
+     - proved equivalent
    * - M69
      - ``abz_lz_table``
      - The inserts of a bank are merged by AND
@@ -3198,7 +3202,7 @@ corrected bytes words of clean jobs, so the row names ``ecc``, whose counter che
      - ``abz_lz_table``
      - The bank loop of each insert runs one bank past the last
      - ``unit:lz_match``
-     - M70_OUTCOME
+     - proved equivalent
    * - M71
      - ``abz_lz_table``
      - An inserted position is its group's position ANDed with its lane
@@ -3231,6 +3235,14 @@ reason), or if a row did not run.
      - ``eqy`` proves the mutant equal to the unchanged unit: a bound where both arms give 8,
        two loops one index past the end, and an Adler-32 reduction compare whose equal case
        cannot occur
+   * - M68, M70
+     - proved equivalent
+     - Two loops of the table's insert merge one index past the end. ``eqy`` proves them with the
+       table at 2 banks of 4 rows, because at the full size the row-valid flags were not proved
+       within the runner's 1,800 s, and the loop bounds follow the same parameters at every size.
+       M68's extra lane reads array elements that do not exist, and its proof sets such undefined
+       bits to 0 on both sides, as the simulation reads them. Without that the proof fails on two
+       partitions of the write data, because the solver may choose the undefined bits freely
    * - M45, M47, M58
      - proved equivalent
      - M45 is in the read engine's branch for a build without the decompressor, and M58 in the

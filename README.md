@@ -131,7 +131,7 @@ testbench or a unit synthesis.
 | Agreement with zlib on damaged streams | 4,908 of 4,908, 978 of them with dictionaries, at 4fa0720 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,041 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
 | RTL line and branch coverage, all tests | 99.6% and 98.9% (6,606 of 6,634 lines, 2,346 of 2,372 branches), and 69 of 69 cover points of the test plan (86 in the RTL, all hit), at 4f2f9e8 | 90% | `make coverage` |
-| Mutants killed, proved equivalent or waived | 51 killed, 7 proved equivalent with eqy, 2 waived of 60, at 657f78e. Of the 68 rows now, the ten deep rows M62 to M71 ran on their own at db65c94: MUTANT_M68M70 | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed, proved equivalent or waived | 51 killed, 7 proved equivalent with eqy, 2 waived of 60, at 657f78e. Rows M12 and M14 left the table with their lines, and the ten deep rows M62 to M71 were run on their own: eight killed, M68 and M70 proved equivalent at a reduced table size (verification document, Mutants). No full run of the 68 rows was made of this tree | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
