@@ -40,9 +40,11 @@ TEST_SLOTS   ?= $(JOBS)
 RUN_TESTS    := dv/scripts/run_tests.py $(BUILD)
 
 UNIT_TESTS   := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
-PERF_TESTS   := $(filter perf_%,$(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}'))
-TOP_TESTS    := $(shell test -f dv/tb/tests.list && sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/tests.list | awk '{print $$1 ":" $$2}')
-PERF_DEEP_TESTS := $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' dv/tb/perf_deep.list | awk '{print $$1 ":" $$2}')
+# Read a test list as name:seed words, without comments and blank lines
+read_list    = $(shell test -f $(1) && sed -e 's/\#.*//' -e '/^\s*$$/d' $(1) | awk '{print $$1 ":" $$2}')
+TOP_TESTS    := $(call read_list,dv/tb/tests.list)
+PERF_TESTS   := $(filter perf_%,$(TOP_TESTS))
+PERF_DEEP_TESTS := $(call read_list,dv/tb/perf_deep.list)
 
 # Macro build of the top level, with the ASAP7 RAM macro models in place of the flop arrays. The
 # model pattern is expanded by run_tests.py, which fails the build when it matches no file. Its
