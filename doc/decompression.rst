@@ -186,7 +186,8 @@ this order when their flags are set:
 After the final block the decoder skips to the next byte boundary and reads
 the CRC-32 of the output and then ISIZE, the output length modulo 2\ :sup:`32`,
 both little-endian. The CRC-32 is checked first (``ErrChecksum``), then ISIZE
-(``ErrIsize``).
+(``ErrIsize``). A trailer that the source cuts short fails with
+``ErrTruncated``, whatever its CRC-32.
 
 The stream ends at the end of the first gzip member, or after the zlib
 trailer or the final block of a raw stream. Any bytes that follow are taken
@@ -542,7 +543,7 @@ that holds the last bit of the failing element, where the element is:
    * - ``ErrBadRepeat``
      - The repeat symbol with its extra bits
    * - ``ErrNoEob`` and the set errors
-     - The last code-length symbol of the header
+     - The last code-length symbol of the header with its extra bits
    * - ``ErrLitLenSym``
      - The unused literal/length code
    * - ``ErrDistSym``
@@ -550,7 +551,7 @@ that holds the last bit of the failing element, where the element is:
        code (1 bit in a set with none or one code, 5 bits in a fixed block)
    * - ``ErrDistTooFar``, ``ErrDstOverflow``, ``ErrEccUncorr``
      - The whole token (literal/length code, extra bits, distance code,
-       extra bits)
+       extra bits). A byte of a stored block is a token of its own.
    * - ``ErrParity``
      - The token before the one whose entry failed
    * - ``ErrChecksum``, ``ErrIsize``

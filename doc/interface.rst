@@ -222,8 +222,9 @@ the internal reset. The following hold:
 
 * While the internal reset is asserted, every ready and valid output of both AXI
   ports is low and ``irq_o`` is zero. No transfer is accepted on either port.
-* In the first cycle after reset, the ready outputs of the register port are still
-  low. They rise at the next edge. A register access whose valid is raised in the
+* In the first cycle after reset, the ready outputs of the register port and
+  ``RREADY`` and ``BREADY`` of the AXI manager port are still low. They rise at
+  the next edge. A register access whose valid is raised in the
   first cycle after reset is therefore accepted one cycle later and completes
   normally.
 * After reset every register holds its reset value, the engine is disabled and
@@ -784,10 +785,15 @@ holds:
   response of the first of them.
 
 Setting ``Q_INT_STATUS.CQ`` covers every record counted so far and restarts both
-counts. The time limit is met within two cycles of ``Q_COAL_TIME``. The status bit
-is set no earlier than the cycle after the write response of the last record it
-covers, so a record is always visible in memory when its interrupt is seen. With the reset values (count 1, time 0) every record raises the
-interrupt. ``Q_INT_STATUS.ERR`` is set when the queue enters its error state. You
+counts. The status bit is set, and ``irq_o`` rises, at the third clock edge after
+the edge that completes the write response which meets the count, or
+``Q_COAL_TIME`` edges after that for the first uncovered record when the time
+limit is met first. Record write responses are counted one every two cycles, so
+a response that follows others of other queues in consecutive cycles is raised
+one cycle later for each of them. The status bit is set no earlier than the cycle
+after the write response of the last record it covers, so a record is always
+visible in memory when its interrupt is seen. With the reset values (count 1,
+time 0) every record raises the interrupt. ``Q_INT_STATUS.ERR`` is set when the queue enters its error state. You
 clear status bits by writing 1 to them.
 
 Queue error state
@@ -858,8 +864,10 @@ Each record dropped this way adds one to ``Q_DISCARD``. A record whose write had
 already been issued before the disable is written normally, unless its write fails,
 in which case it is counted in ``Q_DISCARD`` and no error state is entered. A
 record that the command processor chooses in the cycle in which the ``Q_CTRL``
-write takes effect counts as issued, so it is written too, and its write request
-can reach the AXI port one cycle after the ``Q_CTRL`` write response.
+write takes effect counts as issued, so it is written too. Its write request can
+reach the AXI port several cycles after the ``Q_CTRL`` write response, but records
+of a queue are written one at a time, so at most one record of the queue is
+written after that response.
 ``Q_STATUS.BUSY`` stays set until no job, descriptor read or record write of the
 queue remains. Only then may you reuse the queue's buffers or rings, change its
 ring registers or enable it again. Enabling clears ``Q_DISCARD``, ``Q_ERR_CAUSE``
@@ -970,9 +978,10 @@ Engine registers
 
 A write to ``ECC_INJECT`` arms one injection for the named memory: the next word
 written into that memory is stored with one or two bits flipped. Writing again
-before that word is written re-arms it with the new setting. An error counts only
-when the word it affects is used. The counters saturate at 0xFFFF and are cleared
-only by reset.
+before that word is written re-arms it with the new setting. An error counts once
+for each read that uses the word it affects, at most once per memory and cycle,
+so a word that is used again counts again. The counters saturate at 0xFFFF and
+are cleared only by reset.
 
 .. list-table::
    :header-rows: 1
@@ -1137,7 +1146,7 @@ Offsets 0x58 to 0x7C of each block are reserved.
      -
      - 31
      - RO
-     - 0
+     - 1
      - Phase that the record in that slot will carry
    * - 0x40
      - ``Q_INT_STATUS``
@@ -1427,8 +1436,10 @@ The fields hold these values:
 * For a no-operation job, an invalid descriptor, or a ``CTX`` or
   ``DICT_READ`` failure of a state block, ``bytes_consumed``,
   ``bytes_produced``, ``crc32`` and ``adler32`` are 0.
-* For other errors, ``bytes_consumed``, ``bytes_produced`` and the checksums tell
-  you how far the job got, and you must not rely on their values.
+* For a decompress job that fails in the decompressor, they are the values that
+  the decompression specification gives (section Completion values). For other
+  errors, ``bytes_consumed``, ``bytes_produced`` and the checksums tell you how
+  far the job got, and you must not rely on their values.
 
 Error codes
 -----------

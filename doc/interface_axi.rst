@@ -92,7 +92,8 @@ Reads
 At most 16 read bursts are in flight across all read clients. A burst is in
 flight from its AR handshake until its beat with ``RLAST``. A client issues a
 read only when its own data buffer has room for the whole burst, so
-``RREADY`` is high in every cycle outside reset and R is never backpressured.
+``RREADY`` is high in every cycle after the first cycle after reset, and R is
+never backpressured.
 R beats of one ID must come back in the order of their AR requests, as AXI
 requires. Beats of different IDs may be interleaved in any way. The engine
 expects ``RLAST`` on exactly the beat that ends the burst.
@@ -132,7 +133,7 @@ Each write client assembles a whole burst before it requests the AW channel,
 and the W beats of a burst are sent only after its AW handshake. W bursts
 follow the order of their AW handshakes and are never interleaved, and
 ``WLAST`` is set on the last beat of each burst. ``BREADY`` is high in every
-cycle outside reset, and B responses of one ID must come back in the order of
+cycle after the first cycle after reset, and B responses of one ID must come back in the order of
 their AW requests.
 
 ``WSTRB`` marks exactly the bytes of the output that fall in the beat. The
