@@ -563,10 +563,42 @@ module abz_inf_tab
       sort_in_range_q <= sort_in_range_d;
       sort_len_q      <= sort_len_d;
       if (par_inj_i) inj_armed_q <= 1'b1;
-      // A restart drops the fill in flight, so allocation starts over with the primary sweep
-      if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
-      if (state_q == TabSort && state_d == TabPrimary) sub_alloc_q <= '0;
 
+      // Step the build. A start skips every step, because a step of an abandoned build would
+      // otherwise overwrite what the start sets up for the new one.
+      if (!start_i) begin
+        // A restart drops the fill in flight, so allocation starts over with the primary sweep
+        if (s1_primary_q) sub_alloc_q <= s1_alloc_sum;
+        if (state_q == TabSort && state_d == TabPrimary) sub_alloc_q <= '0;
+        if (state_q == TabLimits && len_q == 4'(MaxCodeBits - LimitLanes + 1)) begin
+          err_q <= kraft_over ? ErrLitOversub : (kraft_under ? ErrLitIncomplete : ErrNone);
+        end
+        if (state_q == TabDone && state_d == TabDone) inj_build_q <= 1'b0;
+
+        unique case (state_q)
+          TabSort: begin
+            sort_idx_q  <= sort_idx_q + rank_t'(SortLanes);
+            next_rank_q <= next_rank_d;
+          end
+          TabPrimary: begin
+            word_q     <= word_q + 1'b1;
+            prefix_q   <= first_long[PrimaryBits-1:0];
+            sub_base_q <= '0;
+          end
+          TabSub: begin
+            sub_x_q <= sub_x_q + 6'(FillLanes);
+            if ((7'(sub_x_q) + 7'(FillLanes)) >= sub_size) begin
+              prefix_q   <= prefix_q + 1'b1;
+              sub_base_q <= sub_base_q + TabAddrW'(sub_size);
+              sub_x_q    <= '0;
+            end
+          end
+          TabDrain: drain_q <= drain_q + 4'd1;
+          default:  ;
+        endcase
+      end
+
+      // Lay out three lengths a cycle, from the start cycle on
       if (start_i || state_q == TabLimits) begin
         for (int unsigned k = 0; k < LimitLanes; k++) begin
           start15_q[lim_len+4'(k)]   <= lim_start[k];
@@ -577,33 +609,9 @@ module abz_inf_tab
         offs_run_q <= lim_offs_next;
         first_q    <= lim_first;
         len_q      <= lim_len + 4'(LimitLanes);
-        if (!start_i && len_q == 4'(MaxCodeBits - LimitLanes + 1)) begin
-          err_q <= kraft_over ? ErrLitOversub : (kraft_under ? ErrLitIncomplete : ErrNone);
-        end
       end
 
-      unique case (state_q)
-        TabSort: begin
-          sort_idx_q  <= sort_idx_q + rank_t'(SortLanes);
-          next_rank_q <= next_rank_d;
-        end
-        TabPrimary: begin
-          word_q     <= word_q + 1'b1;
-          prefix_q   <= first_long[PrimaryBits-1:0];
-          sub_base_q <= '0;
-        end
-        TabSub: begin
-          sub_x_q <= sub_x_q + 6'(FillLanes);
-          if ((7'(sub_x_q) + 7'(FillLanes)) >= sub_size) begin
-            prefix_q   <= prefix_q + 1'b1;
-            sub_base_q <= sub_base_q + TabAddrW'(sub_size);
-            sub_x_q    <= '0;
-          end
-        end
-        TabDrain: drain_q <= drain_q + 4'd1;
-        default:  ;
-      endcase
-
+      // Start the build
       if (start_i) begin
         err_q       <= ErrNone;
         inj_build_q <= inj_armed_q || par_inj_i;
@@ -611,11 +619,11 @@ module abz_inf_tab
         sort_idx_q  <= '0;
         nsyms_q     <= nsyms_i;
         word_q      <= '0;
+        prefix_q    <= '0;
+        sub_base_q  <= '0;
         sub_alloc_q <= '0;
         sub_x_q     <= '0;
         drain_q     <= '0;
-      end else if (state_q == TabDone && state_d == TabDone) begin
-        inj_build_q <= 1'b0;
       end
     end
   end
@@ -638,6 +646,11 @@ module abz_inf_tab
       TabSubFits_A,
       state_q == TabSub |-> int'(sub_base_q) + int'(sub_size) <= int'(TabEntries - PrimaryEntries))
   `ABZ_ASSERT(TabSortRank_A, state_q == TabSort |-> next_rank_q[1] <= rank_t'(NumLitLenFixed))
+  `ABZ_ASSERT(TabStartRanks_A, start_i |=> next_rank_q[LimitLanes:1] == offs_q[LimitLanes:1])
+  `ABZ_ASSERT(TabStartSteps_A,
+              start_i |=> sort_idx_q == '0 && word_q == '0 && sub_x_q == '0 && drain_q == '0)
+  `ABZ_ASSERT(TabStartAlloc_A, start_i |=> sub_alloc_q == '0 && err_q == ErrNone)
+  `ABZ_ASSERT(TabSortStart_A, $rose(state_q == TabSort) |-> next_rank_q == offs_q)
   `ABZ_ASSERT_KNOWN(TabStateKnown_A, state_q)
   `ABZ_STATIC_ASSERT(TabLanesPow2_A, FillLanes == 2 ** $clog2(FillLanes))
   `ABZ_STATIC_ASSERT(TabTwoLanes_A, FillLanes >= 2)
