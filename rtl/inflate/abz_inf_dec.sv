@@ -717,6 +717,10 @@ module abz_inf_dec
         consume_q  <= '0;
       end
       if (hdr_clear) ll_started_q <= 1'b0;
+
+      // Drop the cached fixed table after a parity error, because every entry of a build that
+      // took the fault is wrong and a later fixed block would use it again
+      if (err_q == ErrParity) fixed_tab_q <= 1'b0;
     end
   end
 
