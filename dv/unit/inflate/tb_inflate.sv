@@ -345,6 +345,10 @@ module tb_inflate #(
     byte unsigned out        [$ ];
     int           cycles;
     int           phase      [13];
+    // forced restart of a build
+    string        restart_unit;
+    string        restart_state;
+    int           restart_wait;
 
     function new(string name, int framing, byte unsigned src[], int dst_len, int expect_err);
       this.name       = name;
@@ -361,6 +365,7 @@ module tb_inflate #(
       this.is_stream  = 1'b0;
       this.save_damaged = 1'b0;
       this.exp_err    = ErrNone;
+      this.restart_unit = "";
     endfunction
   endclass
 
@@ -1158,6 +1163,258 @@ module tb_inflate #(
     add("ll_end_finishes_header", 0, s, 34, ErrNone);
     seq.delete();
     ext.delete();
+  endfunction
+
+  // Code of 260 literal/length symbols with lengths 1 to 3 for symbols 0 to 2, which the sort
+  // places first, and 11 or 12 bits for the rest, which fill a long secondary sweep. It has four
+  // 2-bit distance codes.
+  function automatic void split_code(output int ll[], output int dl[]);
+    ll = new[260];
+    foreach (ll[i]) ll[i] = (i < 258) ? 11 : 12;
+    ll[0] = 1;
+    ll[1] = 2;
+    ll[2] = 3;
+    dl = new[4];
+    foreach (dl[i]) dl[i] = 2;
+  endfunction
+
+  // Stream over the split code, with its header sent one length a symbol
+  function automatic void split_stream(output byte unsigned s[], output int produced,
+                                       output int header_bytes);
+    bit_writer  w;
+    block_coder bc;
+    int         ll [];
+    int         dl [];
+    int         cl [];
+    int         seq[$];
+    int         ext[$];
+    split_code(ll, dl);
+    flat_cl(cl);
+    bc = new(ll, dl);
+    w  = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    header_bytes = w.bytes.size() + 1;
+    produced     = 0;
+    for (int i = 0; i < 300; i++) begin
+      if (i % 10 == 9) begin
+        bc.match(w, 3 + i % 3, 1 + i % 4);
+        produced += 3 + i % 3;
+      end else begin
+        bc.lit(w, (i % 4 == 3) ? 3 + (i * 37) % 253 : i % 3);
+        produced++;
+      end
+    end
+    bc.eob(w);
+    w.get(s);
+  endfunction
+
+  // Header over the split code that fails on a repeat past its 16 distance lengths. The repeat
+  // comes four cycles of code-length symbols after the last literal/length length, so the
+  // table build of the header has started by then.
+  function automatic void split_bad_repeat(output byte unsigned s[]);
+    bit_writer w;
+    int        ll [];
+    int        dl [];
+    int        cl [];
+    int        seq[$];
+    int        ext[$];
+    split_code(ll, dl);
+    dl = new[16];
+    foreach (dl[i]) dl[i] = 0;
+    rle_cl(cl);
+    foreach (ll[i]) begin
+      seq.push_back(ll[i]);
+      ext.push_back(0);
+    end
+    repeat (12) begin
+      seq.push_back(0);
+      ext.push_back(0);
+    end
+    seq.push_back(16);
+    ext.push_back(3);
+    w = new();
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    w.put(0, 32);
+    w.get(s);
+  endfunction
+
+  // Code of 1 to 4 bits over a to d, sent in nine code-length symbols so that its table build
+  // starts soon after the block, behind pad empty stored blocks. 100 literals.
+  function automatic void short_stream(int pad, output byte unsigned s[]);
+    bit_writer  w;
+    block_coder bc;
+    int         ll [];
+    int         dl [];
+    int         cl [];
+    int         seq[$];
+    int         ext[$];
+    w = new();
+    repeat (pad) begin
+      w.put(0, 1);
+      w.put(0, 2);
+      w.align();
+      w.put(0, 16);
+      w.put(16'hffff, 16);
+    end
+    ll = new[257];
+    foreach (ll[i]) ll[i] = 0;
+    ll[8'h61] = 1;
+    ll[8'h62] = 2;
+    ll[8'h63] = 3;
+    ll[8'h64] = 4;
+    ll[256]   = 4;
+    dl        = new[1];
+    dl[0]     = 0;
+    rle_cl(cl);
+    seq = '{18, 1, 2, 3, 4, 18, 18, 4, 0};
+    ext = '{86, 0, 0, 0, 0, 127, 6, 0, 0};
+    bc  = new(ll, dl);
+    dyn_header(w, 1, ll, dl, cl, seq, ext);
+    for (int i = 0; i < 100; i++) bc.lit(w, 8'h61 + (i % 7) % 4);
+    bc.eob(w);
+    w.get(s);
+  endfunction
+
+  // Table builds restarted while the build before them still runs
+  function automatic void build_restarts();
+    bit_writer    w;
+    block_coder   fc;
+    byte unsigned a       [];
+    byte unsigned b       [];
+    byte unsigned s       [];
+    byte unsigned t       [];
+    int           produced;
+    int           header_bytes;
+    string        forced  [6][3];
+
+    // Build abandoned by a bad repeat, then a new build at delays that sweep the old build's
+    // sort, primary and secondary sweeps
+    split_bad_repeat(a);
+    for (int pad = 0; pad <= 140; pad += 4) begin
+      short_stream(pad, b);
+      add($sformatf("abandoned_split_%0d", pad), 0, a, 10, ErrBadRepeat);
+      add($sformatf("short_after_abandon_%0d", pad), 0, b, 100, ErrNone);
+    end
+
+    // Split stream cut at every byte of its header, each followed at once by a new build
+    split_stream(s, produced, header_bytes);
+    short_stream(0, b);
+    for (int cut = 1; cut <= header_bytes; cut++) begin
+      t = new[cut];
+      foreach (t[i]) t[i] = s[i];
+      add($sformatf("split_cut_%0d", cut), 0, t, produced, ErrTruncated);
+      add($sformatf("short_after_cut_%0d", cut), 0, b, 100, ErrNone);
+    end
+
+    // The decoder never restarts a build in its limits cycles, nor a distance build that runs,
+    // so the testbench forces these restarts onto the start inputs. Each restarts the build of
+    // the split stream's own block, after the given cycles in the given state.
+    forced = '{
+        '{"tab", "TabLimits", "1"},
+        '{"tab", "TabSort", "10"},
+        '{"tab", "TabPrimary", "60"},
+        '{"tab", "TabSub", "40"},
+        '{"dtab", "DtLimits", "5"},
+        '{"dtab", "DtSort", "10"}
+    };
+    foreach (forced[i]) begin
+      add($sformatf("split_restart_%s", forced[i][1]), 0, s, produced + 10, ErrNone);
+      cases[cases.size()-1].restart_unit  = forced[i][0];
+      cases[cases.size()-1].restart_state = forced[i][1];
+      cases[cases.size()-1].restart_wait  = forced[i][2].atoi();
+    end
+
+    // A fixed table built with a parity fault, then fixed blocks that must not use it
+    fc = fixed_coder();
+    w  = new();
+    w.put(1, 1);
+    w.put(1, 2);
+    for (int i = 0; i < 40; i++) fc.lit(w, 8'h20 + i);
+    fc.eob(w);
+    w.get(t);
+    add("fixed_parity", 0, t, 40, ErrParity);
+    cases[cases.size()-1].inject = 3;
+    add("fixed_after_parity", 0, t, 40, ErrNone);
+    add("fixed_after_rebuild", 0, t, 40, ErrNone);
+  endfunction
+
+  // Restart the build of a marked case once, after it has spent restart_wait cycles in
+  // restart_state. The start inputs are forced to the decoder's starts or the kick.
+  int   dec_job;
+  int   kick_wait;
+  bit   kick_done;
+  logic tab_kick;
+  logic dtab_kick;
+
+  initial begin
+    tab_kick  = 1'b0;
+    dtab_kick = 1'b0;
+    force u_dut.u_dec.u_tab.start_i = u_dut.u_dec.tab_start || tab_kick;
+    force u_dut.u_dec.u_dtab.start_i = u_dut.u_dec.dtab_start || dtab_kick;
+  end
+
+  always @(posedge clk_i) begin
+    tab_kick  <= 1'b0;
+    dtab_kick <= 1'b0;
+    if (rst_ni && u_dut.u_dec.state_q == abz_inflate_pkg::DecIdle &&
+        u_dut.u_dec.state_d != abz_inflate_pkg::DecIdle) begin
+      dec_job   <= dec_job + 1;
+      kick_wait <= 0;
+      kick_done <= 1'b0;
+    end else if (rst_ni && !kick_done && dec_job > 0 && dec_job <= cases.size()) begin
+      inf_case c;
+      string   state;
+      c = cases[dec_job-1];
+      if (c.restart_unit == "tab") state = u_dut.u_dec.u_tab.state_q.name();
+      else if (c.restart_unit == "dtab") state = u_dut.u_dec.u_dtab.state_q.name();
+      else state = "";
+      if (state != "" && state == c.restart_state) begin
+        if (kick_wait == c.restart_wait) begin
+          tab_kick  <= (c.restart_unit == "tab");
+          dtab_kick <= (c.restart_unit == "dtab");
+          kick_done <= 1'b1;
+        end
+        kick_wait <= kick_wait + 1;
+      end
+    end
+  end
+
+  // Starts of each build by the state of the build before it
+  int tab_restarts [string];
+  int dtab_restarts[string];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_dec.u_tab.start_i) tab_restarts[u_dut.u_dec.u_tab.state_q.name()]++;
+    if (rst_ni && u_dut.u_dec.u_dtab.start_i) begin
+      dtab_restarts[u_dut.u_dec.u_dtab.state_q.name()]++;
+    end
+  end
+
+  // Check that the restarts met every running state
+  function automatic void check_restarts();
+    string tab_states [4] = '{"TabLimits", "TabSort", "TabPrimary", "TabSub"};
+    string dtab_states[2] = '{"DtLimits", "DtSort"};
+    string line;
+    bit    missed;
+    line   = "";
+    missed = 1'b0;
+    foreach (tab_states[i]) begin
+      int n;
+      n      = tab_restarts.exists(tab_states[i]) ? tab_restarts[tab_states[i]] : 0;
+      line   = {line, $sformatf(" %s %0d", tab_states[i], n)};
+      missed = missed || (n == 0);
+    end
+    foreach (dtab_states[i]) begin
+      int n;
+      n      = dtab_restarts.exists(dtab_states[i]) ? dtab_restarts[dtab_states[i]] : 0;
+      line   = {line, $sformatf(" %s %0d", dtab_states[i], n)};
+      missed = missed || (n == 0);
+    end
+    $display("builds restarted while running:%s", line);
+    if (missed) begin
+      fails++;
+      $display("FAIL a build was never restarted in one of its running states");
+    end
   endfunction
 
   // Fault injection and source errors, one job per batch
@@ -2580,6 +2837,9 @@ module tb_inflate #(
     src_idx           = 0;
     src_pos           = 0;
     cycle             = 0;
+    dec_job           = 0;
+    kick_wait         = 0;
+    kick_done         = 1'b1;
     stall_pct         = 0;
     ecc_corrected     = 0;
     ecc_uncorrectable = 0;
@@ -2637,7 +2897,9 @@ module tb_inflate #(
       begin
         $display("directed streams");
         build_directed();
+        build_restarts();
         run_batch(0, cases.size(), 0);
+        check_restarts();
         first = cases.size();
         $display("fault injection and source errors");
         build_faults();
