@@ -158,6 +158,8 @@ module abz_inf_copy
     logic [       3:0] n;
     len_t              room;
     logic [BeatCntW:0] rest;
+    logic [       3:0] later_lits;
+    logic [       6:0] tail_bits;
 
     item          = '0;
     item_valid    = 1'b0;
@@ -167,6 +169,8 @@ module abz_inf_copy
     left          = mlen - done_q;
     room          = dst_len_q - pos_q;
     n             = '0;
+    later_lits    = '0;
+    tail_bits     = '0;
 
     rest          = (BeatCntW + 1)'(dict_i.nbytes) - (BeatCntW + 1)'({lane_q, 3'd0});
 
@@ -201,8 +205,12 @@ module abz_inf_copy
             item_valid = 1'b1;
             item.lits  = tok_i.data;
             if (len_t'(n) > room) begin
-              n        = 4'(room);
-              item.err = ErrDstOverflow;
+              n             = 4'(room);
+              item.err      = ErrDstOverflow;
+              // End the count with the literal that does not fit, not with the whole run
+              later_lits    = tok_i.nlit - 4'(room) - 4'd1;
+              tail_bits     = 7'(later_lits) * 7'(tok_i.lit_bits);
+              item.pos_bits = tok_i.pos_bits - PosW'(tail_bits);
             end
           end
         end

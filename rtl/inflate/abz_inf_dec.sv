@@ -281,6 +281,7 @@ module abz_inf_dec
   logic [         2:0] pad;
   logic [         3:0] take_bytes;
   logic                step_ready;
+  logic                first_whole;
   logic [ConsumeW-1:0] step_bits;
   logic [ConsumeW-1:0] shift;
   logic                primary_next;
@@ -313,6 +314,7 @@ module abz_inf_dec
     ll_started_d  = ll_started_q;
     fixed_tab_d   = fixed_tab_q;
     step_ready    = 1'b0;
+    first_whole   = 1'b0;
     step_bits     = '0;
     shift         = '0;
     primary_next  = 1'b0;
@@ -435,6 +437,7 @@ module abz_inf_dec
       DecStored: begin
         take_bytes = (nbits_q >= WinCntW'(64)) ? 4'd8 : 4'(nbits_q >> 3);
         if (16'(take_bytes) > stored_rem_q) take_bytes = 4'(stored_rem_q);
+        emit_tok.lit_bits = 4'd8;
         if (take_bytes != '0 && can_emit) begin
           consume       = ConsumeW'({take_bytes, 3'd0});
           emit          = 1'b1;
@@ -492,15 +495,17 @@ module abz_inf_dec
       end
 
       DecDecode: begin
-        step_ready = entry_valid_q && (nbits_q >= WinCntW'(MaxTokenBits) || src_exhausted);
+        step_ready  = entry_valid_q && (nbits_q >= WinCntW'(MaxTokenBits) || src_exhausted);
+        first_whole = entry.kind == EntLit2 && WinCntW'(entry.payload[19:16]) <= nbits_q;
 
         // Size and form the token of the entry
         unique case (entry.kind)
           EntLit1, EntLit2: begin
-            step_bits     = ConsumeW'(entry.nbits);
-            emit_tok.kind = TokLits;
-            emit_tok.nlit = (entry.kind == EntLit2) ? 4'd2 : 4'd1;
-            emit_tok.data = 64'(entry.payload[15:0]);
+            step_bits         = ConsumeW'(entry.nbits);
+            emit_tok.kind     = TokLits;
+            emit_tok.nlit     = (entry.kind == EntLit2) ? 4'd2 : 4'd1;
+            emit_tok.lit_bits = 4'(entry.nbits) - entry.payload[19:16];
+            emit_tok.data     = 64'(entry.payload[15:0]);
           end
           EntLen: begin
             dist_off = entry.payload[16:12];
@@ -532,10 +537,20 @@ module abz_inf_dec
           consume = step_bits;
           if (src_exhausted && (WinCntW'(step_bits) > nbits_q ||
                                 (entry.kind == EntSub && nbits_q <= WinCntW'(PrimaryBits)))) begin
-            err_d   = ErrTruncated;
-            trunc_d = 1'b1;
             consume = '0;
-            state_d = DecDrain;
+            if (!first_whole || can_emit) begin
+              err_d   = ErrTruncated;
+              trunc_d = 1'b1;
+              state_d = DecDrain;
+            end
+            // Send the first literal of a cut pair alone when its own code is complete. It
+            // waits for room like any literal, and the window shift it takes does not matter
+            // once the job has failed.
+            if (first_whole && can_emit) begin
+              emit          = 1'b1;
+              emit_tok.nlit = 4'd1;
+              consume       = ConsumeW'(entry.payload[19:16]);
+            end
           end else if (entry.kind == EntSub) begin
             sub_read = 1'b1;
             sub_addr      = TabAddrW'(PrimaryEntries) + TabAddrW'(entry.payload[10:0]) +
@@ -778,6 +793,9 @@ module abz_inf_dec
       DecShiftAgrees_A,
       state_q == DecDecode && state_d inside {DecDecode, DecBlkHdr, DecTrailer} |-> shift == consume)
   `ABZ_ASSERT(DecWindowClean_A, (win_q >> nbits_q) == '0)
+  `ABZ_ASSERT(DecPairFirst_A,
+              state_q == DecDecode && entry_valid_q && !entry_par_err && entry.kind == EntLit2 |->
+              entry.payload[19:16] != '0 && 5'(entry.payload[19:16]) < entry.nbits)
   `ABZ_ASSERT(DecFrameInStep_A, (state_q == DecFrame) == frame_busy)
   `ABZ_ASSERT(DecFixedStartWaits_A, fixed_start_q |-> state_q == DecDynWait && !lens_fixed)
   `ABZ_ASSERT(DecFrameAbortExits_A,

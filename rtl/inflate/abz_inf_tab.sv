@@ -402,12 +402,12 @@ module abz_inf_tab
       end else if (s3_long_q[j]) begin
         s3_entry[j].kind    = EntSub;
         s3_entry[j].nbits   = 5'(PrimaryBits);
-        s3_entry[j].payload = 17'({s3_sub_bits_q[j], s3_sub_base_q[j]});
+        s3_entry[j].payload = 20'({s3_sub_bits_q[j], s3_sub_base_q[j]});
       end else if (!s3_sym_q[j][8]) begin
         s3_entry[j].kind          = pair ? EntLit2 : EntLit1;
         s3_entry[j].nbits         = pair ? 5'(s3_len_q[j]) + 5'(s3_len2_q[j]) : 5'(s3_len_q[j]);
         s3_entry[j].payload[7:0]  = s3_sym_q[j][7:0];
-        s3_entry[j].payload[15:8] = pair ? sym2[7:0] : 8'd0;
+        s3_entry[j].payload[19:8] = pair ? {s3_len_q[j], sym2[7:0]} : 12'd0;
       end else if (s3_sym_q[j] == 9'(EobSym)) begin
         s3_entry[j].kind  = EntEob;
         s3_entry[j].nbits = 5'(s3_len_q[j]);

@@ -68,13 +68,13 @@ package abz_inflate_pkg;
 
   // Payload by kind:
   //   EntLit1  [7:0] literal
-  //   EntLit2  [7:0] first literal, [15:8] second literal
+  //   EntLit2  [7:0] first literal, [15:8] second literal, [19:16] first code length
   //   EntLen   [8:0] base length, [11:9] extra bits, [16:12] distance code offset
   //   EntSub   [10:0] secondary base, [13:11] secondary bits
   typedef struct packed {
     entry_kind_e kind;
     logic [4:0]  nbits;
-    logic [16:0] payload;
+    logic [19:0] payload;
   } tab_entry_t;
 
   localparam int unsigned TabEntryW = $bits(tab_entry_t);
@@ -91,7 +91,8 @@ package abz_inflate_pkg;
   // Data by kind:
   //   TokStart  [31:0] dst_len, [35:32] tag, [37:36] framing, [38+:DictLenW] dictionary length,
   //             [54] history save
-  //   TokLits   nlit literals from [7:0]
+  //   TokLits   nlit literals from [7:0]; lit_bits is the source bits of each literal after
+  //             the first (8 in a stored block)
   //   TokMatch  [8:0] length, [31:16] distance
   //   TokEnd    [31:0] expected check value, [63:32] expected ISIZE; nlit[0] open end, whose
   //             data holds [2:0] bit count and [9:3] bits instead, nlit[1] final block seen
@@ -100,6 +101,7 @@ package abz_inflate_pkg;
   typedef struct packed {
     tok_kind_e       kind;
     logic [3:0]      nlit;
+    logic [3:0]      lit_bits;
     logic [63:0]     data;
     err_e            err;
     logic [PosW-1:0] pos_bits;
