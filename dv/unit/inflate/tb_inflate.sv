@@ -2516,6 +2516,7 @@ module tb_inflate #(
   endtask
 
 `include "tb_inflate_stream.svh"
+`include "tb_inflate_runs.svh"
 
   // zlib stream with FDICT for data and dictionary
   function automatic void zdeflate_dict_pair(byte unsigned data[], byte unsigned dict[],
@@ -2658,6 +2659,8 @@ module tb_inflate #(
         run_unused_word();
         $display("unused distance code with a full token FIFO");
         run_full_dist();
+        $display("literal runs at a cut and at an overflow");
+        run_runs();
         first = cases.size();
         $display("zlib streams, random backpressure");
         if (!$value$plusargs("random=%d", n_random)) n_random = 60;
