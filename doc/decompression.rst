@@ -357,7 +357,10 @@ literal/length decode table has a 10-bit primary part and secondary tables for
 longer codes. It is built several
 entries a cycle, and its build starts as soon as the last literal/length code
 length is known, while the distance code lengths are still being read. A
-primary entry holds two literals when both of their codes fit in its 10 bits.
+primary entry holds two literals when both of their codes fit in its 10 bits,
+with the length of the first code. When the source ends after the first code
+of such a pair but inside the second, the first literal is sent alone before
+the job fails.
 The design target for header parsing and table build is 300 cycles per
 dynamic block. The table build takes about 180 cycles once the last
 literal/length code length is known: the code-space limits of every length
@@ -715,6 +718,18 @@ without using it, and ``hist_ecc_evt_o`` must stay quiet until a last match
 uses the word and reports it as corrected. The testbench fails if no two-literal
 entry, no secondary table read, no copy from the history RAM or
 no copy from the recent-byte register was seen.
+
+Runs of literals are checked exactly against the bit positions of streams the
+testbench writes itself. Dynamic blocks of 40 literals, on codes whose literals
+pair in many ways, are cut at every byte after the header and must send every
+literal whose code is complete. The same blocks run at every ``dst_len`` from 0
+to their output length, and so do stored blocks of 40 bytes and of 1 to 8
+bytes whose data start at every byte offset from 5 to 13. Bytes consumed must
+end with the byte that holds the last bit of the first literal that does not
+fit. These jobs run under four source and backpressure settings. The testbench
+fails if no cut pair sent its first literal alone, if no cut pair sent nothing,
+if no pair overflowed at its first literal, or if a stored run of any length
+from 1 to 8 bytes was not overflowed at each of its bytes.
 
 The last batch starves the header parser. Each of its 12 raw streams holds
 three to six short dynamic blocks, and every block has random complete codes
