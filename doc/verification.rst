@@ -994,6 +994,10 @@ counters of the token buffer (16 RAMs of 64 x 56 bits) are built this way.
        (10 by default). 0 runs those tests as they were before streams
    * - ``+PERF_JOBS=<n>``
      - Number of 64 KiB jobs in a compressor throughput test (32 by default)
+   * - ``+CUT_STREAMS=<n>``, ``+GOOD_ONLY``
+     - Number of streams that ``header_cuts`` cuts at every byte (16 by
+       default), or leave its failing jobs out, so that you can see the good
+       jobs pass on their own
    * - ``+PERF_EFFORT=<n>``, ``+PERF_ALL_EFFORTS``
      - The one effort that a ``perf_deep_<class>`` test measures (2 by
        default), or every effort from 1 to 4. Every effort over 32 jobs takes up
@@ -1485,6 +1489,35 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        Each case runs at memory latencies of 40, 150 and 400 cycles and must
        give the same record and the same stream each time, and the counters of
        the other memories must not move
+   * - ``header_cuts``
+     - Failed decompress jobs, each followed at once on queue 0 by a good
+       job whose output, ``bytes_consumed`` and checksums must equal zlib's.
+       The test writes its own raw, zlib and gzip streams. The first dynamic
+       header of each has literal/length and distance codes of 1 to 15 bits,
+       always with some of 1 to 3 bits, and fixed, dynamic and stored blocks
+       come before and after it. Sixteen of them are cut at every byte from
+       the first byte of the stream to 4 bytes into the data of that header
+       (``TRUNCATED``), so half of them are also cut through a fixed block.
+       Other headers fail in the code-length code (``CL_OVERSUB``,
+       ``CL_INCOMPLETE``), with ``BAD_REPEAT`` in the literal/length lengths
+       or in the distance lengths, after the last length (``NO_EOB``,
+       ``LIT_OVERSUB``, ``LIT_INCOMPLETE``, ``DIST_OVERSUB``,
+       ``DIST_INCOMPLETE``) or on the first match (``DIST_TOO_FAR``), six of
+       each. Sixty headers have one bit flipped in the code-length code or the
+       lengths and are judged by zlib. The good jobs are in turn dynamic
+       streams with short codes, zlib streams, fixed blocks and stored blocks.
+       There is no backpressure, the memory latency is drawn from 1 to 96
+       cycles for each round of about 12 pairs, and every buffer starts at a
+       random offset in its 128-byte block. Twenty-four verify jobs follow
+       failures that end while the table build still runs, and they must
+       pass. Half of them are queued behind the failure on queue 0. For the
+       other half the memory model holds the failed job's source until the
+       verify job on queue 1 has written its first word, so its stream waits
+       in the decompressor when the failure ends. The first pair is a 14-byte
+       header cut 2 bits before its end followed by 400 bytes of zlib level 6
+       text, at latency 1 with both sources aligned to 128 bytes. For each
+       good job that goes wrong the test prints the last failed job in front
+       of it, and for a failed verify job whether zlib inflates what it wrote
 
 A run of new seeds on the RTL of 2b4c847 passed all 1,371 runs: the 27
 functional tests from ``smoke`` to ``match_wrap`` in the order of the test list

@@ -403,6 +403,7 @@ function automatic abz_test abz_make_test(string name);
   abz_test_deep_errors deep_errors;
   abz_test_perf_deep perf_deep_class;
   abz_test_perf_deep_mix perf_deep;
+  abz_test_header_cuts header_cuts;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -462,6 +463,7 @@ function automatic abz_test abz_make_test(string name);
     "deep_verify": begin deep_verify = new(); return deep_verify; end
     "deep_errors": begin deep_errors = new(); return deep_errors; end
     "perf_deep": begin perf_deep = new(); return perf_deep; end
+    "header_cuts": begin header_cuts = new(); return header_cuts; end
     "perf_deep_text": begin perf_deep_class = new(name, "text"); return perf_deep_class; end
     "perf_deep_source": begin perf_deep_class = new(name, "source"); return perf_deep_class; end
     "perf_deep_binary": begin perf_deep_class = new(name, "binary"); return perf_deep_class; end
