@@ -31,6 +31,7 @@ package abz_tb_pkg;
   `include "abz_tests_dict.svh"
   `include "abz_tests_stream.svh"
   `include "abz_tests_deep.svh"
+  `include "abz_tests_inflate.svh"
   `include "abz_tests_perf.svh"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -403,6 +403,9 @@ function automatic abz_test abz_make_test(string name);
   abz_test_deep_errors deep_errors;
   abz_test_perf_deep perf_deep_class;
   abz_test_perf_deep_mix perf_deep;
+  abz_test_fail_then_good fail_then_good;
+  abz_test_cut_literal cut_literal;
+  abz_test_overflow_runs overflow_runs;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "sizes": begin sizes = new(); return sizes; end
@@ -466,6 +469,9 @@ function automatic abz_test abz_make_test(string name);
     "perf_deep_source": begin perf_deep_class = new(name, "source"); return perf_deep_class; end
     "perf_deep_binary": begin perf_deep_class = new(name, "binary"); return perf_deep_class; end
     "perf_deep_synthetic": begin perf_deep_class = new(name, "synthetic"); return perf_deep_class; end
+    "fail_then_good": begin fail_then_good = new(); return fail_then_good; end
+    "cut_literal": begin cut_literal = new(); return cut_literal; end
+    "overflow_runs": begin overflow_runs = new(); return overflow_runs; end
     default: return null;
   endcase
 endfunction
