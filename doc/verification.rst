@@ -1080,9 +1080,9 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        literal/length code lengths, cut there (``TRUNCATED``) or with a repeat
        that runs past the last distance length (``BAD_REPEAT``), followed by a
        good stream that must decode as zlib decodes it. The test sets a 1-cycle
-       memory latency without backpressure and runs each pair alone. The
-       reported pair (a 14-byte raw header cut 2 bits before its end, then 400
-       bytes of level-6 text) runs first after reset, then at latencies of 1
+       memory latency without backpressure and runs each pair alone. A 14-byte
+       raw header cut 2 bits before its end, followed by 400 bytes of level-6
+       text, runs first after reset, then at latencies of 1
        to 150 cycles and eight source alignments. Built headers with literal
        codes of 1 to 3 bits are followed, in all three framings, by built
        streams whose literal/length lengths end up to about 12 cycles later,
@@ -1090,16 +1090,16 @@ reset. The doorbell goes to a disabled queue and must leave ``Q_SQ_TAIL`` at 0.
        own code runs ahead of each pair, so that a table build which keeps
        state of the failed job decodes that job's literals
    * - ``cut_literal``
-     - Streams that end just after a complete literal code: the reported gzip
-       stream (41 bytes, cut 5 bits after a 3-bit literal), blocks of 2- to
+     - Streams that end just after a complete literal code: a gzip stream
+       (41 bytes, cut 5 bits after a 3-bit literal), blocks of 2- to
        7-bit literals in all three framings cut at every byte of their data,
        and a stored block cut at every byte at latencies of 1 and 150 cycles.
        Each must fail with ``TRUNCATED`` and ``bytes_consumed`` equal to
        ``src_len`` after sending every literal whose code is complete, which
        is the output that zlib's inflate gives before it reports the cut
    * - ``overflow_runs``
-     - Runs of literals at every ``dst_len`` from 0 to their length: the
-       reported block of 4-bit literals (literal *k* ends at bit 184 + 4\ *k*),
+     - Runs of literals at every ``dst_len`` from 0 to their length: a
+       block of 4-bit literals (literal *k* ends at bit 184 + 4\ *k*),
        a 40-byte stored block in all three framings at latencies of 1 to 150
        cycles and several source alignments, and blocks of 2- to 7-bit
        literals. Short of the length, a job must fail with ``DST_OVERFLOW``,

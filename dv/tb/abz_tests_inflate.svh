@@ -418,13 +418,13 @@ class abz_test_fail_then_good extends abz_inflate_test;
     // Take the text of the good stream from zlib
     from_hex(TextHex, good);
     if (abz_zlib_dpi_pkg::inflate_bytes(int'(FrameRaw), good, 1000, text, consumed) != 400) begin
-      abz_fatal("zlib does not inflate the good stream of the reported pair to 400 bytes");
+      abz_fatal("zlib does not inflate the good stream of the header-cut pair to 400 bytes");
     end
 
-    // Reported pair as found, then behind a primer at other latencies and alignments
-    reported_pair(1, 0, 0, 0);
+    // Header-cut pair alone, then behind a primer at other latencies and alignments
+    header_cut_pair(1, 0, 0, 0);
     foreach (latencies[l]) begin
-      foreach (offsets[o]) reported_pair(latencies[l], offsets[o][0], offsets[o][1], 1);
+      foreach (offsets[o]) header_cut_pair(latencies[l], offsets[o][0], offsets[o][1], 1);
     end
 
     // Built headers that fail after their literal/length lengths, then good streams
@@ -482,7 +482,7 @@ class abz_test_fail_then_good extends abz_inflate_test;
     return job;
   endfunction
 
-  task reported_pair(int unsigned latency, int unsigned cut_offset, int unsigned good_offset, bit primed);
+  task header_cut_pair(int unsigned latency, int unsigned cut_offset, int unsigned good_offset, bit primed);
     byte unsigned letters[$] = '{"x", "y"};
     int unsigned widths[$] = '{1, 2};
     abz_job jobs[$];
@@ -496,15 +496,15 @@ class abz_test_fail_then_good extends abz_inflate_test;
     none = new[0];
     where = $sformatf("latency %0d, source offsets %0d and %0d%s", latency, cut_offset, good_offset,
                       abz_pick(primed, ", primed", ", first jobs after reset"));
-    if (primed) jobs.push_back(primer(FrameRaw, letters, widths, 2, "the reported cut header"));
-    jobs.push_back(placed_job(cut, FrameRaw, 100, cut_offset, 0, {"cut header of the reported pair, ", where}));
+    if (primed) jobs.push_back(primer(FrameRaw, letters, widths, 2, "the cut header"));
+    jobs.push_back(placed_job(cut, FrameRaw, 100, cut_offset, 0, {"cut header of the header-cut pair, ", where}));
     expect_failure(jobs[$], ErrTruncated);
-    jobs.push_back(placed_job(good, FrameRaw, 500, good_offset, 0, {"good stream of the reported pair, ", where}));
-    run_jobs(jobs, "reported pair");
+    jobs.push_back(placed_job(good, FrameRaw, 500, good_offset, 0, {"good stream of the header-cut pair, ", where}));
+    run_jobs(jobs, "header-cut pair");
     check_failure(jobs[$-1], ErrTruncated, cut.size(), none);
     judge_follower(jobs[$], text);
     pairs++;
-    abz_info($sformatf("fail_then_good: reported pair, %s: %s, then %s with %0d bytes", where,
+    abz_info($sformatf("fail_then_good: header-cut pair, %s: %s, then %s with %0d bytes", where,
                        abz_err_name(jobs[$-1].cqe.err), abz_err_name(jobs[$].cqe.err), jobs[$].cqe.bytes_produced));
   endtask
 
@@ -698,28 +698,28 @@ class abz_test_cut_literal extends abz_inflate_test;
   virtual task run();
     framing_e framings[3] = '{FrameRaw, FrameZlib, FrameGzip};
     bring_up(8'h01);
-    reported_cut();
+    gzip_cut();
     foreach (framings[f]) built_cuts(framings[f], f == 0 ? 2 : 1);
     stored_cuts(1);
     stored_cuts(150);
     abz_info($sformatf("cut_literal: %0d cut streams", cuts));
   endtask
 
-  task reported_cut();
+  task gzip_cut();
     abz_job job;
     abz_job jobs[$];
     bytes_t stream;
     bytes_t expected_out;
     from_hex(CutHex, stream);
     zlib_prefix(stream, FrameGzip, expected_out);
-    abz_info($sformatf("cut_literal: zlib gives %0d bytes of the reported gzip stream before the cut", expected_out.size()));
-    job = placed_job(stream, FrameGzip, 46, 0, 0, "reported gzip stream cut 5 bits after a 3-bit literal");
+    abz_info($sformatf("cut_literal: zlib gives %0d bytes of the 41-byte gzip stream before the cut", expected_out.size()));
+    job = placed_job(stream, FrameGzip, 46, 0, 0, "41-byte gzip stream cut 5 bits after a 3-bit literal");
     expect_failure(job, ErrTruncated);
     jobs.push_back(job);
-    run_jobs(jobs, "reported cut");
+    run_jobs(jobs, "gzip cut");
     check_failure(job, ErrTruncated, stream.size(), expected_out);
     cuts++;
-    abz_info($sformatf("cut_literal: reported stream: %s, %0d bytes produced, %0d consumed", abz_err_name(job.cqe.err),
+    abz_info($sformatf("cut_literal: gzip stream: %s, %0d bytes produced, %0d consumed", abz_err_name(job.cqe.err),
                        job.cqe.bytes_produced, job.cqe.bytes_consumed));
   endtask
 
@@ -822,14 +822,14 @@ class abz_test_overflow_runs extends abz_inflate_test;
     bytes_t data;
     bring_up(8'h01);
 
-    // Reported inputs at dst_len 0, each alone
-    reported_literals(1);
+    // Both runs at dst_len 0, each alone
+    nibble_literals(1);
     data = new[40];
     foreach (data[i]) data[i] = rng.byte_val();
     stored_runs(FrameRaw, data, 1, 0, 1);
 
     // Every dst_len up to the run's length
-    reported_literals(0);
+    nibble_literals(0);
     foreach (settings[s]) stored_runs(FrameRaw, data, settings[s][0], settings[s][1], 0);
     stored_runs(FrameZlib, data, 1, 0, 0);
     stored_runs(FrameGzip, data, 3, 11, 0);
@@ -859,21 +859,21 @@ class abz_test_overflow_runs extends abz_inflate_test;
   endfunction
 
   // Dynamic block of 4-bit literals: literal k ends at bit 184 + 4k
-  task reported_literals(bit first_only);
+  task nibble_literals(bit first_only);
     abz_job jobs[$];
     bytes_t stream;
     bytes_t plain;
     int consumed;
     from_hex(LiteralHex, stream);
     if (abz_zlib_dpi_pkg::inflate_bytes(int'(FrameRaw), stream, 100, plain, consumed) != 40) begin
-      abz_fatal("zlib does not inflate the reported 4-bit literal block to 40 bytes");
+      abz_fatal("zlib does not inflate the 4-bit literal block to 40 bytes");
     end
     for (int d = 0; d <= (first_only ? 0 : 40); d++) begin
-      jobs.push_back(overflow_job(stream, FrameRaw, d, 40, 0, $sformatf("reported 4-bit literals, dst_len %0d", d)));
+      jobs.push_back(overflow_job(stream, FrameRaw, d, 40, 0, $sformatf("4-bit literals, dst_len %0d", d)));
     end
     run_jobs(jobs, "4-bit literal destinations");
     foreach (jobs[d]) judge(jobs[d], 40, (184 + 4 * d + 7) / 8, plain);
-    abz_info($sformatf("overflow_runs: reported 4-bit literal block at dst_len 0%s", abz_pick(first_only, "", " to 40")));
+    abz_info($sformatf("overflow_runs: 4-bit literal block at dst_len 0%s", abz_pick(first_only, "", " to 40")));
   endtask
 
   // Stored block of 40 bytes: its byte k is source byte 5 + k after the framing header

@@ -1068,7 +1068,7 @@ class abz_test_header_cuts extends abz_test;
     if (good_only) abz_info("header_cuts: the failing jobs are left out");
     bring_up(8'h03);
 
-    abz_info("header_cuts: the reported pair");
+    abz_info("header_cuts: the header-cut pair");
     known_pair();
     abz_info("header_cuts: cuts through the first header");
     new_latency();
