@@ -732,6 +732,19 @@ fails if no cut pair sent its first literal alone, if no cut pair sent nothing,
 if no pair overflowed at its first literal, or if a stored run of any length
 from 1 to 8 bytes was not overflowed at each of its bytes.
 
+Jobs that start while the previous job's table build is still running check
+that a start overrides everything the abandoned build was doing. A header that
+fails with a bad repeat right after its literal/length table build starts is
+followed by a good stream of short codes behind 0 to 140 empty stored blocks,
+so the new build starts during the old build's sort, primary fill or secondary
+fill. A stream is also cut at every byte of its header, each cut followed at
+once by a good job. Because the decoder never restarts a build in its limit
+cycles, nor a distance build that is still running, the testbench also forces
+the start inputs of both builds in each of their running states. A fixed block
+with an injected parity fault is followed by two good fixed blocks, which must
+rebuild the fixed table. The testbench fails if a restart was not seen in every
+running state of both builds.
+
 The last batch starves the header parser. Each of its 12 raw streams holds
 three to six short dynamic blocks, and every block has random complete codes
 of 286 literal/length and 30 distance lengths, sent one code-length symbol
