@@ -3369,7 +3369,8 @@ Running the flow
 ``make synth`` synthesizes ``abz_top``, or a single unit with
 ``SYN_TOP=<unit>``, and times the netlist at both corners. It ends by printing
 a table of cells, area, macros and worst setup slack (WC) for each unit and
-for the whole run, which names the command and the commit it came from. Build
+for the whole run, which names the command and the commit it came from, and
+the table of the reset release described below. Build
 files are placed under ``build/syn``. ``SYN_PARAMS="Name value ..."``
 overrides parameters of the synthesized top module, as ``PNR_PARAMS`` does for
 a layout.
@@ -3379,8 +3380,16 @@ Yosys. Nets are not buffered at that point, so a single gate that drives a
 RAM write bus or a job-start clear into hundreds of loads gives a large
 negative figure there. The report then buffers every net to a fanout of 24
 with ``repair_design``, as placement would, and the table and paths that
-follow are timed after that step. Reset recovery is not in the figures,
-because the reset net is not buffered until placement.
+follow are timed after that step.
+
+The reset release is timed on the same buffered netlist, with the reset nets
+buffered like every other net. Each asynchronous clear or preset of a flop has
+a recovery check and a removal check against ``clk_i``, and the report gives
+the worst slack of each check at WC and at BC, with its startpoint, its
+endpoint and the number of endpoints timed, and then the four worst paths in
+detail. In the engine these paths start at the output flop of the reset
+synchronizer, because paths from ``rst_ni`` are cut at the top. The report
+fails when a check finds no endpoint or when its worst slack cannot be read.
 
 ``make pnr PNR_TOP=<unit>`` takes one unit through the whole flow to a routed
 and filled layout, with ``PNR_CORES`` threads (3 by default). The engine is
@@ -3493,7 +3502,9 @@ reports each port group in the log ``budgets.log``:
 
 * An input's maximum delay is the latest arrival at WC, and its minimum delay
   the earliest arrival at BC, at the pin outside the block that drives the
-  port.
+  port. ``rst_ni`` is budgeted in the same way from the synchronized reset, so
+  the block's own layout times its recovery and removal checks against the
+  engine's reset tree.
 * An output's maximum delay is 3,000 ps less the earliest setup required time
   at WC, and its minimum delay is the negated latest hold required time of
   either corner, at the pins outside the block that the port drives.

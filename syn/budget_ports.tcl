@@ -13,7 +13,7 @@ set out [open $::env(BUDGET_MAP) w]
 set bits 0
 foreach port [get_ports *] {
   set name [get_full_name $port]
-  if {$name in {clk_i rst_ni}} {
+  if {$name eq "clk_i"} {
     continue
   }
   set direction [get_property $port direction]

@@ -173,12 +173,54 @@ report_checks -path_delay max -corner WC -path_group {clk_i vclk_i} -fields {fan
 puts "\n== worst hold path (BC)"
 report_checks -path_delay min -corner BC -path_group {clk_i vclk_i} -digits 1
 
-# Reset recovery is listed apart, because the reset net is unbuffered until placement
-puts "\n== worst reset recovery (WC), unbuffered reset net"
-report_checks -path_delay max -corner WC -path_group asynchronous -format end -digits 1
+# Time the reset release at every asynchronous clear and preset
+set sta_recovery_removal_checks_enabled 1
+puts "\n== reset release by corner (recovery and removal, high-fanout nets buffered)"
+puts "| Check | Corner | Endpoints | Worst slack (ps) | Startpoint | Endpoint |"
+puts "|---|---|---:|---:|---|---|"
+set reset_failed 0
+foreach {check delay} {recovery max removal min} {
+  foreach corner {WC BC} {
+    # Take one path for every endpoint, so the paths count the endpoints timed
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+      -group_path_count 10000000 -endpoint_path_count 1]
+    set path [lindex $paths 0]
+    set problem ""
+    if {$path eq ""} {
+      set problem "no asynchronous endpoint timed for $check at $corner"
+    } else {
+      set slack [get_property $path slack]
+      if {[$path check_role] ne $check || ![string is double -strict $slack] || abs($slack) > 1e6} {
+        set problem "the worst $check slack at $corner cannot be read"
+      }
+    }
+    if {$problem ne ""} {
+      puts "| $check | $corner | [llength $paths] | - | - | - |"
+      puts "report: FAIL, $problem"
+      set reset_failed 1
+      continue
+    }
+    puts [format "| %s | %s | %d | %.1f | %s | %s |" $check $corner [llength $paths] $slack \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
+foreach {check delay} {recovery max removal min} {
+  foreach corner {WC BC} {
+    puts "\n== worst $check path in detail ($corner)"
+    report_checks -path_delay $delay -corner $corner -path_group asynchronous \
+      -fields {fanout cap slew} -digits 1
+  }
+}
+elapsed "timed the reset release"
 
 puts "\n== slack summary"
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
 elapsed "done"
+
+if {$reset_failed} {
+  exit 1
+}
