@@ -130,8 +130,8 @@ testbench or a unit synthesis.
 | Decompressor, every zlib level 6 stream of the corpus | 3.378 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 4,908 of 4,908, 978 of them with dictionaries, at 4fa0720 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,041 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
-| RTL line and branch coverage, all tests | 99.6% and 98.9% (6,606 of 6,634 lines, 2,346 of 2,372 branches), and 69 of 69 cover points of the test plan (86 in the RTL, all hit), at 4f2f9e8 | 90% | `make coverage` |
-| Mutants killed, proved equivalent or waived | 51 killed, 7 proved equivalent with eqy, 2 waived of 60, at 657f78e. Rows M12 and M14 left the table with their lines, and the ten deep rows M62 to M71 were run on their own: eight killed, M68 and M70 proved equivalent at a reduced table size (verification document, Mutants). No full run of the 68 rows was made of this tree | every row killed or proved, at most 2 waived | `make mutants` |
+| RTL line and branch coverage, all tests | 99.6% and 98.9% (6,625 of 6,653 lines, 2,356 of 2,382 branches), and 69 of 69 cover points of the test plan (86 in the RTL, all hit), at d6719a3 | 90% | `make coverage` |
+| Mutants killed, proved equivalent or waived | 57 killed, 9 proved equivalent with eqy (M68 and M70 at a reduced table size, verification document, Mutants), 2 waived of 68, at d6719a3 | every row killed or proved, at most 2 waived | `make mutants` |
 
 The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
@@ -520,7 +520,7 @@ here as KNOWN and does not fail on it.
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of ef8e3c7 gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +729.0 ps (window to bit count), `abz_dma_wr` +949.2 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_huff_tree` +1,421.6 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,570.5 ps, `abz_tok_buf` +1,581.8 ps (at the match ring's macro, as the rings have no layout yet) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.3 ps. The worst paths found for `abz_lz_match`, `abz_deflate` and `abz_inflate` end in the output queue and the checksum unit, which are flattened blocks of the release table, so the figure of their own logic is not read yet. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
 | Gate-level checks (`make gate`) | done at ef8e3c7 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X passed on it in Icarus (compile 486 s at 15.00 GB, run 177 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
-| CI on 2 cores | not measured on an idle machine | The last two-core figure is 9,089 s on a clean clone of ef8e3c7 pinned to two idle cores of another machine of this kind (lint 19, test 2,632, elab 105, coverage 14, formal 1,661, mutants 4,647 s), over the 60 minutes that two cores must take. Since then `make test` runs every build and run from one queue (`dv/scripts/run_tests.py`), the testbench is no longer instrumented for coverage, four more unit models compile without optimization, the formal tasks start in order of measured CPU time, and the deep match mode added tests (the four long deep throughput runs are in `make perf-deep`, outside CI), ten mutant rows and a proof. No run on idle cores was made of this tree, because layouts and simulations ran on the machine all the time. On the loaded 8-core machine, `.ci/run` on a clean clone of 4f2f9e8 took lint 15 s, test 1,685 s, elab 56 s, coverage 3 s and formal 783 s, with 110 of 110 runs passing, and mutants 3,011 s (5,560 s in all). That mutant phase failed on the rows M12 and M14, whose lines are gone, and on four deep rows that were killed or proved afterwards (Mutants killed row above). A runner that takes the mutant baseline from `make test` and builds mutants with its flags was tried and not taken: it used about 180 CPU-s a row over 27 rows on the loaded machine, where the earlier runner's two-core run of all 60 rows comes to about 155, so no gain was shown |
+| CI on 2 cores | not measured on an idle machine | The last two-core figure is 9,089 s on a clean clone of ef8e3c7 pinned to two idle cores of another machine of this kind (lint 19, test 2,632, elab 105, coverage 14, formal 1,661, mutants 4,647 s), over the 60 minutes that two cores must take. Since then `make test` runs every build and run from one queue (`dv/scripts/run_tests.py`), the testbench is no longer instrumented for coverage, four more unit models compile without optimization, and the formal tasks start in order of measured CPU time, while the deep match mode and the decompressor cases added tests, ten mutant rows and a proof. No run on two idle cores was made of this tree. `.ci/run` on a clean clone of d6719a3 with an empty HOME, pinned to six cores (`taskset -c 2-7`) beside a whole-engine synthesis and layouts, passed in 3,547 s: lint 16 s, test 967 s (114 of 114 runs), elab 64 s, coverage 6 s, formal 424 s and mutants 2,061 s. A runner that takes the mutant baseline from `make test` and builds mutants with its flags was tried earlier and not taken: it used about 180 CPU-s a row over 27 rows on the loaded machine, where the runner in use comes to about 155 on two cores, so no gain was shown |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M50 changes the room check of the dictionary-sum queue in `abz_deflate`, which cannot bind in the engine (at most 15 jobs in flight against 16 entries, checked by `DictNeverHolds_A` in every simulation); no test can reach it and a proof of the module alone cannot show it |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
