@@ -193,7 +193,9 @@ top-level test selected with ``+TEST`` unless it names a unit testbench.
        valid output stays low until its release, and the first cycle after
        reset is counted from it.
      - ``reset_traffic`` (first-cycle access after a release at a random
-       phase); reset assertions in the top
+       phase); reset assertions in the top; ``make synth`` times recovery and
+       removal from the synchronizer to every asynchronous clear and preset
+       at WC and BC (README, Synthesis)
    * - R3-1
      - The first group after reset reaches the literal counters before their
        256-cycle clear has ended, so a count starts from a random value and

@@ -225,22 +225,72 @@ bits), so the window's macros grew from 256 to 512.
 
 ### Synthesis
 
-The release commit is ef8e3c7. Its RTL is the stream RTL of d8ce89f with cover
-points and simulation-only checks added, and the preprocessed text of each of
-the twelve changed files is the same at both commits under `SYNTHESIS`.
-
 `make synth` synthesizes the whole engine hierarchically at 3 ns on ASAP7 and
 times it at the slow corner after buffering nets to a fanout of 24. Every RAM
 wrapper chooses flops or macros by footprint, and no array of more than 4,096
 bits is left in flops (verification document, Synthesis and layout). Slack is
 for `clk_i` paths with the port budgets of `syn/constraint.sdc`, and a unit's
 slack is that of the worst path ending in it. The cells are counted after
-buffering. At the release commit, Yosys took 55 min at a peak of 6.5 GB and
-the timing report 31 min, 22 min of it buffering, beside layouts and
-simulations. No path fails: the worst setup slack is +333.0 ps at WC, on the
-header parse's path from the pending-symbol valid flag into the pending run
-count, and the worst hold slack before clock tree synthesis is +1.6 ps at BC,
-at a write enable of the token buffer's literal count RAM.
+buffering. The reset release is timed on the same buffered netlist, with
+recovery and removal checks from the reset synchronizer's output flop to every
+asynchronous clear and preset at both corners.
+
+The current RTL was synthesized at 1e6bc5b, whose RTL is that of d6719a3 and
+of the head. Yosys took 70 min at a peak of 7.3 GB and the timing report 21
+min, 14 min of it buffering, beside layouts and a CI run. No path fails: the
+worst setup slack is +218.1 ps at WC, on the literal/length table build's sort
+from a lane's code length through the rank chain of the eight lanes into the
+sorted symbol array, and the worst hold slack before clock tree synthesis is
++1.6 ps at BC, at a write enable of the token buffer's literal count RAM. The
+same sort path had +332.6 ps in the run of 0a612ca below, and the decompressor
+changes since then do not touch it, so the difference is one of technology
+mapping.
+
+| Unit | Cells | Area (um2) | Macros | Slack (ps), 1e6bc5b |
+|---|---:|---:|---:|---:|
+| `abz_lz_match` | 458,195 | 236,027.2 | 643 | +893.7 |
+| `abz_tok_buf` | 87,043 | 113,131.4 | 368 | +1,604.8 |
+| `abz_huff_tree` | 252,775 | 30,453.9 | 4 | +1,123.8 |
+| `abz_enc` | 98,425 | 22,112.6 | 40 | +1,236.7 |
+| `abz_deflate` (the four above and the checksum) | 937,005 | 407,074.8 | 1,055 | +893.7 |
+| `abz_inf_dec` | 215,998 | 26,928.1 | 8 | +218.1 |
+| `abz_inf_copy` | 41,900 | 22,874.0 | 64 | +1,294.3 |
+| `abz_inflate` (decoder, copier, checksum) | 280,150 | 52,700.8 | 72 | +218.1 |
+| `abz_dma_rd` | 185,399 | 28,068.1 | 16 | +912.1 |
+| `abz_dma_wr` | 143,776 | 17,804.7 | 0 | +945.0 |
+| `abz_cmd` | 112,952 | 15,327.5 | 10 | +917.2 |
+| `abz_verify` | 47,673 | 6,416.8 | 0 | +1,506.0 |
+| `abz_integrity` | 1,201 | 159.2 | 0 | +1,493.9 |
+| `abz_top` | 1,708,477 | 527,591.7 | 1,153 | +218.1 |
+
+The reset reaches 54,354 flops. Every check is met at both corners, so the
+released reset reaches every flop within the cycle. The reset arrives at its
+latest flop 377.4 ps after the clock edge at WC and at its earliest 156.2 ps
+after it at BC.
+
+| Check (`make synth`, 1e6bc5b) | Slack at WC (ps) | Slack at BC (ps) | Worst endpoint |
+|---|---:|---:|---|
+| Recovery | +2,641.5 | +2,822.9 | `cq_head_q[0]` of queue 0 at both corners |
+| Removal | +275.6 | +138.2 | `resv_phase_o` of queue 2 at WC, `verify_tag_q[3]` of `abz_verify` at BC |
+
+The deep match mode is in this run and in the run of 0a612ca, the RTL before
+the decompressor changes, which gave +326.8 ps of setup (on the header parse's
+path from the pending-symbol valid flag), +1.6 ps of hold, recovery +2,659.1
+and +2,833.3 ps and removal +255.5 and +126.3 ps at WC and BC, with 1,706,359
+cells and 1,153 macros. The port budgets of the blocks laid out apart come
+from the run of 1e6bc5b (Layout).
+
+#### Earlier runs
+
+The release commit is ef8e3c7. Its RTL is the stream RTL of d8ce89f with cover
+points and simulation-only checks added, and the preprocessed text of each of
+the twelve changed files is the same at both commits under `SYNTHESIS`. Yosys
+took 55 min at a peak of 6.5 GB and the timing report 31 min, 22 min of it
+buffering, beside layouts and simulations. No path failed: the worst setup
+slack was +333.0 ps at WC, on the header parse's path from the pending-symbol
+valid flag into the pending run count, and the worst hold slack before clock
+tree synthesis +1.6 ps at BC, at a write enable of the token buffer's literal
+count RAM. The reset release was not timed in that report.
 
 | Unit | Cells | Area (um2) | Macros | Slack (ps), ef8e3c7 |
 |---|---:|---:|---:|---:|
@@ -260,10 +310,8 @@ at a write enable of the token buffer's literal count RAM.
 | `abz_top` | 1,556,208 | 438,406.8 | 897 | +333.0 |
 
 Every figure of the table is the same as in the run of the stream RTL at
-d8ce89f below. The port budgets of the blocks that are laid out apart come from
-this run (Layout).
-
-#### Earlier runs
+d8ce89f below. The layouts of the release table (Layout) took their port
+budgets from this run.
 
 The earlier release candidate was commit 7dde25e. Its RTL takes the
 floorplan's macro halo in the RAM rule, builds the match finder's window from
@@ -514,7 +562,7 @@ here as KNOWN and does not fail on it.
 
 | Item | Kind | Status and reason |
 |---|---|---|
-| Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of the release commit ef8e3c7 (`make synth`) has +333.0 ps at WC after buffering, with no failing path, and +1.6 ps of hold before clock tree synthesis (Synthesis). These are synthesis figures with ideal clocks |
+| Timing at 3 ns | met in synthesis, after layout only for the blocks of the release table | The whole-engine run of 1e6bc5b (`make synth`) has +218.1 ps at WC after buffering, with no failing path, +1.6 ps of hold before clock tree synthesis, and recovery and removal met at both corners at every asynchronous clear and preset (worst +138.2 ps of removal at BC) (Synthesis). These are synthesis figures with ideal clocks. The reset tree across the engine is laid out by no layout, because the engine is laid out block by block, and each block's layout times only its own part under its `rst_ni` budget |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
 | Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 15 blocks of the release commit ef8e3c7, each timed under its budget section from the engine run of ef8e3c7 or the default budget and under its routed insertion-delay line, and each passes `make pnr-check`. Not yet laid out again at ef8e3c7, with their rows of f335484 kept: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the code pass, whose budget sections changed with the engine run of ef8e3c7. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
@@ -531,7 +579,7 @@ here as KNOWN and does not fail on it.
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
 | Streams across jobs, layout | check not complete, version 1.1 not made | Laid out at ef8e3c7 (Layout): the command processor's queue and fetch blocks, the match finder's unpacker and selection, the checksum unit, the decoder's framing parser, and the save checksum block and history save block. Not laid out: the command processor's state load and completion blocks, the write engine and its context client, the match finder's save block and window lanes, the compressor top, the encoder's control block and packer, the copier and the verify path |
 | Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
-| Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). No whole-engine run and no layout was made of the deep RTL. The blocks it changed are the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the unpacker, the encoder's control block, `abz_deflate`, the integrity unit and the command processor's fetch and dispatch blocks |
+| Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). The whole-engine runs of 0a612ca and 1e6bc5b contain the deep RTL (Synthesis), and the match finder's worst path there is +815.8 and +893.7 ps. No layout was made of the deep RTL. The blocks it changed are the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the unpacker, the encoder's control block, `abz_deflate`, the integrity unit and the command processor's fetch and dispatch blocks |
 | Deep match mode, checks | not complete | `lz_walk.sby` proves on one window lane at the full window size that a walk stays within its depth, that every compared step and every result is 1 to 16,368 bytes back and that a walk holds the pipeline, to depth 72 only: abc pdr and k-induction did not close. The proof frees the lane's RAM data and assumes how the window drives the lane (depth 4 to 32, room at most 16,368, no advance while a lane walks); the window and top keep these rules by assertions in simulation only. Walks of a group that the open match covers are not skipped. The table's unit testbench injects single-bit row errors only. `CAP` still reports six protected memories, because the links count in memory 1. The deep mode's 13 RTL cover points are hit in every run but are not yet in the test plan's list |
 | Deep throughput tests | run outside CI | The four `perf_deep_<class>` tests take about two million cycles and four to five minutes of CPU each, so `make perf-deep` runs them and `make test` does not. `make test` runs `perf_deep` (the 4 KiB latencies and the fast jobs beside deep ones) |
 | Deep match mode, rate | reported | A group that walks stays in the compare stage for its longest walk and one cycle more, because the walking flags are registered to keep the stop decision off the advance net. A group whose rows need K passes of the table (K of 2 or more) holds the pipeline for K cycles. Effort 4 on text runs at about 0.47 B/cycle |
