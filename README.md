@@ -127,7 +127,7 @@ testbench or a unit synthesis.
 | 4 KiB compress job, doorbell to record | text 2,197, 275 literal/length symbols 2,228 (2,388 with an 8-entry SG source), 285 symbols 2,410 (2,568 with an 8-entry SG source) cycles | at most 3,000 | `make perf` (`perf_latency`, `perf_alphabet`) |
 | Tree build, full alphabet (286 + 30 symbols) | 1,100 cycles (Fibonacci-like counts), 1,035 (random counts) | at most 1,500 | `make test-huff_tree` (unit) |
 | Compressed size over the corpus against zlib level 1 | 1.033 times | at most 1.10 | `make test-model` (model) |
-| Decompressor, every zlib level 6 stream of the corpus | 3.378 B/cycle over 56 streams (whole files 3.649, 64 KiB pieces 2.722, 4 KiB pieces 2.359) | at least 2.5 | `make perf` (`perf_decompress`) |
+| Decompressor, every zlib level 6 stream of the corpus | 3.377 B/cycle over 56 streams (whole files 3.648, 64 KiB pieces 2.721, 4 KiB pieces 2.354) at d6719a3, the same 609,848 cycles as the decompressor RTL of 0a612ca on that testbench | at least 2.5 | `make perf` (`perf_decompress`) |
 | Agreement with zlib on damaged streams | 4,908 of 4,908, 978 of them with dictionaries, at 4fa0720 | at least 99% | `make test` (`fuzz`, `fuzz_wide`) |
 | Verified compress jobs | 3.58 B/cycle over 8 jobs of 64 KiB, 3,041 cycles for a 4 KiB job | reported | `make perf` (`perf_verify`, `perf_latency`) |
 | RTL line and branch coverage, all tests | 99.6% and 98.9% (6,625 of 6,653 lines, 2,356 of 2,382 branches), and 69 of 69 cover points of the test plan (86 in the RTL, all hit), at d6719a3 | 90% | `make coverage` |
@@ -137,7 +137,8 @@ The compressor's output is compared bit for bit with the reference model in the
 top-level tests, so the ratio measured on the model holds for the RTL on the
 same data. `make perf` printed every figure of its rows again at c80c23b, and
 `make test-model` its ratio at 1767ca7, both with the RTL of the release
-candidate. A soak of the top-level tests on seeds 6000 to 6060 (1,949 runs,
+candidate. The `perf_*` tests of `make test` at d6719a3 printed the same
+figures, the decompressor's as given in its row. A soak of the top-level tests on seeds 6000 to 6060 (1,949 runs,
 built at 7ca5280 with the same RTL) and `make test-top-macro` passed.
 
 ### Preset dictionaries
@@ -572,7 +573,7 @@ here as KNOWN and does not fail on it.
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
 | Mutant waivers | check waived | M30 sits in a simulation-only checker of the write engine. M50 changes the room check of the dictionary-sum queue in `abz_deflate`, which cannot bind in the engine (at most 15 jobs in flight against 16 entries, checked by `DictNeverHolds_A` in every simulation); no test can reach it and a proof of the module alone cannot show it |
 | Compressor, one 64 KiB job alone | reported | 3.66 to 4.44 B/cycle, because filling and draining the pipeline is not hidden for a single job. The target is met over 32 jobs |
-| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.359 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
+| Decompressor, 4 KiB pieces of level-6 streams | reported | 2.354 B/cycle. Decoding at about 3 bytes a token dominates, and header parse and table build take a larger share of a short stream (verification document, the phases of one 4 KiB piece). The average over every level 6 stream meets the target |
 | Verified jobs | reported | A verified job runs at the decompressor's rate. Jobs without verify that follow a verify job in the compressor are slowed too, and a decompress job that arrives while a verify stream is being inflated waits for it (16,960 cycles behind a 64 KiB verified job against 1,810 behind a plain one) |
 | Reference model | model limit | It predicts only jobs that complete without error. Error jobs are checked against the specification by the scoreboard |
 | Preset dictionaries, layout | check not complete, version 1.1 not made | The release commit ef8e3c7 contains the dictionary RTL, and the blocks of the release table (Layout) were laid out on it, among them the fetch block, the read arbiter, the unpacker, the selection and the framing parser. The kept layouts of f335484 of `abz_lz_hash` and `abz_enc_ctrl` are of RTL without dictionaries, and the read engine, the window lanes, the copier and the verify path have no layout at ef8e3c7. Version 1.1 is not made, because version 1.0 is not made and these layouts are missing |
