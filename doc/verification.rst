@@ -3942,20 +3942,22 @@ files. The tag and the bits driven straight from a flop of the selection arrive
 earlier than that at BC (-8.7 ps hold slack before layout), so the layout has
 to add delay on them.
 
-Every section of ``syn/constraint.sdc`` comes from the engine run of the
-release commit ef8e3c7. On it, ``make synth-budgets`` cut and mapped the 78
-instances of ``BUDGET_BLOCKS`` in 5.4 min, and its report then took 8.6 min at
-a peak of 7.4 GB, 2.7 min of it to load and time the engine. The sections are given
+Every section of ``syn/constraint.sdc`` comes from the engine run of 1e6bc5b,
+the RTL of the decompressor changes. On it, ``make synth-budgets`` took 19 min,
+12.9 min of it its report. The section of the context client keeps the figures
+of the engine run of ef8e3c7 at every port but ``rst_ni``, which takes the worst
+figure of the write channels. The release table's layouts of ef8e3c7 took the
+sections of that run, which gave ``rst_ni`` no budget. The sections are given
 only in ``syn/constraint.sdc``, each with the pin outside the block that sets
 it. The target prints each section in ``budgets.log``, and it was copied from
 there. The section lists the block's combinational paths with their delay in
 synthesis against the time their budgets leave. ``syn/budget_ports.tcl`` times
 these paths on the block's netlist with zero port delays. The tightest are in
 the code-length decode of the header parse, from ``bits_i`` to ``count_o``
-(1,792 of 2,280 ps), and in the decoder's distance table, from ``window_i`` to
-``step_o`` (1,190 of 1,680 ps). The window lane's compare feedthrough, from
-``write_group_i`` to ``result_o``, has 575 of 1,760 ps in lane 0 and at most
-661 of 1,850 ps in the other lanes, each of which has a section of its own
+(1,856 of 2,280 ps), and in the decoder's distance table, from ``window_i`` to
+``step_o`` (1,172 of 1,580 ps). The window lane's compare feedthrough, from
+``write_group_i`` to ``result_o``, has 920 of 2,610 ps in lane 0 and at most
+1,035 of 2,610 ps in the other lanes, each of which has a section of its own
 under its ``Lane`` parameter. A port that meets only the engine's own ports or
 a constant (the register interface of ``abz_cmd_regs``, the AXI ports of
 ``abz_dma_wr``) keeps the default budget.

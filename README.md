@@ -567,7 +567,7 @@ here as KNOWN and does not fail on it.
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
 | Layout (`make pnr`) | check not complete, release not made | The release table (Layout) holds 15 blocks of the release commit ef8e3c7, each timed under its budget section from the engine run of ef8e3c7 or the default budget and under its routed insertion-delay line, and each passes `make pnr-check`. Not yet laid out again at ef8e3c7, with their rows of f335484 kept: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the code pass, whose budget sections changed with the engine run of ef8e3c7. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
-| Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of ef8e3c7 gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +729.0 ps (window to bit count), `abz_dma_wr` +949.2 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_huff_tree` +1,421.6 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,570.5 ps, `abz_tok_buf` +1,581.8 ps (at the match ring's macro, as the rings have no layout yet) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.3 ps. The worst paths found for `abz_lz_match`, `abz_deflate` and `abz_inflate` end in the output queue and the checksum unit, which are flattened blocks of the release table, so the figure of their own logic is not read yet. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
+| Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of 1e6bc5b gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +649.6 ps (window to the table read address), `abz_dma_wr` +945.0 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_inf_copy` +1,294.3 ps, `abz_huff_tree` +1,420.7 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,496.2 ps, `abz_verify` +1,506.0 ps, `abz_integrity` +1,493.9 ps, `abz_tok_buf` +1,604.8 ps (at the match ring's macro, as the rings have no layout yet), `abz_deflate` +1,679.6 ps, `abz_inflate` +1,728.0 ps, `abz_lz_match` +2,076.3 ps (a window lane's walking flag into the slot register) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.1 ps. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
 | Gate-level checks (`make gate`) | done at ef8e3c7 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X passed on it in Icarus (compile 486 s at 15.00 GB, run 177 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
 | CI on 2 cores | not measured on an idle machine | The last two-core figure is 9,089 s on a clean clone of ef8e3c7 pinned to two idle cores of another machine of this kind (lint 19, test 2,632, elab 105, coverage 14, formal 1,661, mutants 4,647 s), over the 60 minutes that two cores must take. Since then `make test` runs every build and run from one queue (`dv/scripts/run_tests.py`), the testbench is no longer instrumented for coverage, four more unit models compile without optimization, and the formal tasks start in order of measured CPU time, while the deep match mode and the decompressor cases added tests, ten mutant rows and a proof. No run on two idle cores was made of this tree. `.ci/run` on a clean clone of d6719a3 with an empty HOME, pinned to six cores (`taskset -c 2-7`) beside a whole-engine synthesis and layouts, passed in 3,547 s: lint 16 s, test 967 s (114 of 114 runs), elab 64 s, coverage 6 s, formal 424 s and mutants 2,061 s. A runner that takes the mutant baseline from `make test` and builds mutants with its flags was tried earlier and not taken: it used about 180 CPU-s a row over 27 rows on the loaded machine, where the runner in use comes to about 155 on two cores, so no gain was shown |
 | Formal proofs | bounded | Read engine: burst shape to depth 14, in-flight limit to 22, progress to 24, bursts, ends and data to 10 to 12, with two source clients and buffers under 8 KiB. The dictionary tasks repeat these proofs except progress with the decompressor's dictionary client in place of its source client and dictionaries ahead of compressor source jobs, and prove the client's limit of 8 bursts in flight to depth 22. Command processor: one record per job in its reserved slot and in order to depth 27, with two queues and four-entry rings; a parked record written again after `Q_ERR_CLEAR` is not reached at that depth. On a cut of the command processor (queues, load, dispatch and completion, 4 tags), the stream rule and one record or discard per job, oldest first, at its reserved slot and with its `job_id`, are proved without a bound. Write engine: depths 11 and 14, one client and one extent. SG lists of one to three entries, one client at a time: list reads legal, inside their list and, for the compressor destination walk, never of a later job while an earlier one has extents to hand over, to depth 24; destination extents, job ends and `ErrSgShort` and `ErrSgRead` results to depth 14; source stream bytes to depth 20 and stream ends to depth 19, with the list base fixed to four values; source progress to 24. Within these depths a source stream carries bytes of its first non-empty entry only, and no source stream ends on a short list after carrying bytes. Not proved: the decompressor walkers, the order of the list reads of a source walk (its extents stay inside the engine), that a walk stops requesting list bursts once it has the entry that reaches the length, failed data beats of SG jobs, and the bytes of a stream whose list beat failed, which only the simulation checker compares |
