@@ -81,6 +81,15 @@ def main():
                 # A slack rounded to -0.0 in the report is still negative
                 failures.append(f"negative {kind} slack at {corner} ({value} ps)")
 
+    # A block without asynchronous flops has no reset check to make
+    reset = section(text, "reset", signoff)
+    for corner in CORNERS:
+        for kind in ("recovery", "removal"):
+            value, count = number(reset, rf"^{corner} {kind} (\S+ \d+)$", signoff).split()
+            print(f"pnr-check: {corner} {kind} slack {value} ps over {count} endpoints")
+            if value.startswith("-"):
+                failures.append(f"negative {kind} slack at {corner} ({value} ps)")
+
     ports = section(text, "ports", signoff)
     checked = int(number(ports, r"^ports checked (\d+)$", signoff))
     missing = int(number(ports, r"^port delays missing (\d+)$", signoff))

@@ -42,6 +42,22 @@ foreach corner $::env(CORNERS) insertion $::abz_insertion {
   puts $out [format "%s hold %s" $corner [worst_slack $corner min]]
 }
 
+# Recovery and removal at every asynchronous clear and preset, with the reset at its budget
+puts $out "\n== reset"
+foreach corner $::env(CORNERS) insertion $::abz_insertion {
+  set_clock_latency -source $insertion [get_clocks vclk_i]
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -path_group asynchronous \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts $out [format "%s %s none 0" $corner $check]
+    } else {
+      puts $out [format "%s %s %.1f %d" $corner $check \
+        [get_property [lindex $paths 0] slack] [llength $paths]]
+    }
+  }
+}
+
 # Ports lacking a minimum or maximum delay, read back from the written constraints
 set sdc_copy [file rootname $report].sdc
 write_sdc $sdc_copy
