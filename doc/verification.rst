@@ -3946,7 +3946,7 @@ Every section of ``syn/constraint.sdc`` comes from the engine run of 1e6bc5b,
 the RTL of the decompressor changes. On it, ``make synth-budgets`` took 19 min,
 12.9 min of it its report. The section of the context client keeps the figures
 of the engine run of ef8e3c7 at every port but ``rst_ni``, which takes the worst
-figure of the write channels. The release table's layouts of ef8e3c7 took the
+figure of the write channels. The README's layouts of ef8e3c7 took the
 sections of that run, which gave ``rst_ni`` no budget. The sections are given
 only in ``syn/constraint.sdc``, each with the pin outside the block that sets
 it. The target prints each section in ``budgets.log``, and it was copied from
