@@ -3472,6 +3472,8 @@ when all of the following hold:
 * every signal net with two or more pins is routed,
 * the router ends with no DRC violation,
 * setup and hold slack are not negative at WC and at BC,
+* recovery and removal slack at every asynchronous clear and preset are not
+  negative at WC and at BC (a block without such flops reports none),
 * every port except ``clk_i`` has a minimum and a maximum delay in the written
   constraints,
 * every row segment holds at least one tap cell.
