@@ -43,8 +43,8 @@ dict set insertion_delay abz_huff_pass {187 112}
 dict set insertion_delay abz_inf_dtab {160 104}
 # abz_inf_frame: make pnr-latency LATENCY_STAGE=6_final at 3e964b2
 dict set insertion_delay abz_inf_frame {122 61}
-# abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at ca5d940
-dict set insertion_delay abz_inf_save {164 93}
+# abz_inf_save: make pnr-latency LATENCY_STAGE=6_final at 3e964b2
+dict set insertion_delay abz_inf_save {171 97}
 # abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 3e964b2
 dict set insertion_delay abz_inf_src {118 66}
 # abz_integrity: make pnr-latency LATENCY_STAGE=6_final at 9431797

@@ -427,7 +427,7 @@ into the same design at 0a612ca and at the head.
 | `abz_lz_unpack`, block of `abz_lz_match` | engine | 7,194 | 0 | 7,450 of 7,450, 0 | +987.0, +1,162.0 | +67.8, +30.2 | +120.5, +114.0 | 138, 79 | 9431797 | 22.3 min, 3.73 GB | passes |
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,274 | 0 | 7,417 of 7,417, 0 | +1,587.6, +2,000.2 | +74.0, +36.8 | +135.2, +120.7 | 126, 71 | 9431797 | 22.4 min, 3.17 GB | passes |
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,469 | 0 | 10,716 of 10,716, 0 | +1,144.0, +1,519.7 | +79.5, +35.2 | +126.0, +122.1 | 122, 68 | 9431797 | 20.6 min, 4.13 GB | passes |
-ROW_INF_SAVE
+| `abz_inf_save`, history save block of `abz_inf_copy` | engine | 13,682 | 0 | 13,906 of 13,906, 0 | +859.9, +1,493.4 | +82.4, +37.7 | +132.7, +123.1 | 171, 97 | 3e964b2 | 27.1 min, 5.07 GB | passes |
 ROW_CMD_FETCH
 
 The unpacker, the integrity unit and the fetch block carry the deep match
