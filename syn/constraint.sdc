@@ -27,8 +27,8 @@ set insertion_delay [dict create]
 dict set insertion_delay abz_cksum {108 64}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
-# abz_cmd_fetch: make pnr-latency LATENCY_STAGE=6_final at 07526ec
-dict set insertion_delay abz_cmd_fetch {222 131}
+# abz_cmd_fetch: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_cmd_fetch {224 131}
 # abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at 9431797
 dict set insertion_delay abz_cmd_queue {121 60}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf

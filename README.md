@@ -428,7 +428,7 @@ into the same design at 0a612ca and at the head.
 | `abz_huff_hdr`, block of `abz_huff_tree` | engine | 7,274 | 0 | 7,417 of 7,417, 0 | +1,587.6, +2,000.2 | +74.0, +36.8 | +135.2, +120.7 | 126, 71 | 9431797 | 22.4 min, 3.17 GB | passes |
 | `abz_lz_save_sum`, checksum block of `abz_lz_save` in `abz_lz_match` | engine | 10,469 | 0 | 10,716 of 10,716, 0 | +1,144.0, +1,519.7 | +79.5, +35.2 | +126.0, +122.1 | 122, 68 | 9431797 | 20.6 min, 4.13 GB | passes |
 | `abz_inf_save`, history save block of `abz_inf_copy` | engine | 13,682 | 0 | 13,906 of 13,906, 0 | +859.9, +1,493.4 | +82.4, +37.7 | +132.7, +123.1 | 171, 97 | 3e964b2 | 27.1 min, 5.07 GB | passes |
-ROW_CMD_FETCH
+| `abz_cmd_fetch`, block of `abz_cmd`, pins on four layers | engine | 21,969 | 0 | 22,761 of 22,761, 0 | +1,173.8, +1,259.6 | +84.1, +37.9 | +147.7, +130.6 | 224, 131 | 9431797 | 44.8 min, 8.95 GB | passes |
 
 The unpacker, the integrity unit and the fetch block carry the deep match
 mode's changes, which the layouts of ef8e3c7 below did not have.
@@ -618,7 +618,7 @@ here as KNOWN and does not fail on it.
 |---|---|---|
 | Timing at 3 ns | met in synthesis, after layout only for the blocks of the layout table | The whole-engine run of 1e6bc5b (`make synth`) has +218.1 ps at WC after buffering, with no failing path, +1.6 ps of hold before clock tree synthesis, and recovery and removal met at both corners at every asynchronous clear and preset (worst +138.2 ps of removal at BC) (Synthesis). These are synthesis figures with ideal clocks. The reset tree across the engine is laid out by no layout, because the engine is laid out block by block, and each block's layout times only its own part under its `rst_ni` budget |
 | Area | design | Storage that stays in flops, each with its reason at the array: the match finder's 16,384 row-valid flags (about 124,000 cells with their clear, because a job start clears them in one cycle), the literal/length sorter of the tree builder (104,702 cells, every insert compares with all cells), the write engine's W FIFOs and the read engine's output FIFOs (about 34,000 and 38,000 cells), the encoder's length and distance code tables and the decoder's sort and length arrays. The W FIFOs stay in flops under the RAM rule (1,382.4 um2 for the six RAM beats in flops against 3,797.2 um2 for seven `fakeregfile_32x46` with the floorplan's halo), and the four-entry output FIFOs would keep all but two entries in flops. The cell counts are of runs before dec7b5b and were not measured again at the release candidate |
-| Layout (`make pnr`) | check not complete, release not made | The layout table (Layout) holds LAYOUT_COUNT blocks of the current RTL, each timed under its budget section from the engine run of 1e6bc5b, with `rst_ni` budgeted, or the default budget, and under its routed insertion-delay line, and each passes `make pnr-check` with recovery and removal met at its reset pins. LAYOUT_MISSING The blocks with sections that were laid out at f335484 or before keep those rows, timed under sections without a reset budget: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the code pass. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
+| Layout (`make pnr`) | check not complete, release not made | The layout table (Layout) holds 15 blocks of the current RTL, the blocks of the release table of ef8e3c7, each timed under its budget section from the engine run of 1e6bc5b, with `rst_ni` budgeted, or the default budget, and under its routed insertion-delay line, and each passes `make pnr-check` with recovery and removal met at its reset pins. The blocks with sections that were laid out at f335484 or before keep those rows, timed under sections without a reset budget: the match finder's hash, the encoder's sequencer and packer, which changed for streams, and the code pass. Five blocks keep their rows of the earlier candidate: the completion block and the window lane, which fail there (-52.1 and -55.6 ps of hold at BC, and -55.0 ps of setup on the window lane's compare feedthrough), and the reduced match table, the decoder's distance table and the token buffer's history block, which pass there under clock tree stage lines. The completion block is over 40,000 cells, and neither of its parameters reduces it, because its tag RAMs are sized by the package's tag count. The window lane peaked at 16.45 GB, more than a layout may reserve while synthesis or gate-level runs share the machine. Never laid out under this flow: the history copier (Copier layout), the save block, the context client and the state load block of the stream RTL, the decoder's table build and header parse, the token buffer's rings, the tree builder's three builds, the encoder's pipeline, the read engine's channel, packer and list walker, the write engine and its channel, the command processor's dispatch and register blocks, `abz_verify` and the own logic of every unit top. The command processor whole at `Queues 1 Tags 2` was stopped twice for memory. Version 1.0 is not made |
 | Copier layout (`make pnr PNR_TOP=abz_inf_copy`) | not finished | Not yet laid out under the release flow. With its history save block it has 41,492 cells in the engine run of d8ce89f, over 40,000, and its last layout was stopped at 16.2 GB, more than a layout may reserve on the shared machine, so it needs a reduced size (`HistBytes`) or a layout without the save block, which is laid out alone. Its best run, at 2e994fd under the earlier flow with ideal clocks, with the output chunk and the history write-back registered and 20% utilization, routed globally without overflow, and `make pnr-report PNR_STAGE=5_1_grt` gave -5.5 ps of setup at WC. Three endpoints fail, at the read address of the macros, on paths from `tok_i` that carry 34 hold buffers for its 80 ps minimum delay against the macros' clock insertion delay. Detailed routing was stopped at 20% of its first pass with 2,683 violations, because its memory had reached 16.2 GB. The full figures of that run and the earlier runs at b68e4b7 and 5024645 are given in the verification document (Earlier runs) |
 | Own logic of the unit tops | not laid out | No layout covers the logic of a unit top outside its blocks. `make synth-budgets` on the engine run of 1e6bc5b gives the worst setup path at WC that ends in it (verification document, Sub-block budgets): `abz_inf_dec` +649.6 ps (window to the table read address), `abz_dma_wr` +945.0 ps (from `m_axi_awready_i` into the order FIFO), `abz_dma_rd` +1,287.3 ps, `abz_inf_copy` +1,294.3 ps, `abz_huff_tree` +1,420.7 ps (in the literal/length build's sorter, as the three builds have no layout yet), `abz_enc` +1,496.2 ps, `abz_verify` +1,506.0 ps, `abz_integrity` +1,493.9 ps, `abz_tok_buf` +1,604.8 ps (at the match ring's macro, as the rings have no layout yet), `abz_deflate` +1,679.6 ps, `abz_inflate` +1,728.0 ps, `abz_lz_match` +2,076.3 ps (a window lane's walking flag into the slot register) and `abz_top` +2,862.9 ps (reset synchronizer). `abz_cmd` is flattened into `abz_top`, and its one own register outside its blocks has +2,253.1 ps. The copier, `abz_verify` and `abz_integrity` are each laid out as one block, so their own logic belongs to that layout |
 | Gate-level checks (`make gate`) | done at ef8e3c7 | `smoke` and `verify_errors` passed on the whole `abz_top` netlist of the release commit ef8e3c7 (1.41 million cells before buffering), built hierarchically in 39 blocks of at most 3.31 GB each, one at a time (39 min in all, runs 54 s and 656 s). Reset from X passed on it in Icarus (compile 486 s at 15.00 GB, run 177 s, 49 output bits known). The record checker of the command processor is not bound at gate level, because synthesis flattens `abz_cmd` into `abz_top` and the bind names the module `abz_cmd`. A bind written for the netlist's top has not been tried (verification document, Gate-level checks) |
@@ -633,7 +633,7 @@ here as KNOWN and does not fail on it.
 | Preset dictionaries, checks | not complete | The command processor's formal harness sends no descriptor with a dictionary, so only the simulations check the dictionary decode. The dictionary client is outside the read engine's progress proof, because by design it waits while the compressor source has work. The decompressor and the match finder have no formal harness. Ten mutant rows were drawn over the dictionary lines (M41 to M50) and run in `.ci/run` at 4fa0720: seven killed, M45 and M47 proved equivalent, M50 waived (Mutant waivers) |
 | Streams across jobs, layout | check not complete, version 1.1 not made | Laid out at ef8e3c7 (Layout): the command processor's queue and fetch blocks, the match finder's unpacker and selection, the checksum unit, the decoder's framing parser, and the save checksum block and history save block. Not laid out: the command processor's state load and completion blocks, the write engine and its context client, the match finder's save block and window lanes, the compressor top, the encoder's control block and packer, the copier and the verify path |
 | Streams across jobs, checks | not complete | The stream rule (no job with `cont` or `more` dispatched while a job of its queue is in flight), the rule that a state block is read only for an idle queue, and one record or discard per job in order are proved without a bound by k-induction (`cmd_flight.sby`), with failed transfers, disables and two queues. That proof runs on a cut of the command processor with 4 of its 16 tags, in which the register file and the descriptor fetch are replaced by the harness, and of a record it checks only `job_id` and `qid`. A run with 16 tags was stopped after 15 minutes without a result. The whole block is checked for the stream rule only to depth 34 on queue 1 (`cmd_stream.sby`), with no failed transfers and no disable. The write engine's context proofs check one save at a time on the compressor's client, to depths 14 and 19. The match finder's and copier's saves have no formal harness and are checked by their unit testbenches and the top-level tests. The 43 cover points of the stream RTL in the test plan were each hit by the stream tests and four unit testbenches. No top-level test checks these specified behaviours: a loaded state block dropped and read again when its queue is disabled before dispatch (the window is too short to reach from the host), and the limits of one state block read in flight and one loaded block for each direction. An uncorrectable ECC error in a history save is tested at the top level for compression only (`ecc`), and for decompression in the unit testbench |
-| Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). The whole-engine runs of 0a612ca and 1e6bc5b contain the deep RTL (Synthesis), and the match finder's worst path there is +815.8 and +893.7 ps. Of the blocks it changed, the unpacker, the integrity unit and FETCH_DEEP are laid out on the deep RTL (Layout). Not laid out on it: the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the encoder's control block, `abz_deflate` and the command processor's dispatch block |
+| Deep match mode, synthesis and layout | check not complete, version 1.1 not made | Only the match finder was synthesized with the deep RTL (`make synth SYN_TOP=abz_lz_match`: 458,353 cells, 643 macros, +822.3 ps at WC, worst path the compare into `len_o`), and `make synth SYN_TOP=abz_lz_table SYN_PARAMS="TableRows 128 TableBanks 4"` (38,613 cells, +1,210.8 ps, with two hold paths of -78.9 and -58.9 ps before layout). The whole-engine runs of 0a612ca and 1e6bc5b contain the deep RTL (Synthesis), and the match finder's worst path there is +815.8 and +893.7 ps. Of the blocks it changed, the unpacker, the integrity unit and the fetch block are laid out on the deep RTL (Layout). Not laid out on it: the window and its lanes (each lane's word is now 232 bits, and its macros doubled, where the lane's layout at the earlier candidate already failed), the hash, the table, the encoder's control block, `abz_deflate` and the command processor's dispatch block |
 | Deep match mode, checks | not complete | `lz_walk.sby` proves on one window lane at the full window size that a walk stays within its depth, that every compared step and every result is 1 to 16,368 bytes back and that a walk holds the pipeline, to depth 72 only: abc pdr and k-induction did not close. The proof frees the lane's RAM data and assumes how the window drives the lane (depth 4 to 32, room at most 16,368, no advance while a lane walks); the window and top keep these rules by assertions in simulation only. Walks of a group that the open match covers are not skipped. The table's unit testbench injects single-bit row errors only. `CAP` still reports six protected memories, because the links count in memory 1. The deep mode's 13 RTL cover points are hit in every run but are not yet in the test plan's list |
 | Deep throughput tests | run outside CI | The four `perf_deep_<class>` tests take about two million cycles and four to five minutes of CPU each, so `make perf-deep` runs them and `make test` does not. `make test` runs `perf_deep` (the 4 KiB latencies and the fast jobs beside deep ones) |
 | Deep match mode, rate | reported | A group that walks stays in the compare stage for its longest walk and one cycle more, because the walking flags are registered to keep the stop decision off the advance net. A group whose rows need K passes of the table (K of 2 or more) holds the pipeline for K cycles. Effort 4 on text runs at about 0.47 B/cycle |
