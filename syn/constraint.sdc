@@ -23,20 +23,20 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # commit it was measured at. A block laid out at parameters (PNR_PARAMS) is keyed by its module
 # and those parameters, and a line keyed by the module alone holds for any parameters.
 set insertion_delay [dict create]
-# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at c89a145
-dict set insertion_delay abz_cksum {107 63}
+# abz_cksum: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_cksum {108 64}
 # abz_cmd_cpl: make pnr-latency at 84cc615
 dict set insertion_delay abz_cmd_cpl {356 246}
-# abz_cmd_fetch: make pnr-latency LATENCY_STAGE=6_final at 07526ec
-dict set insertion_delay abz_cmd_fetch {222 131}
-# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at ef8e3c7
-dict set insertion_delay abz_cmd_queue {126 66}
+# abz_cmd_fetch: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_cmd_fetch {224 131}
+# abz_cmd_queue: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_cmd_queue {121 60}
 # abz_enc_ctrl: make pnr-latency LATENCY_STAGE=6_final at 3bdebdf
 dict set insertion_delay abz_enc_ctrl {180 102}
 # abz_enc_pack: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_enc_pack {224 131}
-# abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at 0ec472b
-dict set insertion_delay abz_huff_hdr {128 72}
+# abz_huff_hdr: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_huff_hdr {126 71}
 # abz_huff_pass: make pnr-latency LATENCY_STAGE=6_final at a935023
 dict set insertion_delay abz_huff_pass {187 112}
 # abz_inf_dtab: make pnr-latency at 2b4c847
@@ -47,27 +47,27 @@ dict set insertion_delay abz_inf_frame {118 54}
 dict set insertion_delay abz_inf_save {164 93}
 # abz_inf_src: make pnr-latency LATENCY_STAGE=6_final at 7d2435f
 dict set insertion_delay abz_inf_src {117 66}
-# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
-dict set insertion_delay abz_integrity {116 60}
+# abz_integrity: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_integrity {119 61}
 # abz_lz_hash: make pnr-latency LATENCY_STAGE=6_final at aa55175
 dict set insertion_delay abz_lz_hash {113 69}
-# abz_lz_outq: make pnr-latency LATENCY_STAGE=6_final at a935023
-dict set insertion_delay abz_lz_outq {188 108}
-# abz_lz_save_sum: make pnr-latency LATENCY_STAGE=6_final at ca5d940
-dict set insertion_delay abz_lz_save_sum {125 69}
-# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 84bf2c4
-dict set insertion_delay abz_lz_select {137 70}
+# abz_lz_outq: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_lz_outq {176 103}
+# abz_lz_save_sum: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_lz_save_sum {122 68}
+# abz_lz_select: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_lz_select {135 69}
 # abz_lz_table at TableRows 128 TableBanks 4: make pnr-latency at 7dde25e
 dict set insertion_delay {abz_lz_table TableRows 128 TableBanks 4} {293 194}
-# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at de4bd4c
-dict set insertion_delay abz_lz_unpack {135 76}
+# abz_lz_unpack: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay abz_lz_unpack {138 79}
 # abz_lz_window_lane: make pnr-latency at 27e96e0
 dict set insertion_delay abz_lz_window_lane {510 372}
-# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at d84e6a6
-dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {116 72}
-# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at daf7eb4
+# abz_ram_1r1w at Width 19 Depth 512: make pnr-latency LATENCY_STAGE=6_final at 9431797
+dict set insertion_delay {abz_ram_1r1w Width 19 Depth 512} {115 71}
+# abz_ram_1r1w at Width 64 Depth 128: make pnr-latency LATENCY_STAGE=6_final at 9431797
 dict set insertion_delay {abz_ram_1r1w Width 64 Depth 128} {98 56}
-# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at f2c969c
+# abz_rr_arb at N 8: make pnr-latency LATENCY_STAGE=6_final at 9431797
 dict set insertion_delay {abz_rr_arb N 8} {49 24}
 # abz_tok_hist: make pnr-latency at 2c2885f
 dict set insertion_delay abz_tok_hist {387 266}
