@@ -54,6 +54,14 @@ module tb_inflate #(
       put(value, 8);
     endfunction
 
+    // Append an empty stored block that is not the final one
+    function void put_empty_stored();
+      put(0, 3);
+      align();
+      put(0, 16);
+      put(16'hffff, 16);
+    endfunction
+
     function void get(output byte unsigned out[]);
       align();
       out = new[bytes.size()];
@@ -560,11 +568,7 @@ module tb_inflate #(
 
     // Stored block of 0 bytes, then a fixed block
     w = new();
-    w.put(0, 1);
-    w.put(0, 2);
-    w.align();
-    w.put(0, 16);
-    w.put(16'hffff, 16);
+    w.put_empty_stored();
     w.put(1, 1);
     w.put(1, 2);
     fc.lit(w, 8'h5a);
@@ -1036,11 +1040,7 @@ module tb_inflate #(
       seq.delete();
       ext.delete();
       for (int i = 0; i < 40 * k; i++) begin
-        w.put(0, 1);
-        w.put(0, 2);
-        w.align();
-        w.put(0, 16);
-        w.put(16'hffff, 16);
+        w.put_empty_stored();
       end
       ll = new[257];
       foreach (ll[i]) ll[i] = 0;
@@ -1250,11 +1250,7 @@ module tb_inflate #(
     int         ext[$];
     w = new();
     repeat (pad) begin
-      w.put(0, 1);
-      w.put(0, 2);
-      w.align();
-      w.put(0, 16);
-      w.put(16'hffff, 16);
+      w.put_empty_stored();
     end
     ll = new[257];
     foreach (ll[i]) ll[i] = 0;
@@ -2364,10 +2360,7 @@ module tb_inflate #(
   // Empty stored blocks up to at least byte n of the stream, which produce no output
   function automatic void pad_stored(bit_writer w, int n);
     while (w.bytes.size() < n) begin
-      w.put(0, 3);
-      w.align();
-      w.put(0, 16);
-      w.put(16'hffff, 16);
+      w.put_empty_stored();
     end
   endfunction
 
